@@ -1,0 +1,18 @@
+rtl/mrb_pkg.sv
+rtl/mrb_rst_sync.sv
+rtl/mrb_fifo.sv
+rtl/mrb_ram_sp.sv
+rtl/mrb_ram_1r1w.sv
+rtl/mrb_rr_arb.sv
+rtl/mrb_regs.sv
+rtl/mrb_qsched.sv
+rtl/mrb_fetch.sv
+rtl/mrb_tblver.sv
+rtl/mrb_rowlock.sv
+rtl/mrb_dedup.sv
+rtl/mrb_cache.sv
+rtl/mrb_axim.sv
+rtl/mrb_dequant.sv
+rtl/mrb_pool.sv
+rtl/mrb_out.sv
+rtl/mrb_infer.sv
