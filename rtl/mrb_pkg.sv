@@ -423,8 +423,6 @@ package mrb_pkg;
   // register map
   localparam logic [ApbAddrWidth-1:0] RegId = 16'h0000;
   localparam logic [ApbAddrWidth-1:0] RegHwConfig = 16'h0004;
-  localparam logic [ApbAddrWidth-1:0] RegCtrl = 16'h0008;
-  localparam logic [ApbAddrWidth-1:0] RegStatus = 16'h000c;
   localparam logic [ApbAddrWidth-1:0] RegIrqStatus = 16'h0010;
   localparam logic [ApbAddrWidth-1:0] RegIrqMask = 16'h0014;
   localparam logic [ApbAddrWidth-1:0] RegEventStatus = 16'h0018;
@@ -623,7 +621,6 @@ package mrb_pkg;
     fp32_t     weight;
     fp16_t     scale;
     fp16_t     bias;
-    logic      high_half;
     data_t     data;
   } deq_in_t;
 
