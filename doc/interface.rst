@@ -1,0 +1,782 @@
+Mareeba-EMB interface specification
+===================================
+
+Mareeba-EMB gathers embedding rows from memory, reduces each bag of rows to
+one pooled vector and, in the training variant, applies optimizer updates to
+the rows. Software describes tables through registers, places jobs in rings in
+memory and rings a doorbell. The engine reads the job, its offset, index and
+weight arrays and the table rows through two AXI4 read ports, pools every bag
+and sends the vectors out.
+
+The block ships in two variants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Memory ports
+     - Pooled vectors and completion records
+   * - ``mrb_infer``
+     - two AXI4 masters, read channels only
+     - AXI4-Stream master
+   * - ``mrb_train``
+     - two AXI4 masters, read and write channels
+     - written to memory
+
+This document specifies everything that can be seen at the ports and in the
+registers. Where it says an order is free, a test must accept every order.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. The AXI, APB and stream ports use the
+packed structs of ``mrb_pkg`` and are type parameters of the top level.
+
+.. list-table:: mrb_infer ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - logic
+     - 400 MHz clock
+   * - ``rst_n``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``apb_req``
+     - in
+     - ``apb_req_t``
+     - APB4 request (PADDR 16 bits, PWDATA 32 bits, PSTRB, PPROT, PSEL,
+       PENABLE, PWRITE)
+   * - ``apb_rsp``
+     - out
+     - ``apb_rsp_t``
+     - APB4 response (PRDATA, PREADY, PSLVERR)
+   * - ``irq_done``, ``irq_error``, ``irq_event``
+     - out
+     - logic
+     - level interrupts
+   * - ``mem_req[1:0]``
+     - out
+     - ``axi_rd_req_t``
+     - AR channel and RREADY of memory ports 0 and 1
+   * - ``mem_rsp[1:0]``
+     - in
+     - ``axi_rd_rsp_t``
+     - ARREADY and R channel of memory ports 0 and 1
+   * - ``stream_req``
+     - out
+     - ``stream_req_t``
+     - TDATA (512), TKEEP (64), TLAST, TID (4), TUSER (24), TVALID
+   * - ``stream_rsp``
+     - in
+     - ``stream_rsp_t``
+     - TREADY
+
+``mrb_train`` has the same ports without the stream, and its memory ports are
+``axi_req_t`` and ``axi_rsp_t`` with all five channels.
+
+The AXI ports have 48-bit addresses, 512-bit data and 8-bit IDs. Every read is
+an INCR burst of 64-byte beats (ARSIZE 6) of one to four beats that never
+crosses a 4 KiB boundary, with ARCACHE 4'b0011 and ARPROT, ARQOS and ARLOCK
+zero. Each port has up to 256 reads outstanding. Read data of different IDs
+may return in any order and may interleave. RREADY can be low for a bounded
+number of cycles only. Write channels of ``mrb_train`` follow the same rules
+for AW and use full strobes.
+
+Clocking and reset
+------------------
+
+There is one clock. ``rst_n`` is asserted asynchronously and released
+synchronously inside the block through a two-stage synchronizer. ``rst_n`` is
+also ARESETn of both AXI ports and of the stream, so the memory system and the
+stream sink must be reset together with the block. Reset discards every job,
+bag, lock and outstanding read.
+
+While ``rst_n`` is low, and for the two cycles after it rises, the block drives
+ARVALID, AWVALID, WVALID, RREADY, BREADY, TVALID and PREADY low and accepts no
+transfer. From the third rising edge after the release every port works. An
+APB access that starts in that cycle is served normally, and a doorbell
+written then is acted on.
+
+After reset every register holds its reset value, every table is at version 0
+with an all-zero descriptor, every queue is disabled, and no interrupt is
+asserted.
+
+Registers
+---------
+
+The register port is APB4 with 32-bit data and a 16-bit byte address. Only
+full-word accesses are supported. Reads complete with zero or one wait state.
+A write to ``COMMIT`` or ``LOCK_CMD`` waits while the engine cannot yet take
+the command. The following accesses complete with PSLVERR and have no effect
+(a read returns 0): an unmapped address, a write to a read-only register, a
+write with PSTRB other than 4'b1111, a table number at or above the number of
+tables, and a ``LOCK_CMD`` with op 0 or 3.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D524231
+   * - 0x0004
+     - ``HW_CONFIG``
+     - RO
+     - [0] variant (1 for ``mrb_train``), [15:8] tables, [23:16] queues,
+       [31:24] memory ports
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - RO
+     - [0] ``DONE_STATUS`` is not zero, [1] ``ERR_SUMMARY`` is not zero,
+       [2] ``EVENT_STATUS`` is not zero
+   * - 0x0014
+     - ``IRQ_MASK``
+     - RW
+     - [2:0] enables for ``irq_done``, ``irq_error``, ``irq_event``
+   * - 0x0018
+     - ``EVENT_STATUS``
+     - RW1C
+     - [0] a retire watermark advanced, [1] commit acknowledged, [2] lock
+       acknowledged, [3] release acknowledged
+   * - 0x001C
+     - ``DONE_STATUS``
+     - RW1C
+     - [15:0] queue q completed a job
+   * - 0x0020
+     - ``ERR_SUMMARY``
+     - RO
+     - [15:0] queue q has a nonzero ``ERR_STATUS``
+   * - 0x0100
+     - ``STAGE_BASE_LO``
+     - RW
+     - table base [31:0], bits [5:0] ignored
+   * - 0x0104
+     - ``STAGE_BASE_HI``
+     - RW
+     - [15:0] table base [47:32]
+   * - 0x0108
+     - ``STAGE_ROWS``
+     - RW
+     - number of rows
+   * - 0x010C
+     - ``STAGE_SHAPE``
+     - RW
+     - [9:0] dimension, [18:16] format
+   * - 0x0110
+     - ``STAGE_STRIDE``
+     - RW
+     - [15:0] row stride in bytes
+   * - 0x0114
+     - ``STAGE_WRITE``
+     - WO
+     - [5:0] table; copies the staging registers into its shadow descriptor
+   * - 0x0118
+     - ``COMMIT``
+     - WO
+     - [5:0] table; makes its shadow descriptor active
+   * - 0x011C
+     - ``COMMIT_STATUS``
+     - RO
+     - [0] DONE, [13:8] table of the last acknowledge
+   * - 0x0120
+     - ``COMMIT_VERSION``
+     - RO
+     - version given by the last acknowledge
+   * - 0x0140
+     - ``LOCK_ROW``
+     - RW
+     - row for the next lock command
+   * - 0x0144
+     - ``LOCK_CMD``
+     - WO
+     - [5:0] table, [9:8] op (1 lock, 2 release)
+   * - 0x0148
+     - ``LOCK_STATUS``
+     - RO
+     - [0] LOCK_ACK, [1] RELEASE_ACK, [2] BUSY
+   * - 0x0200 + 4i
+     - ``COUNTER[i]``
+     - RO
+     - free-running 32-bit event counters, see below
+
+``irq_done``, ``irq_error`` and ``irq_event`` are the AND of the
+``IRQ_STATUS`` bits and ``IRQ_MASK``, registered, and stay asserted while the
+condition holds. When a status bit is set and cleared in the same cycle, the
+set wins.
+
+.. list-table:: Queue registers, at 0x0400 + 0x40 q for queue q
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``RING_BASE_LO``
+     - RW
+     - ring base [31:0], bits [6:0] ignored
+   * - 0x04
+     - ``RING_BASE_HI``
+     - RW
+     - [15:0] ring base [47:32]
+   * - 0x08
+     - ``RING_SIZE``
+     - RW
+     - [3:0] log2 of the number of entries, 0 to 12 (larger values read back
+       as 12)
+   * - 0x0C
+     - ``DOORBELL``
+     - RW
+     - [15:0] producer index
+   * - 0x10
+     - ``CONSUMER``
+     - RO
+     - [15:0] consumer index
+   * - 0x14
+     - ``CONFIG``
+     - RW
+     - [0] enable, [1] pause, [3:2] priority (3 is the highest), [15:8]
+       weight (0 counts as 1), [23:16] cap on bags in flight (0 means 128)
+   * - 0x18
+     - ``CPL_COUNT``
+     - RO
+     - jobs completed, wraps
+   * - 0x1C
+     - ``ERR_STATUS``
+     - RW
+     - [7:0] error code of the first failed job since the last clear; any
+       write clears it with ``ERR_BAG`` and ``ERR_TAG``
+   * - 0x20
+     - ``ERR_BAG``
+     - RO
+     - first bad bag of that job, 0xFFFFFFFF if none
+   * - 0x24
+     - ``ERR_TAG``
+     - RO
+     - tag of that job
+   * - 0x28
+     - ``CPL_BASE_LO``
+     - RW
+     - completion ring base [31:0] (``mrb_train``), bits [5:0] ignored
+   * - 0x2C
+     - ``CPL_BASE_HI``
+     - RW
+     - [15:0] completion ring base [47:32]
+
+.. list-table:: Table registers, at 0x1000 + 0x20 t for table t
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``VERSION``
+     - RO
+     - current version
+   * - 0x04
+     - ``RETIRED``
+     - RO
+     - retire watermark: every version below it is retired
+   * - 0x08 to 0x18
+     - ``BASE_LO``, ``BASE_HI``, ``ROWS``, ``SHAPE``, ``STRIDE``
+     - RO
+     - active descriptor, laid out as the staging registers
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - i
+     - Counts
+   * - 0
+     - bags dispatched
+   * - 1
+     - row requests issued
+   * - 2
+     - jobs completed
+   * - 3, 4
+     - read beats received on port 0, port 1
+   * - 5
+     - rows served from the cache
+   * - 6
+     - rows fetched from memory
+   * - 7
+     - requests merged into a row already being fetched
+   * - 8
+     - requests held by a row lock
+   * - 9
+     - commits acknowledged
+   * - 10
+     - stream beats sent
+   * - 11
+     - clock cycles
+
+Tables
+------
+
+The block serves 64 tables. A table descriptor holds the base address, the
+number of rows, the dimension, the format and the row stride. Row ``r``
+starts at ``base + r * stride``.
+
+.. list-table:: Row formats
+   :header-rows: 1
+
+   * - Code
+     - Format
+     - Element
+     - Row bytes before padding
+   * - 0
+     - FP32
+     - binary32
+     - 4 dim
+   * - 1
+     - BF16
+     - bfloat16
+     - 2 dim
+   * - 2
+     - FP16
+     - binary16
+     - 2 dim
+   * - 3
+     - INT8_RW
+     - signed 8-bit
+     - dim + 4
+   * - 4
+     - INT4_RW
+     - signed 4-bit
+     - dim / 2 + 4
+
+Elements are packed little-endian from byte 0 of the row. In INT4_RW rows
+element 2i is bits [3:0] and element 2i+1 is bits [7:4] of byte i. INT8_RW and
+INT4_RW rows carry a binary16 scale and then a binary16 bias in the four bytes
+that follow the last element. The row is padded to the stride.
+
+A descriptor is valid when the dimension is a multiple of 8 from 8 to 512, the
+format code is 0 to 4, and the stride is a multiple of 64 and at least the row
+bytes. The number of rows may be zero. Validity is checked when a job uses the
+table, not at commit.
+
+Versions and commit
+~~~~~~~~~~~~~~~~~~~
+
+Each table has an active and a shadow descriptor and a 32-bit version. Software
+writes the staging registers and ``STAGE_WRITE`` to fill the shadow, then
+writes ``COMMIT``. The commit copies the shadow to the active descriptor and
+increments the version (modulo 2^32). Within 64 cycles of the ``COMMIT`` write
+the commit is acknowledged: ``COMMIT_STATUS.DONE`` is set, ``COMMIT_VERSION``
+holds the new version and ``EVENT_STATUS[1]`` is set. A commit never waits
+for bags in flight and never stops dispatch on other tables.
+
+Every bag uses exactly one version, the one current when the bag is
+dispatched. Every bag dispatched after the acknowledge uses the new version.
+Bags dispatched before it finish on their own version. Within one queue the
+versions seen by successive bags of one table never decrease. A job whose doorbell is written
+after software has seen the acknowledge uses the new version in every bag.
+
+A version is in use while a bag that uses it is in flight. The retire
+watermark of a table (``RETIRED``) is the oldest version that is current or in
+use, and every version below it is retired. Once a version is retired the
+engine reads no more of the memory it described, so software may reuse that
+memory. Versions retire in order. Every advance of a watermark sets
+``EVENT_STATUS[0]``.
+
+Jobs
+----
+
+Rings
+~~~~~
+
+Each of the 16 queues has a ring of ``2^RING_SIZE`` job descriptors of 128
+bytes at ``RING_BASE``. The producer index (``DOORBELL``) and the consumer index
+(``CONSUMER``) are free-running 16-bit counts, and entry ``i`` is at
+``RING_BASE + (i mod 2^RING_SIZE) * 128``. Software writes descriptors and then
+the new producer index. While a queue is enabled and the indices differ, the
+engine reads the descriptor at the consumer index and then advances the
+consumer index. An entry below the consumer index may be overwritten. At most
+``2^RING_SIZE`` jobs may be pending.
+
+Jobs of one queue run in ring order. Within a queue the next job's bags are
+dispatched after every bag of the previous job. Pausing a queue stops the
+dispatch of its bags and takes effect at the next dispatch decision. Jobs
+already dispatched continue.
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+.. list-table:: Job descriptor, 128 bytes, little-endian
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0
+     - ``ctrl``
+     - [3:0] op (1 lookup, 2 gradient), [5:4] pool (0 SUM, 1 MEAN, 2 MAX,
+       3 WSUM), [6] order (0 arrival, 1 deterministic), [9:8] index range
+       policy (0 zero, 1 skip, 2 abort), [10] 64-bit indices, [11] 64-bit
+       offsets, [13:12] output format (0 FP32, 1 BF16, 2 FP16), [14]
+       optimizer (0 SGD, 1 row-wise Adagrad), [21:16] table
+   * - 4
+     - ``num_bags``
+     - number of bags, 0 to 2^20
+   * - 8
+     - ``tag``
+     - returned in the completion record
+   * - 16
+     - ``offsets``
+     - address of the offsets array
+   * - 24
+     - ``indices``
+     - address of the index array
+   * - 32
+     - ``weights``
+     - address of the weight array (WSUM and gradient jobs)
+   * - 40
+     - ``output``
+     - address of the output array (``mrb_train``)
+   * - 48, 52, 56
+     - ``lr``, ``eps``, ``seed``
+     - learning rate and epsilon (binary32) and rounding seed of a gradient
+       job
+   * - 64
+     - ``grads``
+     - address of the gradient array (gradient job)
+   * - 72
+     - ``rows``
+     - address of the segment row array (gradient job)
+   * - 80
+     - ``state``
+     - address of the Adagrad state array (gradient job)
+
+Addresses are 64-bit fields of which bits [47:0] are used. Unused fields are
+ignored. Arrays need no alignment beyond their element size.
+
+Bags
+~~~~
+
+Jobs are in CSR form. The offsets array holds ``num_bags + 1`` unsigned
+entries of 32 or 64 bits. Bag ``b`` holds the index positions ``offsets[b]``
+to ``offsets[b+1] - 1``. The first entry need not be zero. The index array holds
+signed 32-bit or 64-bit row numbers, and the weight array one binary32 weight
+per index position. A bag holds 0 to 65,535 indices.
+
+An index is out of range when it is negative or not below the number of rows
+of the version the bag uses. The job's policy decides what happens.
+
+.. list-table:: Index range policies
+   :header-rows: 1
+
+   * - Policy
+     - Effect
+   * - zero
+     - the row counts as a row of value +0.0
+   * - skip
+     - the row does not count
+   * - abort
+     - the bag is in error, the job stops with ``INDEX_RANGE``
+
+Pooling and arithmetic
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every row is converted to binary32. FP32 is taken as it is, BF16 is shifted
+into the upper half, and FP16 converts exactly. An INT8_RW or INT4_RW element
+``q`` becomes ``q * scale + bias`` with scale and bias converted to binary32.
+The product is exact, so only the addition rounds.
+
+.. list-table:: Pooling modes
+   :header-rows: 1
+
+   * - Mode
+     - Result per element
+   * - SUM
+     - sum of the rows
+   * - MEAN
+     - sum of the rows times the binary32 reciprocal of the number of rows
+       counted
+   * - MAX
+     - IEEE maximum of the rows
+   * - WSUM
+     - sum of ``weight * row``
+
+All arithmetic is IEEE 754 binary32 with round to nearest even and gradual
+underflow. Every NaN produced is the quiet NaN 0x7FC00000. MAX propagates NaN
+and takes +0.0 over -0.0. WSUM rounds the product and then adds it. MEAN
+computes the reciprocal of the count rounded to binary32, then the product
+rounded to binary32. Rows of value +0.0 from the zero policy count as rows,
+and under WSUM they contribute +0.0 whatever their weight. A bag with no row
+counted gives +0.0 in every element in every mode.
+
+In deterministic order the rows of a bag are combined strictly in index
+order, starting from the value of the first row: ``((x0 + x1) + x2) + ...``.
+The result matches the reference model bit for bit. In arrival order the rows
+are combined in the order their data returns, and each element is within
+``(P + 1) * 2^-24 * sum |x_i|`` of the exact sum, where P is the number of rows
+of the bag. MAX is exact in either order.
+
+The output format converts each element with round to nearest even. FP16
+overflows to infinity and keeps subnormals. NaN becomes 0x7FC0 in BF16 and
+0x7E00 in FP16.
+
+Output stream (mrb_infer)
+-------------------------
+
+Each bag produces one vector and each job one completion record after its
+last vector. A vector is a packet of ``ceil(dim * w / 64)`` beats, where w is 4
+bytes for FP32 and 2 for BF16 and FP16 output. Element i is in bytes ``w*i`` to
+``w*i + w - 1`` of the packet. TKEEP is all ones except on the last beat, where
+it covers the valid bytes. A completion record is a packet of one beat with
+TKEEP all ones. TLAST marks the last beat of every packet.
+
+.. list-table:: Stream sideband
+   :header-rows: 1
+
+   * - Signal
+     - Bits
+     - Meaning
+   * - TID
+     - [3:0]
+     - queue
+   * - TUSER
+     - [0]
+     - kind: 0 vector, 1 completion record
+   * - TUSER
+     - [1]
+     - error: the bag is in error (vector), the job failed (record)
+   * - TUSER
+     - [21:2]
+     - bag index within its job (vector), 0 (record)
+   * - TUSER
+     - [23:22]
+     - 0
+
+The data of a vector marked in error is undefined.
+
+Packets are never interleaved. Within one queue the packets leave in dispatch
+order: the vectors of a job in bag order, then its record, then the next job.
+The order between queues is free.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: Completion record, 64 bytes, little-endian
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Description
+   * - 0
+     - ``tag``
+     - the job's tag
+   * - 4
+     - ``error``
+     - error code, 0 for success
+   * - 5
+     - ``queue``
+     - bits [7:4]
+   * - 6
+     - ``op``
+     - bits [3:0]
+   * - 8
+     - ``ring_index``
+     - consumer index at which the descriptor was read
+   * - 12
+     - ``first_bad_bag``
+     - lowest bag index in error, 0xFFFFFFFF if none
+   * - 16
+     - ``bags_done``
+     - number of vectors output for the job
+   * - 20
+     - ``version``
+     - table version used by the job's first bag
+
+Other bytes are zero. When the record of a job is accepted, ``CPL_COUNT`` of
+its queue increments and ``DONE_STATUS`` bit q is set. A failed job also
+records its error, first bad bag and tag in ``ERR_STATUS``, ``ERR_BAG`` and
+``ERR_TAG`` unless an earlier error is still held there.
+
+Errors
+------
+
+No error needs a reset. Each failed job reports one error code and the lowest
+bad bag.
+
+.. list-table:: Error codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause and effect
+   * - 0x01
+     - ``DESC_READ``
+     - error response reading the job descriptor; no bag is dispatched
+   * - 0x02
+     - ``OFFSET_READ``
+     - error response reading offsets; dispatch stops, the first bag not
+       dispatched is reported
+   * - 0x03
+     - ``INDEX_READ``
+     - error response reading indices; the bag is in error, dispatch stops
+   * - 0x04
+     - ``WEIGHT_READ``
+     - error response reading weights; the bag is in error, dispatch stops
+   * - 0x05
+     - ``ROW_READ``
+     - SLVERR or DECERR on a row read; the bag is in error, the job continues
+   * - 0x06
+     - ``INDEX_RANGE``
+     - out-of-range index under the abort policy; the bag is in error,
+       dispatch stops
+   * - 0x07
+     - ``BAD_DESC``
+     - job descriptor field out of range (op, table, bag count, policy,
+       output format; no bag is dispatched), or the table descriptor is not
+       valid (the first bag is output in error)
+   * - 0x08
+     - ``SHAPE_CHANGE``
+     - a commit changed the table's dimension during the job; the first bag
+       on the new dimension is in error, dispatch stops
+   * - 0x09
+     - ``BAD_OFFSETS``
+     - a bag's end is below its start or it holds more than 65,535 indices;
+       that bag is not dispatched, dispatch stops
+   * - 0x0A
+     - ``OPTIM_MEM``
+     - error response on an optimizer read or write (``mrb_train``)
+   * - 0x0B
+     - ``OUT_WRITE``
+     - error response on an output write (``mrb_train``)
+
+When dispatch stops, bags dispatched before the stop complete. Those ahead
+of the bad bag are output normally, and those after it that were already
+dispatched are output in error. How many of them were dispatched depends on
+timing. A job with several errors reports the error found by the engine's
+descriptor, offset and index checks if any, otherwise ``ROW_READ``, and always
+the lowest bad bag.
+
+Row patches
+-----------
+
+Software updates single rows in place under a row lock. A row patch is this
+sequence:
+
+1. Write ``LOCK_ROW`` and write ``LOCK_CMD`` with op 1 and the table.
+2. Wait for ``LOCK_STATUS.LOCK_ACK``.
+3. Write the row in memory.
+4. Write ``LOCK_CMD`` with op 2 and the same table and row.
+5. Wait for ``LOCK_STATUS.RELEASE_ACK``.
+
+Between the lock acknowledge and the release acknowledge the engine does not
+read the row. Every row read that a bag starts after the release acknowledge
+returns the new contents. A bag that reads the row across the patch may see
+the old row or the new one, but every row read returns one of them whole. The
+lock applies to the row in every version of the table. Lookups of other rows
+continue, and only bags that need the locked row wait.
+
+A lock of a row that is already locked is acknowledged at once. A release of a
+row that is not locked is acknowledged at once. The engine holds up to 128
+locks, shared with the optimizer of ``mrb_train``, and a lock command waits
+while all are in use.
+
+Ordering
+--------
+
+.. list-table:: Requests that meet on one address or resource
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - commit and bag dispatch on one table
+     - a bag uses the version current at its dispatch; every bag dispatched
+       after the acknowledge uses the new version
+   * - two commits on one table
+     - versions are given in commit order
+   * - row patch and gathers of that row
+     - reads started before the lock acknowledge see the old row, reads
+       started after the release acknowledge see the new row, no read sees
+       part of each
+   * - optimizer update and gathers of that row (``mrb_train``)
+     - as a row patch, with the optimizer's acknowledge in place of the
+       release acknowledge
+   * - bags of one queue on the output
+     - dispatch order, then the record
+   * - bags of different queues on the output
+     - free
+   * - rows of one bag in arrival order
+     - free, within the error bound
+   * - job record and the job's vectors
+     - the record follows the job's last vector
+   * - reads of a row by two bags in flight
+     - the row may be fetched once and served to both
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Limit
+   * - tables
+     - 64
+   * - queues
+     - 16
+   * - bags per job
+     - 2^20
+   * - indices per bag
+     - 65,535
+   * - dimension
+     - 8 to 512, a multiple of 8
+   * - rows per table
+     - 2^32 - 1
+   * - ring entries
+     - 2^12 per queue
+   * - bags in flight
+     - 64 per memory port, 128 per queue
+   * - row locks
+     - 128
+
+Training variant
+----------------
+
+``mrb_train`` accepts gradient jobs (op 2) and writes its results to memory.
+
+Lookup jobs write vector b to ``output + b * S``, where S is the vector size
+rounded up to 64 bytes. The completion record of a job is written to
+``CPL_BASE + (ring_index mod 2^RING_SIZE) * 64`` after every output write of
+the job has completed, and then ``CPL_COUNT`` increments.
+
+A gradient job updates the rows of its table. The driver groups the uses of
+each row of the forward batch into segments. The offsets array holds
+``num_bags + 1`` entries over the entry arrays, and segment s names row
+``rows[s]`` (signed, 32 or 64 bits as the index width). Entry k of a segment
+names a forward bag ``indices[k]`` and a weight ``weights[k]`` (1, the WSUM
+weight, or 1/n for MEAN). Gradient vector b is binary32 of the table's
+dimension at ``grads + b * 4 * dim``, rounded up to 64 bytes per vector. A
+segment may hold any number of entries up to 2^36, so every row of a batch is
+one segment and gets one update.
+
+The accumulated gradient ``g`` of a segment is the WSUM of its entries in
+entry order, bit exact. A segment whose row is out of range of the version the
+segment uses is never locked or written. Under the skip and zero policies it
+is skipped, and under abort the job stops with ``INDEX_RANGE``. Gradient jobs
+reject MAX pooling and INT8_RW or INT4_RW tables with ``BAD_DESC``.
+
+SGD computes ``w = w - lr * g``. Row-wise Adagrad keeps one binary32 state
+word per row at ``state + 4 * row`` and computes ``G = G + mean(g^2)`` and
+``w = w - lr * g / (sqrt(G) + eps)``, with ``mean(g^2)`` summed in element
+order and multiplied by the rounded reciprocal of the dimension, one correctly
+rounded square root and one correctly rounded divide per row. FP16 rows round
+to nearest even. BF16 rows round stochastically with a 32-bit LFSR seeded from
+the job seed, the row and the element index, so the result does not depend on
+timing. Each update locks its row as a row patch does, and the job's record
+is written after its last row is unlocked.
