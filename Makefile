@@ -1,0 +1,58 @@
+VARIANT ?= infer
+SEED ?= 1
+TEST ?=
+JOBS ?= $(shell nproc)
+
+TOP := mrb_$(VARIANT)
+FILELIST := rtl/$(TOP).f
+BUILD := build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+VARIANTS := infer
+
+.PHONY: all lint lint-verilator lint-slang lint-header elab test model clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-header
+
+lint-header:
+	@echo "lint: register header"
+	@gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -Isw sw/mrb_regs_check.c
+
+lint-verilator:
+	@for variant in $(VARIANTS); do \
+	  echo "lint: verilator mrb_$$variant"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mrb_$$variant.f --top-module mrb_$$variant || exit 1; \
+	done
+
+lint-slang:
+	@for variant in $(VARIANTS); do \
+	  echo "lint: slang mrb_$$variant"; \
+	  $(SLANG) -q -f rtl/mrb_$$variant.f --top mrb_$$variant --error-limit 20 -Werror || exit 1; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for variant in $(VARIANTS); do \
+	  echo "elab: yosys mrb_$$variant"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/mrb_$$variant.log -p "read_slang -f rtl/mrb_$$variant.f --top mrb_$$variant; tcl syn/elab.tcl" || exit 1; \
+	done
+
+test:
+	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
+
+model:
+	@mkdir -p $(BUILD)/model
+	@for model in formal/murphi/*.m; do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$name"; \
+	  rumur --output $(BUILD)/model/$$name.c $$model || exit 1; \
+	  gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$name || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+# Builds and runs the unit and top-level tests listed in dv/tests and prints one result line per test.
+set -u
+
+variant=${VARIANT:-infer}
+seed=${SEED:-1}
+only=${TEST:-}
+jobs=${JOBS:-4}
+build=${BUILD:-build}
+top=mrb_${variant}
+results=$build/test/results
+logs=$build/test/logs
+mkdir -p "$results" "$logs"
+rm -f "$results"/*
+
+vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
+  -j "$jobs" rtl/lint.vlt -f "rtl/$top.f")
+
+build_unit() {
+  local name=$1; shift
+  local dir=$build/unit/$name
+  mkdir -p "$dir"
+  verilator "${vflags[@]}" "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
+}
+
+run_one() {
+  local name=$1 binary=$2 test_seed=$3; shift 3
+  local log=$logs/${name}_$test_seed.log
+  if [ ! -x "$binary" ]; then
+    echo "FAIL $name seed=$test_seed: no binary (see $logs/build_*.log)" >"$results/${name}_$test_seed"
+    return
+  fi
+  timeout 900 "$binary" +verilator+rand+reset+2 +verilator+seed+"$test_seed" +seed="$test_seed" "$@" >"$log" 2>&1
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "^PASS" "$log"; then
+    echo "PASS $name seed=$test_seed" >"$results/${name}_$test_seed"
+  else
+    local reason
+    reason=$(grep -m1 -E "^FAIL|Assertion failed|%Error" "$log" | cut -c1-200)
+    [ $status -eq 124 ] && reason="time-out"
+    echo "FAIL $name seed=$test_seed: exit $status ${reason:-no PASS line}" >"$results/${name}_$test_seed"
+  fi
+}
+
+selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
+
+# unit tests: name and extra sources per line
+while read -r name sources; do
+  case "$name" in ''|\#*) continue ;; esac
+  selected "$name" || continue
+  # shellcheck disable=SC2086
+  build_unit "$name" $sources || true
+  run_one "$name" "$build/unit/$name/obj/V$name" "$seed" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
+done < dv/tests/units.list
+
+# top-level tests: name and seed per line
+tops=$(grep -vE '^\s*(#|$)' "dv/tests/$variant.list" 2>/dev/null || true)
+if [ -n "$tops" ]; then
+  tb=tb_$top
+  if [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
+    mkdir -p "$build/unit/$tb"
+    # shellcheck disable=SC2046
+    verilator "${vflags[@]}" $(cat dv/tb/sources.f) --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
+      >"$logs/build_$tb.log" 2>&1 || true
+  fi
+  while read -r name test_seed args; do
+    selected "$name" || continue
+    [ -n "$only" ] && test_seed=$seed
+    # shellcheck disable=SC2086
+    run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" $args &
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
+  done <<<"$tops"
+fi
+wait
+
+# summary, with the failures the README lists as known
+passed=0 failed=0 known=0
+for result in "$results"/*; do
+  [ -e "$result" ] || continue
+  line=$(cat "$result")
+  name=$(echo "$line" | awk '{print $2}')
+  if [[ $line == PASS* ]]; then
+    passed=$((passed + 1))
+    echo "$line"
+  elif grep -qx "$name" dv/tests/known_failures.list 2>/dev/null; then
+    known=$((known + 1))
+    echo "KNOWN $line"
+  else
+    failed=$((failed + 1))
+    echo "$line"
+  fi
+done
+total=$((passed + failed + known))
+if [ "$total" -eq 0 ]; then
+  echo "no test ran"
+  exit 1
+fi
+echo "known failures (listed in the README): $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
