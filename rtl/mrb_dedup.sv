@@ -19,10 +19,257 @@ module mrb_dedup
     output logic [NumPorts-1:0] merge_event
 );
 
-  assign req_ready = '0;
-  assign lookup_valid = '0;
-  assign lookup = '0;
-  assign lookup_replay = '0;
-  assign merge_event = '0;
+  // Each pipe keeps its own follower store, so followers parked behind a
+  // stalled pool never take space from the other pipe.
+  localparam int unsigned Entries = Cfg.dedup_entries;
+  localparam int unsigned EntryWidth = $clog2(Entries);
+  localparam int unsigned Followers = 64;
+  localparam int unsigned FollowerWidth = $clog2(Followers);
+
+  typedef logic [FollowerWidth-1:0] follower_t;
+
+  typedef struct packed {
+    table_t   table_id;
+    version_t version;
+    row_t     row;
+  } key_t;
+
+  typedef struct packed {
+    logic      present;
+    follower_t head;
+    follower_t tail;
+  } list_t;
+
+  typedef struct packed {
+    logic valid;
+    key_t key;
+    list_t [NumPorts-1:0] list;
+  } window_t;
+
+  window_t [Entries-1:0] window_q;
+  logic [Entries-1:0] done_now;
+
+  // per pipe
+  logic [NumPorts-1:0] in_valid_q;
+  row_req_t [NumPorts-1:0] in_q;
+  key_t [NumPorts-1:0] in_key;
+  logic [NumPorts-1:0] match_any;
+  fill_idx_t [NumPorts-1:0] match_idx;
+  logic [NumPorts-1:0] in_follow;
+  logic [NumPorts-1:0] in_pass;
+  logic [NumPorts-1:0][Followers-1:0] free_q;
+  logic [NumPorts-1:0] free_any;
+  follower_t [NumPorts-1:0] free_pick;
+  logic [NumPorts-1:0][Followers-1:0][FollowerWidth-1:0] next_q;
+  logic [NumPorts-1:0] chain_valid_q;
+  follower_t [NumPorts-1:0] chain_head_q;
+  follower_t [NumPorts-1:0] chain_tail_q;
+  logic [NumPorts-1:0] replay_read;
+  logic [NumPorts-1:0] replay_valid_q;
+  logic [NumPorts-1:0] out_load;
+  logic [NumPorts-1:0] out_valid_q;
+  row_req_t [NumPorts-1:0] out_q;
+  logic [NumPorts-1:0] out_replay_q;
+  row_req_t [NumPorts-1:0] ram_rdata;
+  logic [NumPorts-1:0] join_valid;
+  follower_t [NumPorts-1:0] join_head;
+  follower_t [NumPorts-1:0] join_tail;
+  logic [NumPorts-1:0] join_link;
+  follower_t [NumPorts-1:0] join_link_from;
+  follower_t [NumPorts-1:0] join_link_to;
+  logic [NumPorts-1:0] chain_last;
+
+
+  always_comb begin
+    done_now = '0;
+    for (int l = 0; l < NumPorts; l++) begin
+      if (fill_done_valid[l]) done_now[EntryWidth'(fill_done[l].fill_idx)] = 1'b1;
+    end
+  end
+
+  // window match, entries ending this cycle excluded
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      in_key[p] = '{table_id: in_q[p].table_id, version: in_q[p].version, row: in_q[p].row};
+      match_any[p] = 1'b0;
+      match_idx[p] = '0;
+      for (int e = Entries - 1; e >= 0; e--) begin
+        if (window_q[e].valid && !done_now[e] && window_q[e].key == in_key[p]) begin
+          match_any[p] = 1'b1;
+          match_idx[p] = fill_idx_t'(e);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      free_any[p]  = free_q[p] != '0;
+      free_pick[p] = '0;
+      for (int f = Followers - 1; f >= 0; f--) begin
+        if (free_q[p][f]) free_pick[p] = follower_t'(f);
+      end
+    end
+  end
+
+  // replays take the store port and the output ahead of new requests
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      out_load[p] = !out_valid_q[p] || lookup_ready[p];
+      replay_read[p] = chain_valid_q[p] && (!replay_valid_q[p] || out_load[p]);
+      in_follow[p] = in_valid_q[p] && match_any[p] && free_any[p] && !replay_read[p];
+      in_pass[p] = in_valid_q[p] && !match_any[p] && out_load[p] && !replay_valid_q[p];
+      req_ready[p] = !in_valid_q[p] || in_follow[p] || in_pass[p];
+      lookup_valid[p] = out_valid_q[p];
+      lookup[p] = out_q[p];
+      lookup_replay[p] = out_replay_q[p];
+      merge_event[p] = in_follow[p];
+    end
+  end
+
+  // lists released by fill_done, joined into one piece per pipe
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      list_t first;
+      list_t second;
+      first = fill_done_valid[0] ? window_q[fill_done[0].fill_idx].list[p] : '0;
+      second = fill_done_valid[1] ? window_q[fill_done[1].fill_idx].list[p] : '0;
+      join_valid[p] = first.present || second.present;
+      join_head[p] = first.present ? first.head : second.head;
+      join_tail[p] = second.present ? second.tail : first.tail;
+      join_link[p] = first.present && second.present;
+      join_link_from[p] = first.tail;
+      join_link_to[p] = second.head;
+      chain_last[p] = replay_read[p] && chain_head_q[p] == chain_tail_q[p];
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_store
+    mrb_ram_sp #(
+        .Width($bits(row_req_t)),
+        .Depth(Followers)
+    ) u_store (
+        .clk   (clk),
+        .enable(replay_read[p] || in_follow[p]),
+        .write (in_follow[p]),
+        .addr  (in_follow[p] ? free_pick[p] : chain_head_q[p]),
+        .wdata (in_q[p]),
+        .rdata (ram_rdata[p])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= '0;
+      in_q <= '0;
+      out_valid_q <= '0;
+      out_q <= '0;
+      out_replay_q <= '0;
+      replay_valid_q <= '0;
+      free_q <= '1;
+      next_q <= '0;
+      chain_valid_q <= '0;
+      chain_head_q <= '0;
+      chain_tail_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (req_ready[p]) begin
+          in_valid_q[p] <= req_valid[p];
+          if (req_valid[p]) in_q[p] <= req[p];
+        end
+
+        if (out_load[p]) begin
+          out_valid_q[p] <= replay_valid_q[p] || in_pass[p];
+          if (replay_valid_q[p]) begin
+            out_q[p] <= ram_rdata[p];
+            out_replay_q[p] <= 1'b1;
+          end else if (in_pass[p]) begin
+            out_q[p] <= in_q[p];
+            out_replay_q[p] <= 1'b0;
+          end
+        end
+        if (replay_read[p]) replay_valid_q[p] <= 1'b1;
+        else if (out_load[p]) replay_valid_q[p] <= 1'b0;
+
+        if (in_follow[p]) begin
+          free_q[p][free_pick[p]] <= 1'b0;
+          if (window_q[match_idx[p]].list[p].present) begin
+            next_q[p][window_q[match_idx[p]].list[p].tail] <= free_pick[p];
+          end
+        end
+        if (replay_read[p]) begin
+          free_q[p][chain_head_q[p]] <= 1'b1;
+          chain_head_q[p] <= next_q[p][chain_head_q[p]];
+        end
+
+        if (join_link[p]) next_q[p][join_link_from[p]] <= join_link_to[p];
+        if (chain_last[p] || !chain_valid_q[p]) begin
+          chain_valid_q[p] <= join_valid[p];
+          if (join_valid[p]) begin
+            chain_head_q[p] <= join_head[p];
+            chain_tail_q[p] <= join_tail[p];
+          end
+        end else if (join_valid[p]) begin
+          next_q[p][chain_tail_q[p]] <= join_head[p];
+          chain_tail_q[p] <= join_tail[p];
+        end
+      end
+    end
+  end
+
+  // window entries follow the cache's fill records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (in_follow[p]) begin
+          window_q[match_idx[p]].list[p].present <= 1'b1;
+          window_q[match_idx[p]].list[p].tail <= free_pick[p];
+          if (!window_q[match_idx[p]].list[p].present) begin
+            window_q[match_idx[p]].list[p].head <= free_pick[p];
+          end
+        end
+      end
+      for (int l = 0; l < NumPorts; l++) begin
+        if (fill_done_valid[l]) window_q[fill_done[l].fill_idx].valid <= 1'b0;
+        if (alloc_valid[l]) begin
+          window_q[alloc[l].fill_idx] <= '{
+              valid: 1'b1,
+              key: '{table_id: alloc[l].table_id, version: alloc[l].version, row: alloc[l].row},
+              list: '0
+          };
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    mrb_dedup_lookup_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[p] && !lookup_ready[p] |=> lookup_valid[p] && $stable(
+        lookup[p]
+    ) && $stable(
+        lookup_replay[p]
+    ));
+    mrb_dedup_req_known :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> !$isunknown(req[p]));
+    mrb_dedup_alloc_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[p] |-> 32'(alloc[p].fill_idx) < Entries && !window_q[alloc[p].fill_idx].valid);
+    mrb_dedup_done_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_done_valid[p] |-> window_q[fill_done[p].fill_idx].valid);
+    mrb_dedup_one_path :
+    assert property (@(posedge clk) disable iff (!rst_n) !(in_follow[p] && in_pass[p]));
+  end
+  mrb_dedup_done_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_done_valid[0] && fill_done_valid[1] |-> fill_done[0].fill_idx != fill_done[1].fill_idx);
+  mrb_dedup_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[0] && alloc_valid[1] |-> alloc[0].fill_idx != alloc[1].fill_idx);
+`endif
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/mrb_pkg.sv
+rtl/mrb_cache_pkg.sv
 rtl/mrb_rst_sync.sv
 rtl/mrb_fifo.sv
 rtl/mrb_ram_sp.sv
@@ -10,6 +11,12 @@ rtl/mrb_fetch.sv
 rtl/mrb_tblver.sv
 rtl/mrb_rowlock.sv
 rtl/mrb_dedup.sv
+rtl/mrb_cache_tags.sv
+rtl/mrb_cache_mshr.sv
+rtl/mrb_cache_data.sv
+rtl/mrb_cache_reader.sv
+rtl/mrb_cache_pipe.sv
+rtl/mrb_cache_inval.sv
 rtl/mrb_cache.sv
 rtl/mrb_axim.sv
 rtl/mrb_dequant.sv

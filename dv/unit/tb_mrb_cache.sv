@@ -1,0 +1,656 @@
+module tb_mrb_cache;
+  import mrb_pkg::*;
+
+  // a small cache so that hot rows collide, evict and merge
+  localparam mrb_cfg_t Cfg = '{
+      num_tables: 64,
+      num_queues: 16,
+      read_ids: 256,
+      max_burst_beats: 4,
+      slots_per_pipe: 64,
+      queue_slot_cap: 128,
+      window_rows: 64,
+      window_beats: 256,
+      dedup_entries: 16,
+      cache_sets: 32,
+      cache_ways: 8,
+      cache_banks: 8,
+      mshrs: 16,
+      miss_filter: 4,
+      row_locks: 128,
+      hold_entries: 160,
+      count_entries: 192,
+      index_chunks: 256,
+      input_fifo_beats: 16
+  };
+
+  localparam int unsigned Tables = 4;
+  localparam int unsigned Rows = 48;
+  localparam int unsigned HotRows = 3;
+  localparam int unsigned Versions = 256;
+  localparam int unsigned MaxOutstanding = 48;
+  localparam int unsigned TargetRequests = 150000;
+  localparam int unsigned CycleLimit = 1_500_000;
+  localparam int unsigned HangLimit = 20_000;
+  localparam version_t FirstVersion = 32'hffff_fff0;
+
+  typedef struct {
+    int       id;
+    int       pipe;
+    table_t   table_id;
+    version_t version;
+    row_t     row;
+    row_fmt_e fmt;
+    dim_t     dim;
+    int       gen;
+    int       seen_gen;
+    row_req_t req;
+    int       next_beat;
+    bit       error;
+  } request_t;
+
+  typedef struct {
+    int        id;
+    bit        fill;
+    fill_idx_t fill_idx;
+    addr_t     addr;
+    int        gen;
+    row_fmt_e  fmt;
+    dim_t      dim;
+    int        order[$];
+    int        sent;
+    longint    due;
+    int        error_at;
+  } response_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic [NumPorts-1:0] req_valid;
+  row_req_t [NumPorts-1:0] req;
+  logic [NumPorts-1:0] req_ready;
+  logic [NumPorts-1:0] lookup_valid;
+  row_req_t [NumPorts-1:0] lookup;
+  logic [NumPorts-1:0] lookup_replay;
+  logic [NumPorts-1:0] lookup_ready;
+  logic [NumPorts-1:0] alloc_valid;
+  dedup_alloc_t [NumPorts-1:0] alloc;
+  logic [NumPorts-1:0] fill_done_valid;
+  fill_done_t [NumPorts-1:0] fill_done;
+  logic [NumPorts-1:0] merge_event;
+  logic [NumPorts-1:0] miss_valid;
+  mem_req_t [NumPorts-1:0] miss;
+  logic [NumPorts-1:0] miss_ready;
+  logic [NumPorts-1:0] fill_valid;
+  fill_beat_t [NumPorts-1:0] fill;
+  logic [NumPorts-1:0] hit_valid;
+  pipe_beat_t [NumPorts-1:0] hit;
+  logic [NumPorts-1:0] hit_ready;
+  logic inval_valid;
+  row_inval_t inval;
+  logic inval_ready;
+  logic inval_done;
+  table_t [NumPorts-1:0] mark_table;
+  version_t [NumPorts-1:0] mark_version;
+  logic [NumPorts-1:0] hit_event;
+  logic [NumPorts-1:0] miss_event;
+
+  mrb_dedup #(
+      .Cfg(Cfg)
+  ) u_dedup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (req_valid),
+      .req            (req),
+      .req_ready      (req_ready),
+      .lookup_valid   (lookup_valid),
+      .lookup         (lookup),
+      .lookup_replay  (lookup_replay),
+      .lookup_ready   (lookup_ready),
+      .alloc_valid    (alloc_valid),
+      .alloc          (alloc),
+      .fill_done_valid(fill_done_valid),
+      .fill_done      (fill_done),
+      .merge_event    (merge_event)
+  );
+
+  mrb_cache #(
+      .Cfg(Cfg)
+  ) u_cache (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_valid   (lookup_valid),
+      .lookup         (lookup),
+      .lookup_replay  (lookup_replay),
+      .lookup_ready   (lookup_ready),
+      .alloc_valid    (alloc_valid),
+      .alloc          (alloc),
+      .fill_done_valid(fill_done_valid),
+      .fill_done      (fill_done),
+      .miss_valid     (miss_valid),
+      .miss           (miss),
+      .miss_ready     (miss_ready),
+      .fill_valid     (fill_valid),
+      .fill           (fill),
+      .hit_valid      (hit_valid),
+      .hit            (hit),
+      .hit_ready      (hit_ready),
+      .inval_valid    (inval_valid),
+      .inval          (inval),
+      .inval_ready    (inval_ready),
+      .inval_done     (inval_done),
+      .mark_table     (mark_table),
+      .mark_version   (mark_version),
+      .hit_event      (hit_event),
+      .miss_event     (miss_event)
+  );
+
+  // table model
+  version_t current[Tables];
+  version_t watermark[Tables];
+  int live[Tables][Versions];
+  row_fmt_e desc_fmt[Tables][Versions];
+  dim_t desc_dim[Tables][Versions];
+  int gen[Tables][Rows];
+  int busy[Tables][Rows];
+  bit locked[Tables][Rows];
+
+  // requests and memory
+  request_t pending[int];
+  response_t responses[NumPorts][$];
+  int next_seq[NumPorts];
+  int outstanding[NumPorts];
+  int stall[NumPorts];
+  longint cycle;
+  longint last_progress;
+  int completed;
+  int resets_done;
+
+  // invalidation driver
+  typedef enum {
+    PatchIdle,
+    PatchWait,
+    PatchSend,
+    PatchDone
+  } patch_state_e;
+  patch_state_e patch_state;
+  table_t patch_table;
+  int patch_row;
+  bit patch_early;
+
+  // coverage counters
+  int count_hits;
+  int count_misses;
+  int count_fills;
+  int count_followers;
+  int count_replays;
+  int count_dropped;
+  int count_patches;
+  int count_commits;
+  int count_errors;
+  int count_merged;
+
+  int seed;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_mark
+    assign mark_version[p] = watermark[mark_table[p]%Tables];
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  function automatic int vindex(table_t t, version_t v);
+    return int'((v - FirstVersion) % Versions);
+  endfunction
+
+  function automatic logic [31:0] mix(logic [31:0] a, logic [31:0] b);
+    logic [31:0] x;
+    x = a ^ (b * 32'h9e37_79b9);
+    x = x ^ (x >> 16);
+    x = x * 32'h7feb_352d;
+    x = x ^ (x >> 15);
+    x = x * 32'h846c_a68b;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic data_t beat_content(addr_t addr, int g);
+    data_t d;
+    for (int w = 0; w < 16; w++) begin
+      d[w*32+:32] = mix(addr[31:0] ^ {addr[47:32], 16'h0}, 32'(g * 131 + w + 1));
+    end
+    return d;
+  endfunction
+
+  function automatic int stride_of(row_fmt_e fmt, dim_t dim);
+    return ((int'(row_bytes(fmt, dim)) + 63) / 64) * 64;
+  endfunction
+
+  function automatic addr_t row_addr(table_t t, version_t v, int r, row_fmt_e fmt, dim_t dim);
+    return (addr_t'(t) << 40) | (addr_t'(vindex(t, v)) << 30) | addr_t'(r * stride_of(fmt, dim));
+  endfunction
+
+  function automatic logic [31:0] scale_bias(addr_t addr, int g, row_fmt_e fmt, dim_t dim);
+    int bytes;
+    data_t d;
+    bytes = int'(row_data_bytes(fmt, dim));
+    d = beat_content(addr + addr_t'((bytes / 64) * 64), g);
+    return d[(bytes%64)*8+:32];
+  endfunction
+
+  task automatic fail(string reason);
+    $display("FAIL tb_mrb_cache: %s", reason);
+    $fatal(1);
+  endtask
+
+  function automatic row_fmt_e random_fmt();
+    return row_fmt_e'($urandom_range(0, 4));
+  endfunction
+
+  function automatic dim_t random_dim();
+    int pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 5) return dim_t'(8 * $urandom_range(1, 8));
+    if (pick < 8) return dim_t'(8 * $urandom_range(9, 32));
+    return dim_t'(8 * $urandom_range(33, 64));
+  endfunction
+
+  task automatic model_reset();
+    pending.delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      responses[p].delete();
+      outstanding[p] = 0;
+      stall[p] = 0;
+    end
+    for (int t = 0; t < Tables; t++) begin
+      for (int v = 0; v < Versions; v++) live[t][v] = 0;
+      for (int r = 0; r < Rows; r++) begin
+        busy[t][r]   = 0;
+        locked[t][r] = 1'b0;
+      end
+    end
+    patch_state = PatchIdle;
+  endtask
+
+  // a new request for pipe p, biased to a few hot rows per table
+  function automatic request_t make_request(int p);
+    request_t q;
+    int tries;
+    q.pipe = p;
+    tries  = 0;
+    do begin
+      q.table_id = table_t'($urandom_range(0, Tables - 1));
+      q.row = $urandom_range(0, 99) < 60 ? row_t'($urandom_range(0, HotRows - 1)) :
+          row_t'($urandom_range(0, Rows - 1));
+      tries++;
+    end while (locked[q.table_id][q.row] && tries < 100);
+    q.version = current[q.table_id];
+    q.fmt = desc_fmt[q.table_id][vindex(q.table_id, q.version)];
+    q.dim = desc_dim[q.table_id][vindex(q.table_id, q.version)];
+    q.gen = gen[q.table_id][q.row];
+    q.seen_gen = -1;
+    q.id = p * 65536 + next_seq[p];
+    q.next_beat = 0;
+    q.error = 1'b0;
+    q.req.slot = slot_t'($urandom_range(0, 63));
+    q.req.seq = seq_t'(next_seq[p]);
+    q.req.table_id = q.table_id;
+    q.req.version = q.version;
+    q.req.row = q.row;
+    q.req.addr = row_addr(q.table_id, q.version, int'(q.row), q.fmt, q.dim);
+    q.req.fmt = q.fmt;
+    q.req.dim = q.dim;
+    q.req.beats = row_data_beats(q.fmt, q.dim);
+    q.req.weight = $urandom();
+    q.req.reserved = 1'b0;
+    q.req.epoch = 1'($urandom_range(0, 1));
+    return q;
+  endfunction
+
+  task automatic check_beat(int p, pipe_beat_t beat, bit cached);
+    int id;
+    request_t q;
+    data_t expect_data;
+    logic [31:0] expect_sb;
+    id = p * 65536 + int'(beat.seq);
+    if (!pending.exists(id)) fail($sformatf("pipe %0d beat for unknown seq %0d", p, beat.seq));
+    q = pending[id];
+    if (beat.slot != q.req.slot) fail($sformatf("seq %0d slot mismatch", beat.seq));
+    if (int'(beat.beat) != q.next_beat) begin
+      fail($sformatf("seq %0d beat %0d, expected %0d", beat.seq, beat.beat, q.next_beat));
+    end
+    if (beat.weight != q.req.weight || beat.epoch != q.req.epoch) begin
+      fail($sformatf("seq %0d weight or epoch mismatch", beat.seq));
+    end
+    if (beat.last != (q.next_beat == int'(q.req.beats) - 1))
+      fail($sformatf("seq %0d last flag", beat.seq));
+    if (beat.cached != cached) fail($sformatf("seq %0d cached flag", beat.seq));
+    if (cached && beat.error) fail($sformatf("seq %0d error on a hit", beat.seq));
+    if (!beat.error) begin
+      // a row patched while the request was in flight may be seen whole in
+      // either version, never mixed
+      if (q.seen_gen < 0) begin
+        for (int g = q.gen; g <= gen[q.table_id][q.row]; g++) begin
+          if (beat.data == beat_content(q.req.addr + addr_t'(64 * q.next_beat), g)) q.seen_gen = g;
+        end
+        if (q.seen_gen < 0) q.seen_gen = q.gen;
+      end
+      expect_data = beat_content(q.req.addr + addr_t'(64 * q.next_beat), q.seen_gen);
+      if (beat.data != expect_data) begin
+        fail($sformatf(
+             "pipe %0d seq %0d t%0d v%0h r%0d beat %0d data mismatch (cached %0d)",
+             p,
+             beat.seq,
+             q.table_id,
+             q.version,
+             q.row,
+             beat.beat,
+             cached
+             ));
+      end
+      expect_sb = fmt_is_quant(q.fmt) ? scale_bias(q.req.addr, q.seen_gen, q.fmt, q.dim) : 32'h0;
+      if ({beat.bias, beat.scale} != expect_sb) begin
+        fail($sformatf("seq %0d scale or bias mismatch (cached %0d)", beat.seq, cached));
+      end
+    end
+    q.next_beat++;
+    last_progress = cycle;
+    if (beat.last) begin
+      pending.delete(id);
+      outstanding[p]--;
+      live[q.table_id][vindex(q.table_id, q.version)]--;
+      busy[q.table_id][q.row]--;
+      completed++;
+    end else begin
+      pending[id] = q;
+    end
+  endtask
+
+  task automatic accept_miss(int p, mem_req_t m);
+    int id;
+    request_t q;
+    response_t r;
+    int sb;
+    id = p * 65536 + int'(m.seq);
+    if (!pending.exists(id)) fail($sformatf("pipe %0d miss for unknown seq %0d", p, m.seq));
+    q = pending[id];
+    if (m.addr != q.req.addr || m.fmt != q.fmt || m.dim != q.dim || m.beats != q.req.beats ||
+        !m.deliver || m.slot != q.req.slot || m.weight != q.req.weight || m.epoch != q.req.epoch) begin
+      fail($sformatf("pipe %0d seq %0d miss request fields", p, m.seq));
+    end
+    if (m.fill && 32'(m.fill_idx) >= Cfg.dedup_entries) fail("fill index out of range");
+    r.id = id;
+    r.fill = m.fill;
+    r.fill_idx = m.fill_idx;
+    r.addr = m.addr;
+    r.gen = gen[q.table_id][q.row];
+    r.fmt = m.fmt;
+    r.dim = m.dim;
+    r.sent = 0;
+    r.due = cycle + longint'($urandom_range(4, 80));
+    r.error_at = $urandom_range(0, 99) < 3 ? $urandom_range(0, int'(m.beats) - 1) : -1;
+    r.order.delete();
+    if (fmt_is_quant(m.fmt)) begin
+      sb = int'(row_data_bytes(m.fmt, m.dim)) / 64;
+      r.order.push_back(sb);
+    end
+    for (int b = 0; b < int'(m.beats); b++) r.order.push_back(b);
+    responses[p].push_back(r);
+    if (m.fill) count_fills++;
+  endtask
+
+  // one beat per port per cycle, requests interleaved at random
+  task automatic memory_cycle();
+    for (int p = 0; p < NumPorts; p++) begin
+      int ready_idx[$];
+      fill_valid[p] <= 1'b0;
+      for (int i = 0; i < responses[p].size(); i++) begin
+        if (responses[p][i].due <= cycle) ready_idx.push_back(i);
+      end
+      if (ready_idx.size() != 0 && $urandom_range(0, 9) < 9) begin
+        int i;
+        int b;
+        bit last;
+        bit err;
+        data_t d;
+        response_t r;
+        i = ready_idx[$urandom_range(0, ready_idx.size()-1)];
+        r = responses[p][i];
+        b = r.order[r.sent];
+        last = r.sent == r.order.size() - 1;
+        err = r.error_at >= 0 && b == r.error_at;
+        d = beat_content(r.addr + addr_t'(64 * b), r.gen);
+        if (r.fill) begin
+          fill_valid[p] <= 1'b1;
+          fill[p] <= '{
+              fill_idx: r.fill_idx,
+              beat: beat_idx_t'(b),
+              last: last,
+              error: err,
+              data: d
+          };
+        end
+        if (!(fmt_is_quant(r.fmt) && r.sent == 0)) begin
+          pipe_beat_t pb;
+          logic [31:0] sbv;
+          sbv = fmt_is_quant(r.fmt) ? scale_bias(r.addr, r.gen, r.fmt, r.dim) : 32'h0;
+          pb.slot = pending[r.id].req.slot;
+          pb.seq = pending[r.id].req.seq;
+          pb.beat = beat_idx_t'(b);
+          pb.last = b == int'(pending[r.id].req.beats) - 1;
+          pb.error = err || pending[r.id].error;
+          pb.weight = pending[r.id].req.weight;
+          pb.scale = sbv[15:0];
+          pb.bias = sbv[31:16];
+          pb.epoch = pending[r.id].req.epoch;
+          pb.cached = 1'b0;
+          pb.data = d;
+          if (err) begin
+            request_t q;
+            q = pending[r.id];
+            q.error = 1'b1;
+            pending[r.id] = q;
+            count_errors++;
+          end
+          check_beat(p, pb, 1'b0);
+        end
+        r.sent++;
+        if (last) responses[p].delete(i);
+        else responses[p][i] = r;
+      end
+    end
+  endtask
+
+  task automatic advance_watermarks();
+    for (int t = 0; t < Tables; t++) begin
+      if (watermark[t] != current[t] && live[t][vindex(table_t'(t), watermark[t])] == 0) begin
+        watermark[t] = watermark[t] + 1;
+      end
+    end
+  endtask
+
+  task automatic patch_cycle();
+    case (patch_state)
+      PatchIdle: begin
+        if ($urandom_range(0, 599) == 0) begin
+          patch_table = table_t'($urandom_range(0, Tables - 1));
+          patch_row = $urandom_range(0, 99) < 70 ? $urandom_range(0, HotRows - 1) :
+              $urandom_range(0, Rows - 1);
+          patch_early = $urandom_range(0, 9) < 3;
+          // an early patch aims at a row whose allocating fill is still on its way
+          if (patch_early) begin
+            for (int p = 0; p < NumPorts; p++) begin
+              foreach (responses[p][i]) begin
+                if (responses[p][i].fill && pending.exists(responses[p][i].id)) begin
+                  patch_table = pending[responses[p][i].id].table_id;
+                  patch_row   = int'(pending[responses[p][i].id].row);
+                end
+              end
+            end
+          end
+          locked[patch_table][patch_row] = 1'b1;
+          patch_state = PatchWait;
+        end
+      end
+      PatchWait: begin
+        if (busy[patch_table][patch_row] == 0 || patch_early) begin
+          gen[patch_table][patch_row]++;
+          inval_valid <= 1'b1;
+          inval <= '{table_id: patch_table, row: row_t'(patch_row)};
+          patch_state = PatchSend;
+        end
+      end
+      PatchSend: begin
+        if (inval_valid && inval_ready) begin
+          inval_valid <= 1'b0;
+          patch_state = PatchDone;
+        end
+      end
+      default: begin
+        if (inval_done) begin
+          locked[patch_table][patch_row] = 1'b0;
+          count_patches++;
+          patch_state = PatchIdle;
+        end
+      end
+    endcase
+  endtask
+
+  task automatic drive_requests(bit allow);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (req_valid[p] && req_ready[p]) req_valid[p] <= 1'b0;
+      if ((!req_valid[p] || req_ready[p]) && allow && outstanding[p] < MaxOutstanding &&
+          $urandom_range(
+              0, 9
+          ) < 8) begin
+        request_t q;
+        q = make_request(p);
+        if (!locked[q.table_id][q.row]) begin
+          pending[q.id] = q;
+          next_seq[p]   = (next_seq[p] + 1) % 65536;
+          outstanding[p]++;
+          live[q.table_id][vindex(q.table_id, q.version)]++;
+          busy[q.table_id][q.row]++;
+          req_valid[p] <= 1'b1;
+          req[p] <= q.req;
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_ready();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (stall[p] > 0) begin
+        stall[p]--;
+        hit_ready[p] <= 1'b0;
+      end else if ($urandom_range(0, 199) == 0) begin
+        stall[p] = $urandom_range(20, 300);
+        hit_ready[p] <= 1'b0;
+      end else begin
+        hit_ready[p] <= $urandom_range(0, 9) < 7;
+      end
+      miss_ready[p] <= $urandom_range(0, 9) < 8;
+    end
+  endtask
+
+  task automatic commit_cycle();
+    if ($urandom_range(0, 399) == 0) begin
+      int t;
+      t = $urandom_range(0, Tables - 1);
+      if (vindex(table_t'(t), current[t] + 1) != vindex(table_t'(t), watermark[t])) begin
+        current[t] = current[t] + 1;
+        desc_fmt[t][vindex(table_t'(t), current[t])] = random_fmt();
+        desc_dim[t][vindex(table_t'(t), current[t])] = random_dim();
+        count_commits++;
+      end
+    end
+  endtask
+
+  // directed start, then random traffic with one reset in the middle
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    last_progress = 0;
+    completed = 0;
+    resets_done = 0;
+    for (int t = 0; t < Tables; t++) begin
+      current[t]   = FirstVersion + version_t'(t);
+      watermark[t] = current[t];
+      for (int v = 0; v < Versions; v++) begin
+        desc_fmt[t][v] = random_fmt();
+        desc_dim[t][v] = random_dim();
+      end
+      for (int r = 0; r < Rows; r++) gen[t][r] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) next_seq[p] = 0;
+    model_reset();
+    rst_n = 1'b0;
+    req_valid = '0;
+    req = '0;
+    miss_ready = '0;
+    fill_valid = '0;
+    fill = '0;
+    hit_ready = '0;
+    inval_valid = 1'b0;
+    inval = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (resets_done == 0 && completed >= TargetRequests / 2) begin
+        rst_n <= 1'b0;
+        req_valid <= '0;
+        fill_valid <= '0;
+        inval_valid <= 1'b0;
+        model_reset();
+        resets_done++;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        drive_requests(1'b1);
+        drive_ready();
+        continue;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (hit_valid[p] && hit_ready[p]) check_beat(p, hit[p], 1'b1);
+        if (miss_valid[p] && miss_ready[p]) accept_miss(p, miss[p]);
+        if (lookup_valid[p] && lookup_ready[p] && lookup_replay[p]) count_replays++;
+        if (merge_event[p]) count_followers++;
+        if (hit_event[p]) count_hits++;
+        if (miss_event[p]) count_misses++;
+        if (fill_done_valid[p] && !fill_done[p].installed) count_dropped++;
+      end
+      count_merged += int'(u_cache.g_pipe[0].u_pipe.decide_merge) +
+          int'(u_cache.g_pipe[1].u_pipe.decide_merge);
+      memory_cycle();
+      advance_watermarks();
+      commit_cycle();
+      patch_cycle();
+      drive_requests(completed < TargetRequests);
+      drive_ready();
+      if (completed >= TargetRequests && pending.size() == 0 && patch_state == PatchIdle) break;
+      if (cycle - last_progress > HangLimit) begin
+        fail($sformatf("no beat for %0d cycles, %0d requests pending", HangLimit, pending.size()));
+      end
+      if (cycle > CycleLimit) fail("cycle limit");
+    end
+
+    $display("tb_mrb_cache: %0d requests, %0d cycles, hits %0d, misses %0d, fills %0d, dropped %0d",
+             completed, cycle, count_hits, count_misses, count_fills, count_dropped);
+    $display(
+        "tb_mrb_cache: resets %0d, followers %0d, cache merges %0d, replays %0d, patches %0d, commits %0d, errors %0d",
+        resets_done, count_followers, count_merged, count_replays, count_patches, count_commits,
+        count_errors);
+    if (count_hits == 0 || count_fills == 0 || count_followers == 0 || count_replays == 0 ||
+        count_patches == 0 || count_merged == 0) begin
+      fail("a main path was never exercised");
+    end
+    $display("PASS tb_mrb_cache");
+    $finish;
+  end
+
+endmodule
