@@ -1,5 +1,6 @@
 module mrb_dequant
   import mrb_pkg::*;
+  import mrb_fp_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -11,8 +12,216 @@ module mrb_dequant
     input logic out_ready
 );
 
-  assign in_ready = '0;
-  assign out_valid = '0;
-  assign out = '0;
+  localparam int unsigned Lanes = LanesPerPipe;
+  localparam int unsigned ProductWidth = 19;
+  localparam int unsigned ScaleSigWidth = 11;
+  localparam int unsigned Stages = 2 + FpAddStages;
+  localparam int unsigned HalfBytes = DataBytes / 2;
+
+  typedef logic [ProductWidth-1:0] product_t;
+
+  typedef struct packed {
+    slot_t      slot;
+    seq_t       seq;
+    logic       last;
+    logic       error;
+    elem_idx_t  first_elem;
+    logic [6:0] lanes;
+    fp32_t      weight;
+  } meta_t;
+
+  // per lane after the integer product
+  typedef struct packed {
+    logic     quant;
+    fp32_t    value;
+    logic     sign;
+    product_t magnitude;
+  } lane_t;
+
+  typedef struct packed {
+    logic [4:0]     exponent;
+    logic infinite;
+    logic           nan;
+    fp32_t          bias;
+  } scale_t;
+
+  function automatic logic [4:0] leading_one(input product_t value);
+    logic [4:0] position;
+    position = '0;
+    for (int i = 0; i < ProductWidth; i++) begin
+      if (value[i]) position = 5'(i);
+    end
+    return position;
+  endfunction
+
+  logic [Stages-1:0] valid_q;
+  meta_t meta_q[Stages];
+  logic advance;
+  logic second_half_q;
+  logic take_half;
+  logic is_int4;
+
+  lane_t [Lanes-1:0] lane_d;
+  lane_t [Lanes-1:0] lane_q;
+  scale_t scale_d;
+  scale_t scale_q;
+  meta_t meta_d;
+  fp32_t [Lanes-1:0] addend_a_q;
+  fp32_t [Lanes-1:0] addend_b_q;
+  fp32_t [Lanes-1:0] addend_a_d;
+  fp32_t [Lanes-1:0] addend_b_d;
+  fp32_t [Lanes-1:0] result;
+
+  // the whole pipe stalls while its output is held
+  assign advance   = !valid_q[Stages-1] || out_ready;
+  assign is_int4   = in.fmt == FmtInt4;
+  assign take_half = in_valid && advance && is_int4;
+  assign in_ready  = advance && (!is_int4 || second_half_q);
+
+  // int4 beats leave as two halves of 64 elements
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_half_q <= 1'b0;
+    end else if (take_half) begin
+      second_half_q <= !second_half_q;
+    end
+  end
+
+  // unpack lanes and form the integer products
+  always_comb begin
+    logic        [ScaleSigWidth-1:0] scale_sig;
+    logic        [              7:0] byte_value;
+    logic        [              3:0] nibble;
+    logic        [              7:0] quant;
+    logic        [              7:0] quant_magnitude;
+    int unsigned                     byte_index;
+    scale_sig = {in.scale[14:10] != '0, in.scale[9:0]};
+
+    scale_d.exponent = in.scale[14:10] == '0 ? 5'd1 : in.scale[14:10];
+    scale_d.infinite = in.scale[14:0] == 15'h7c00;
+    scale_d.nan = in.scale[14:10] == '1 && in.scale[9:0] != '0;
+    scale_d.bias = fp16_to_fp32(in.bias);
+
+    for (int lane = 0; lane < Lanes; lane++) begin
+      byte_index = (is_int4 && second_half_q ? HalfBytes : 0) + lane / 2;
+      byte_value = in.data[8*byte_index+:8];
+      nibble = lane % 2 == 0 ? byte_value[3:0] : byte_value[7:4];
+      quant = is_int4 ? {{4{nibble[3]}}, nibble} : in.data[8*lane+:8];
+      quant_magnitude = quant[7] ? 8'(-quant) : quant;
+
+      lane_d[lane].quant = fmt_is_quant(in.fmt);
+      lane_d[lane].sign = quant[7] ^ in.scale[15];
+      lane_d[lane].magnitude = ProductWidth'(quant_magnitude) * ProductWidth'(scale_sig);
+      case (in.fmt)
+        FmtFp32: lane_d[lane].value = lane < Fp32PerBeat ? in.data[32*(lane%Fp32PerBeat)+:32] : '0;
+        FmtBf16:
+        lane_d[lane].value = lane < 2 * Fp32PerBeat ? bf16_to_fp32(in.data[16*(lane%32)+:16]) : '0;
+        FmtFp16:
+        lane_d[lane].value = lane < 2 * Fp32PerBeat ? fp16_to_fp32(in.data[16*(lane%32)+:16]) : '0;
+        default: lane_d[lane].value = '0;
+      endcase
+    end
+
+    meta_d.slot = in.slot;
+    meta_d.seq = in.seq;
+    meta_d.last = in.last && (!is_int4 || second_half_q);
+    meta_d.error = in.error;
+    meta_d.first_elem = in.first_elem + (is_int4 && second_half_q ? elem_idx_t'(Lanes) : '0);
+    meta_d.lanes = in.fmt == FmtFp32 ? 7'(Fp32PerBeat) :
+                   in.fmt == FmtBf16 || in.fmt == FmtFp16 ? 7'(2 * Fp32PerBeat) : 7'(Lanes);
+    meta_d.weight = in.weight;
+  end
+
+  // normalize the exact products, other formats add -0
+  always_comb begin
+    logic [ 4:0] lead;
+    logic [ 7:0] exponent;
+    logic [22:0] fraction;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lead = leading_one(lane_q[lane].magnitude);
+      // the product is magnitude * 2^(scale exponent - 25), never subnormal in binary32
+      exponent = 8'(lead) + 8'(scale_q.exponent) + 8'd102;
+      fraction = 23'({lane_q[lane].magnitude, 23'h0} >> lead);
+      if (!lane_q[lane].quant) begin
+        addend_a_d[lane] = lane_q[lane].value;
+        addend_b_d[lane] = {1'b1, 31'h0};
+      end else begin
+        if (scale_q.nan || (scale_q.infinite && lane_q[lane].magnitude == '0)) begin
+          addend_a_d[lane] = CanonicalNan;
+        end else if (scale_q.infinite) begin
+          addend_a_d[lane] = {lane_q[lane].sign, 8'hff, 23'h0};
+        end else if (lane_q[lane].magnitude == '0) begin
+          addend_a_d[lane] = {lane_q[lane].sign, 31'h0};
+        end else begin
+          addend_a_d[lane] = {lane_q[lane].sign, exponent, fraction};
+        end
+        addend_b_d[lane] = scale_q.bias;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    mrb_fp_add u_add (
+        .clk   (clk),
+        .enable(advance),
+        .a     (addend_a_q[lane]),
+        .b     (addend_b_q[lane]),
+        .sum   (result[lane])
+    );
+  end
+
+  // valid and sideband pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (advance) begin
+      valid_q <= {valid_q[Stages-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      meta_q[0] <= meta_d;
+      for (int stage = 1; stage < Stages; stage++) meta_q[stage] <= meta_q[stage-1];
+      lane_q <= lane_d;
+      scale_q <= scale_d;
+      addend_a_q <= addend_a_d;
+      addend_b_q <= addend_b_d;
+    end
+  end
+
+  assign out_valid = valid_q[Stages-1];
+
+  always_comb begin
+    out.slot = meta_q[Stages-1].slot;
+    out.seq = meta_q[Stages-1].seq;
+    out.last = meta_q[Stages-1].last;
+    out.error = meta_q[Stages-1].error;
+    out.first_elem = meta_q[Stages-1].first_elem;
+    out.lanes = meta_q[Stages-1].lanes;
+    out.weight = meta_q[Stages-1].weight;
+    out.value = result;
+  end
+
+`ifndef SYNTHESIS
+  mrb_dequant_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(
+      in
+  ));
+  mrb_dequant_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+      out
+  ));
+  mrb_dequant_half_held :
+  assert property (@(posedge clk) disable iff (!rst_n) second_half_q |-> in_valid && is_int4);
+  mrb_dequant_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+      {out.slot, out.seq, out.last, out.lanes}
+  ));
+  mrb_dequant_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out.lanes inside {
+    7'd16, 7'd32, 7'd64
+  });
+`endif
 
 endmodule

@@ -1,10 +1,14 @@
 rtl/mrb_pkg.sv
+rtl/mrb_fp_pkg.sv
+rtl/mrb_axim_pkg.sv
 rtl/mrb_cache_pkg.sv
 rtl/mrb_rst_sync.sv
 rtl/mrb_fifo.sv
 rtl/mrb_ram_sp.sv
 rtl/mrb_ram_1r1w.sv
 rtl/mrb_rr_arb.sv
+rtl/mrb_fp_add.sv
+rtl/mrb_fp_mul.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
 rtl/mrb_fetch.sv
@@ -18,6 +22,8 @@ rtl/mrb_cache_reader.sv
 rtl/mrb_cache_pipe.sv
 rtl/mrb_cache_inval.sv
 rtl/mrb_cache.sv
+rtl/mrb_axim_issue.sv
+rtl/mrb_axim_resp.sv
 rtl/mrb_axim.sv
 rtl/mrb_dequant.sv
 rtl/mrb_pool.sv
