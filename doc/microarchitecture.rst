@@ -49,10 +49,10 @@ the queue once both beats have arrived, which advances the consumer. Pause
 does not stop descriptor reads.
 
 ``offer_valid[q]`` says that queue ``q`` has its next bag formed (offsets
-read, row count known). It stays high until that bag is granted. ``offer[q]``
+read, row count known). It stays high until that bag is granted or the job stops. ``offer[q]``
 carries the bag's row count, which deficit round robin charges. ``mrb_qsched``
 grants at most one bag per cycle, with the queue, the pipe and a free slot of
-that pipe, only to an offering queue that is not paused and is below its slot
+that pipe, only to a queue whose ``offer_valid`` is high in that cycle and that is not paused and is below its slot
 cap. The slot leaves the free list when ``grant_valid`` and ``grant_ready``
 are both high. ``slot_free`` returns it.
 

@@ -1,6 +1,7 @@
 rtl/mrb_pkg.sv
 rtl/mrb_fp_pkg.sv
 rtl/mrb_axim_pkg.sv
+rtl/mrb_fetch_pkg.sv
 rtl/mrb_cache_pkg.sv
 rtl/mrb_rst_sync.sv
 rtl/mrb_fifo.sv
@@ -11,6 +12,10 @@ rtl/mrb_fp_add.sv
 rtl/mrb_fp_mul.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
+rtl/mrb_fetch_bags.sv
+rtl/mrb_fetch_job.sv
+rtl/mrb_fetch_slots.sv
+rtl/mrb_fetch_issue.sv
 rtl/mrb_fetch.sv
 rtl/mrb_tblver.sv
 rtl/mrb_rowlock.sv

@@ -1,0 +1,1147 @@
+module tb_mrb_fetch;
+
+  import mrb_pkg::*;
+
+  localparam mrb_cfg_t TbCfg = '{
+      num_tables: 8,
+      num_queues: 16,
+      read_ids: 256,
+      max_burst_beats: 4,
+      slots_per_pipe: 8,
+      queue_slot_cap: 16,
+      window_rows: 6,
+      window_beats: 16,
+      dedup_entries: 8,
+      cache_sets: 16,
+      cache_ways: 2,
+      cache_banks: 2,
+      mshrs: 8,
+      miss_filter: 4,
+      row_locks: 8,
+      hold_entries: 16,
+      count_entries: 24,
+      index_chunks: 32,
+      input_fifo_beats: 4
+  };
+  localparam int Slots = TbCfg.slots_per_pipe;
+  localparam int RingLog2 = 3;
+  localparam int Watchdog = 20000;
+  localparam logic [47:0] RingArea = 48'h0000_1000_0000;
+  localparam logic [47:0] HeapArea = 48'h0000_2000_0000;
+
+  typedef enum int {
+    FaultNone,
+    FaultAbort,
+    FaultIndexRead,
+    FaultWeightRead,
+    FaultOffsetRead,
+    FaultBadOffsets,
+    FaultDescRead,
+    FaultBadFields,
+    FaultBadTable,
+    FaultShape,
+    FaultHuge
+  } fault_e;
+
+  class job_c;
+    int queue_id;
+    int table_id;
+    logic [3:0] op;
+    pool_mode_e pool;
+    order_e order;
+    logic [1:0] oor;
+    logic idx64;
+    logic off64;
+    logic [1:0] out_fmt;
+    logic [31:0] num_bags;
+    logic [31:0] tag;
+    logic [47:0] offsets_addr;
+    logic [47:0] indices_addr;
+    logic [47:0] weights_addr;
+    longint offsets[];
+    longint indices[];
+    logic [31:0] weights[];
+    fault_e fault;
+    logic [47:0] fault_beat;
+    int shape_bag;
+    // expected outcome
+    err_code_e exp_error;
+    logic [31:0] exp_first_bad;
+    int exp_bags_min;
+    int exp_bags_max;
+    // progress
+    int ring_index;
+    int bags_seen;
+    logic [31:0] first_version;
+    logic [7:0] job_id;
+  endclass
+
+  class bag_c;
+    job_c job;
+    int bag;
+    int rows;
+    int accounted;
+    bit done[];
+    bit arrived[];
+    bit reserved[];
+    int head;
+    int sent_head;
+    logic [31:0] version;
+    tbl_desc_t desc;
+    bit poisoned_ok;
+  endclass
+
+  typedef struct {
+    logic [47:0] addr;
+    int beats;
+    logic [9:0] tag;
+    int next;
+    longint ready_at;
+  } aux_pending_t;
+
+  logic clk;
+  logic rst_n;
+
+  queue_cfg_t [MaxQueues-1:0] queue_cfg;
+  ring_idx_t [MaxQueues-1:0] queue_consumer;
+  logic [MaxQueues-1:0] job_pending;
+  logic job_take_valid;
+  queue_t job_take_queue;
+  logic [MaxQueues-1:0] offer_valid;
+  bag_offer_t [MaxQueues-1:0] offer;
+  logic grant_valid;
+  dispatch_grant_t grant;
+  logic grant_ready;
+  table_t snap_table;
+  tbl_snapshot_t snap;
+  logic snap_take;
+  logic bag_valid;
+  bag_ctx_t bag;
+  logic job_end_valid;
+  job_end_t job_end;
+  logic job_end_ready;
+  logic [NumPorts-1:0] aux_req_valid;
+  aux_req_t [NumPorts-1:0] aux_req;
+  logic [NumPorts-1:0] aux_req_ready;
+  logic [NumPorts-1:0] aux_beat_valid;
+  aux_beat_t [NumPorts-1:0] aux_beat;
+  logic [NumPorts-1:0] issue_valid;
+  row_req_t [NumPorts-1:0] issue;
+  logic [NumPorts-1:0] issue_ready;
+  logic [NumPorts-1:0] retire_valid;
+  row_retire_t [NumPorts-1:0] retire;
+  logic [NumPorts-1:0] retire_ready;
+  logic [NumPorts-1:0] park_valid;
+  slot_t [NumPorts-1:0] park_slot;
+  logic [NumPorts-1:0] unpark_valid;
+  slot_t [NumPorts-1:0] unpark_slot;
+  logic [NumPorts-1:0] head_valid;
+  head_update_t [NumPorts-1:0] head;
+  logic [NumPorts-1:0] window_release_valid;
+  beat_count_t [NumPorts-1:0] window_release_beats;
+
+  mrb_fetch #(
+      .Cfg(TbCfg)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .queue_cfg           (queue_cfg),
+      .queue_consumer      (queue_consumer),
+      .job_pending         (job_pending),
+      .job_take_valid      (job_take_valid),
+      .job_take_queue      (job_take_queue),
+      .offer_valid         (offer_valid),
+      .offer               (offer),
+      .grant_valid         (grant_valid),
+      .grant               (grant),
+      .grant_ready         (grant_ready),
+      .snap_table          (snap_table),
+      .snap                (snap),
+      .snap_take           (snap_take),
+      .bag_valid           (bag_valid),
+      .bag                 (bag),
+      .job_end_valid       (job_end_valid),
+      .job_end             (job_end),
+      .job_end_ready       (job_end_ready),
+      .aux_req_valid       (aux_req_valid),
+      .aux_req             (aux_req),
+      .aux_req_ready       (aux_req_ready),
+      .aux_beat_valid      (aux_beat_valid),
+      .aux_beat            (aux_beat),
+      .issue_valid         (issue_valid),
+      .issue               (issue),
+      .issue_ready         (issue_ready),
+      .retire_valid        (retire_valid),
+      .retire              (retire),
+      .retire_ready        (retire_ready),
+      .park_valid          (park_valid),
+      .park_slot           (park_slot),
+      .unpark_valid        (unpark_valid),
+      .unpark_slot         (unpark_slot),
+      .head_valid          (head_valid),
+      .head                (head),
+      .window_release_valid(window_release_valid),
+      .window_release_beats(window_release_beats)
+  );
+
+  // testbench state
+  int unsigned seed;
+  longint cycle;
+  longint last_progress;
+  logic [511:0] memory[logic [41:0]];
+  bit error_beat[logic [41:0]];
+  logic [47:0] heap;
+  tbl_desc_t tables[TbCfg.num_tables];
+  logic [31:0] versions[TbCfg.num_tables];
+  int producer[MaxQueues];
+  int consumer[MaxQueues];
+  job_c to_post[MaxQueues][$];
+  job_c posted[MaxQueues][$];
+  job_c active[MaxQueues];
+  bag_c slots[NumPorts][Slots];
+  bit slot_busy[NumPorts][Slots];
+  longint slot_free_at[NumPorts][Slots];
+  aux_pending_t aux_pending[NumPorts][$];
+  bit parked[NumPorts][Slots];
+  bit park_exempt[NumPorts][Slots];
+  longint unpark_at[NumPorts][Slots];
+  longint arrive_at[NumPorts][Slots][$];
+  int arrive_seq[NumPorts][Slots][$];
+  beat_count_t release_queue[NumPorts][$];
+  int window_rows_used[NumPorts];
+  int window_beats_used[NumPorts];
+  int jobs_posted;
+  int jobs_ended;
+  int rows_issued;
+  int rows_retired;
+  int errors_seen[int];
+  int backpressure;
+  bit shape_commit;
+  bit shape_restore;
+
+  function automatic void fail(string reason);
+    $display("FAIL tb_mrb_fetch: %s (cycle %0d)", reason, cycle);
+    $fatal(1);
+  endfunction
+
+  // memory model
+  function automatic void write_bytes(logic [47:0] addr, longint value, int size);
+    for (int i = 0; i < size; i++) begin
+      logic [ 47:0] byte_addr = addr + 48'(i);
+      logic [511:0] line = memory.exists(byte_addr[47:6]) ? memory[byte_addr[47:6]] : '0;
+      line[byte_addr[5:0]*8+:8] = 8'(value >> (8 * i));
+      memory[byte_addr[47:6]]   = line;
+    end
+  endfunction
+
+  function automatic logic [47:0] alloc(int bytes, int align);
+    logic [47:0] addr;
+    addr = heap + 48'(($urandom % (64 / align)) * align);
+    heap = ((addr + 48'(bytes) + 48'd63) & ~48'd63) + 48'd64;
+    return addr;
+  endfunction
+
+  function automatic int data_bytes(tbl_desc_t desc);
+    case (desc.fmt)
+      FmtFp32: return int'(desc.dim) * 4;
+      FmtBf16, FmtFp16: return int'(desc.dim) * 2;
+      FmtInt8: return int'(desc.dim);
+      default: return int'(desc.dim) / 2;
+    endcase
+  endfunction
+
+  function automatic bit desc_ok(tbl_desc_t desc);
+    int bytes = data_bytes(desc) + ((desc.fmt == FmtInt8 || desc.fmt == FmtInt4) ? 4 : 0);
+    return desc.dim >= 8 && desc.dim <= 512 && desc.dim % 8 == 0 && desc.fmt <= FmtInt4 &&
+        desc.stride % 64 == 0 && int'(desc.stride) >= bytes;
+  endfunction
+
+  function automatic bit index_bad(job_c job, longint index);
+    return index < 0 || index >= longint'(tables[job.table_id].rows);
+  endfunction
+
+  // expected outcome, bag by bag in dispatch order
+  function automatic void expect_outcome(job_c job);
+    int w = job.off64 ? 8 : 4;
+    job.exp_error = ErrNone;
+    job.exp_first_bad = NoBadBag;
+    job.exp_bags_min = 0;
+    job.exp_bags_max = 0;
+    if (job.fault == FaultDescRead) begin
+      job.exp_error = ErrDescRead;
+      return;
+    end
+    if (job.op != 4'(OpLookup) || job.table_id >= TbCfg.num_tables || job.num_bags > MaxBags ||
+        job.oor == 2'd3 || job.out_fmt == 2'd3) begin
+      job.exp_error = ErrBadDesc;
+      return;
+    end
+    for (int b = 0; b < int'(job.num_bags); b++) begin
+      longint rows = job.offsets[b+1] - job.offsets[b];
+      bit hit = 0;
+      if (job.fault == FaultOffsetRead) begin
+        logic [47:0] end_word = job.offsets_addr + 48'((b + 1) * w);
+        logic [47:0] start_word = job.offsets_addr + 48'(b * w);
+        if ((b == 0 && start_word[47:6] == job.fault_beat[47:6]) ||
+            end_word[47:6] == job.fault_beat[47:6]) begin
+          job.exp_error = ErrOffsetRead;
+          job.exp_first_bad = b;
+          job.exp_bags_min = b;
+          job.exp_bags_max = b;
+          return;
+        end
+      end
+      if (rows < 0 || rows > 65535) begin
+        job.exp_error = ErrBadOffsets;
+        job.exp_first_bad = b;
+        job.exp_bags_min = b;
+        job.exp_bags_max = b;
+        return;
+      end
+      if (b == 0 && !desc_ok(tables[job.table_id])) begin
+        job.exp_error = ErrBadDesc;
+        job.exp_first_bad = 0;
+        job.exp_bags_min = 1;
+        job.exp_bags_max = 1;
+        return;
+      end
+      if (job.fault == FaultShape && b == job.shape_bag) begin
+        job.exp_error = ErrShapeChange;
+        job.exp_first_bad = b;
+        job.exp_bags_min = b + 1;
+        job.exp_bags_max = b + 1;
+        return;
+      end
+      for (longint p = job.offsets[b]; p < job.offsets[b+1]; p++) begin
+        logic [47:0] index_addr = job.indices_addr + 48'(p * (job.idx64 ? 8 : 4));
+        logic [47:0] weight_addr = job.weights_addr + 48'(p * 4);
+        if (job.fault == FaultIndexRead && index_addr[47:6] == job.fault_beat[47:6]) begin
+          job.exp_error = ErrIndexRead;
+          hit = 1;
+        end else if (job.fault == FaultWeightRead && weight_addr[47:6] == job.fault_beat[47:6]) begin
+          job.exp_error = ErrWeightRead;
+          hit = 1;
+        end else if (job.oor == 2'(OorAbort) && index_bad(job, job.indices[p])) begin
+          job.exp_error = ErrIndexRange;
+          hit = 1;
+        end
+        if (hit) break;
+      end
+      if (hit) begin
+        job.exp_first_bad = b;
+        job.exp_bags_min  = b + 1;
+        job.exp_bags_max  = int'(job.num_bags);
+        return;
+      end
+    end
+    job.exp_bags_min = int'(job.num_bags);
+    job.exp_bags_max = int'(job.num_bags);
+  endfunction
+
+  // job construction
+  function automatic job_c make_job(int queue_id, fault_e fault, int max_bags, int max_rows);
+    job_c job = new();
+    int w;
+    int total;
+    logic [47:0] word_addr;
+    job.queue_id = queue_id;
+    job.fault = fault;
+    job.op = 4'(OpLookup);
+    job.table_id = $urandom % 6;
+    job.pool = pool_mode_e'($urandom % 4);
+    job.order = order_e'($urandom % 2);
+    job.oor = 2'($urandom % 3);
+    job.idx64 = 1'($urandom % 2);
+    job.off64 = 1'($urandom % 2);
+    job.out_fmt = 2'($urandom % 3);
+    job.num_bags = $urandom % (max_bags + 1);
+    job.tag = $urandom;
+    job.shape_bag = -1;
+    if (fault == FaultAbort) job.oor = 2'(OorAbort);
+    if (fault == FaultWeightRead) job.pool = PoolWsum;
+    if (fault == FaultBadTable) job.table_id = 6;
+    if (fault == FaultShape) begin
+      job.table_id  = 7;
+      job.shape_bag = 1 + $urandom % 2;
+      if (job.num_bags < 4) job.num_bags = 4;
+    end
+    if (fault inside {FaultAbort, FaultIndexRead, FaultWeightRead, FaultOffsetRead,
+                      FaultBadOffsets, FaultBadTable, FaultHuge} && job.num_bags == 0) begin
+      job.num_bags = 1;
+    end
+    if (fault == FaultBadFields) begin
+      case ($urandom % 5)
+        0: job.op = 4'(OpGrad);
+        1: job.table_id = 8 + $urandom % 4;
+        2: job.num_bags = MaxBags + 1 + $urandom % 4;
+        3: job.oor = 2'd3;
+        default: job.out_fmt = 2'd3;
+      endcase
+    end
+
+    // offsets
+    job.offsets = new[job.num_bags > MaxBags ? 1 : job.num_bags + 1];
+    job.offsets[0] = $urandom % 40;
+    for (int b = 0; b < job.offsets.size() - 1; b++) begin
+      int rows = ($urandom % 4 == 0) ? 0 : $urandom % (max_rows + 1);
+      if ($urandom % 8 == 0) rows = $urandom % 3;
+      job.offsets[b+1] = job.offsets[b] + rows;
+    end
+    if (fault == FaultHuge) begin
+      int b = $urandom % (job.offsets.size() - 1);
+      for (int i = b + 1; i < job.offsets.size(); i++)
+      job.offsets[i] += 65536 - (job.offsets[b+1] - job.offsets[b]);
+    end
+    if (fault == FaultBadOffsets) begin
+      int b = $urandom % (job.offsets.size() - 1);
+      job.offsets[b+1] = job.offsets[b] - 1 - $urandom % 3;
+      for (int i = b + 2; i < job.offsets.size(); i++)
+      job.offsets[i] = job.offsets[i-1] + $urandom % 5;
+    end
+    w = job.off64 ? 8 : 4;
+    job.offsets_addr = alloc(job.offsets.size() * w, w);
+    for (int k = 0; k < job.offsets.size(); k++) begin
+      write_bytes(job.offsets_addr + 48'(k * w), job.offsets[k], w);
+    end
+
+    // indices and weights
+    total = 0;
+    for (int k = 0; k < job.offsets.size(); k++) begin
+      if (job.offsets[k] + 1 > total) total = int'(job.offsets[k]) + 1;
+    end
+    job.indices = new[total];
+    job.weights = new[total];
+    w = job.idx64 ? 8 : 4;
+    job.indices_addr = alloc(total * w, w);
+    job.weights_addr = alloc(total * 4, 4);
+    for (int p = 0; p < total; p++) begin
+      longint rows = longint'(tables[job.table_id<8?job.table_id : 0].rows);
+      job.indices[p] = longint'($urandom) % rows;
+      if (job.oor != 2'(OorAbort) || fault == FaultAbort) begin
+        case ($urandom % 24)
+          0: job.indices[p] = -1 - longint'($urandom % 100);
+          1: job.indices[p] = rows + longint'($urandom % 3);
+          2: if (job.idx64) job.indices[p] = (longint'(1) << 32) + longint'($urandom % 10);
+          default: ;
+        endcase
+      end
+      if (!job.idx64 && (job.indices[p] > 32'sh7fff_ffff)) job.indices[p] = -5;
+      job.weights[p] = $urandom;
+      write_bytes(job.indices_addr + 48'(p * w), job.indices[p], w);
+      write_bytes(job.weights_addr + 48'(p * 4), longint'(job.weights[p]), 4);
+    end
+    if (fault == FaultAbort && total > int'(job.offsets[0])) begin
+      int p = int'(job.offsets[0]) + $urandom % (total - int'(job.offsets[0]));
+      begin
+        job.indices[p] = -7;
+        write_bytes(job.indices_addr + 48'(p * w), job.indices[p], w);
+      end
+    end
+
+    // read faults
+    job.fault_beat = '1;
+    if (fault == FaultOffsetRead) begin
+      int k = $urandom % job.offsets.size();
+      job.fault_beat = job.offsets_addr + 48'(k * (job.off64 ? 8 : 4));
+    end
+    if ((fault == FaultIndexRead || fault == FaultWeightRead) && total > int'(job.offsets[0])) begin
+      int p = int'(job.offsets[0]) + $urandom % (total - int'(job.offsets[0]));
+      job.fault_beat = (fault == FaultIndexRead) ? job.indices_addr + 48'(p * w) :
+          job.weights_addr + 48'(p * 4);
+    end
+    if (job.fault_beat != '1) error_beat[job.fault_beat[47:6]] = 1;
+    return job;
+  endfunction
+
+  function automatic void post_job(job_c job);
+    logic [1023:0] raw;
+    logic [47:0] slot_addr;
+    int q = job.queue_id;
+    raw = '0;
+    raw[JobCtrlOpLsb+:4] = job.op;
+    raw[JobCtrlPoolLsb+:2] = job.pool;
+    raw[JobCtrlOrderBit] = job.order;
+    raw[JobCtrlOorLsb+:2] = job.oor;
+    raw[JobCtrlIdx64Bit] = job.idx64;
+    raw[JobCtrlOff64Bit] = job.off64;
+    raw[JobCtrlOutFmtLsb+:2] = job.out_fmt;
+    raw[JobCtrlTableLsb+:6] = 6'(job.table_id);
+    raw[63:32] = job.num_bags;
+    raw[95:64] = job.tag;
+    raw[128+:48] = job.offsets_addr;
+    raw[192+:48] = job.indices_addr;
+    raw[256+:48] = job.weights_addr;
+    raw[320+:48] = 48'h5555_0000_0000 + 48'(q);
+    slot_addr = queue_cfg[q].ring_base + 48'((producer[q] % (1 << RingLog2)) * 128);
+    memory[slot_addr[47:6]] = raw[511:0];
+    memory[slot_addr[47:6]+1] = raw[1023:512];
+    if (job.fault == FaultDescRead) error_beat[slot_addr[47:6]+42'($urandom%2)] = 1;
+    job.ring_index = producer[q] & 16'hffff;
+    producer[q]++;
+    posted[q].push_back(job);
+    jobs_posted++;
+  endfunction
+
+  // request-side checks
+  function automatic void check_issue(int p, row_req_t req);
+    bag_c b = slots[p][req.slot];
+    longint pos;
+    longint index;
+    logic [47:0] addr;
+    if (!slot_busy[p][req.slot] || b == null) fail($sformatf("issue on idle slot %0d", req.slot));
+    if (int'(req.seq) >= b.rows || b.done[req.seq])
+      fail($sformatf("issue seq %0d bag %0d twice or past end", req.seq, b.bag));
+    if (parked[p][req.slot] && !park_exempt[p][req.slot])
+      fail($sformatf("issue on parked slot %0d", req.slot));
+    park_exempt[p][req.slot] = 0;
+    pos = b.job.offsets[b.bag] + req.seq;
+    index = b.job.indices[pos];
+    if (index_bad(b.job, index)) fail($sformatf("out of range index %0d issued", index));
+    addr = b.desc.base + 48'(index) * 48'(b.desc.stride);
+    if (req.row != 32'(index)) fail($sformatf("row %0h expected %0h", req.row, index));
+    if (req.addr != addr) fail($sformatf("addr %0h expected %0h", req.addr, addr));
+    if (req.weight != (b.job.pool == PoolWsum ? b.job.weights[pos] : 32'h3f80_0000)) fail("weight");
+    if (req.table_id != 6'(b.job.table_id) || req.version != b.version) fail("table or version");
+    if (req.fmt != b.desc.fmt || req.dim != b.desc.dim) fail("format");
+    if (int'(req.beats) != (data_bytes(b.desc) + 63) / 64) fail("beats");
+    if (req.epoch != 1'b0) fail("epoch");
+    if (b.job.order == OrderArrival && req.reserved) fail("reserved in arrival order");
+    if (b.job.order == OrderDeterministic) begin
+      if (!req.reserved && int'(req.seq) != b.sent_head)
+        fail($sformatf("unreserved row %0d is not the head %0d", req.seq, b.sent_head));
+      if (req.reserved) begin
+        window_rows_used[p]++;
+        window_beats_used[p] += int'(req.beats);
+        if (window_rows_used[p] > TbCfg.window_rows || window_beats_used[p] > TbCfg.window_beats)
+          fail($sformatf(
+               "window credit overrun pipe %0d rows %0d beats %0d dut %0d %0d",
+               p,
+               window_rows_used[p],
+               window_beats_used[p],
+               p == 0 ? u_dut.g_pipe[0].u_slots.row_credit_q : u_dut.g_pipe[1].u_slots.row_credit_q,
+               p == 0 ? u_dut.g_pipe[0].u_slots.beat_credit_q : u_dut.g_pipe[1].u_slots.beat_credit_q
+               ));
+      end
+    end
+    b.done[req.seq] = 1;
+    b.reserved[req.seq] = req.reserved;
+    b.accounted++;
+    arrive_at[p][req.slot].push_back(cycle + 2 + $urandom % 40);
+    arrive_seq[p][req.slot].push_back(int'(req.seq));
+    rows_issued++;
+  endfunction
+
+  function automatic void check_retire(int p, row_retire_t run);
+    bag_c b = slots[p][run.slot];
+    if (!slot_busy[p][run.slot] || b == null) fail("retire on idle slot");
+    if (run.count == 0 || int'(run.seq) + int'(run.count) > b.rows) fail("retire run past end");
+    if (run.count > 1 && run.kind != RetirePoison) fail("merged zero or skip run");
+    for (int s = int'(run.seq); s < int'(run.seq) + int'(run.count); s++) begin
+      longint index = b.job.indices[b.job.offsets[b.bag]+s];
+      if (b.done[s]) fail($sformatf("row %0d of bag %0d retired twice", s, b.bag));
+      case (run.kind)
+        RetireZero:
+        if (!index_bad(b.job, index) || b.job.oor != 2'(OorZero)) fail("bad zero retire");
+        RetireSkip:
+        if (!index_bad(b.job, index) || b.job.oor != 2'(OorSkip)) fail("bad skip retire");
+        RetirePoison:
+        if (!b.poisoned_ok)
+          fail($sformatf("poison in clean bag %0d job err %0d", b.bag, b.job.exp_error));
+        default: fail("retire kind");
+      endcase
+      b.done[s] = 1;
+      b.arrived[s] = 1;
+      b.accounted++;
+    end
+    rows_retired += int'(run.count);
+  endfunction
+
+  function automatic void check_bag(bag_ctx_t ctx);
+    job_c job = active[ctx.queue_id];
+    bag_c b = new();
+    int   index = int'(ctx.bag);
+    if (job == null) fail("bag without a job");
+    if (slot_busy[ctx.pipe][ctx.slot]) fail("bag on a busy slot");
+    if (int'(ctx.bag) != job.bags_seen)
+      fail($sformatf("bag %0d expected %0d", ctx.bag, job.bags_seen));
+    if (job.bags_seen >= job.exp_bags_max)
+      fail($sformatf(
+           "queue %0d bag %0d dispatched after a stop (max %0d, fault %s)",
+           ctx.queue_id,
+           ctx.bag,
+           job.exp_bags_max,
+           job.fault.name()
+           ));
+    if (longint'(ctx.rows) != job.offsets[index+1] - job.offsets[index])
+      fail($sformatf(
+           "queue %0d bag %0d rows %0d expected %0d",
+           ctx.queue_id,
+           ctx.bag,
+           ctx.rows,
+           job.offsets[index+1] - job.offsets[index]
+           ));
+    if (ctx.job != job.job_id) fail("job id");
+    if (ctx.pool != job.pool || ctx.order != job.order || ctx.out_fmt != out_fmt_e'(job.out_fmt) ||
+        ctx.grad != 1'b0)
+      fail("bag mode");
+    if (ctx.fmt != tables[job.table_id].fmt || ctx.dim != tables[job.table_id].dim ||
+        ctx.version != versions[job.table_id] || ctx.count_idx != count_idx_t'(job.table_id * 3))
+      fail("bag snapshot");
+    if (job.bags_seen == 0) job.first_version = ctx.version;
+    job.bags_seen++;
+    b.job = job;
+    b.bag = int'(ctx.bag);
+    b.rows = int'(ctx.rows);
+    b.done = new[b.rows];
+    b.arrived = new[b.rows];
+    b.reserved = new[b.rows];
+    b.version = ctx.version;
+    b.desc = tables[job.table_id];
+    b.poisoned_ok = job.exp_error inside {ErrIndexRead, ErrWeightRead, ErrIndexRange,
+                                          ErrBadDesc, ErrShapeChange} &&
+        int'(ctx.bag) >= int'(job.exp_first_bad);
+    slots[ctx.pipe][ctx.slot] = b;
+    slot_busy[ctx.pipe][ctx.slot] = 1;
+    slot_free_at[ctx.pipe][ctx.slot] = -1;
+    arrive_at[ctx.pipe][ctx.slot].delete();
+    arrive_seq[ctx.pipe][ctx.slot].delete();
+    if (job.fault == FaultShape && int'(ctx.bag) == job.shape_bag - 1) shape_commit = 1;
+  endfunction
+
+  function automatic void check_end(job_end_t record);
+    job_c job = active[record.queue_id];
+    if (job == null) fail("job end without a job");
+    if (record.error != job.exp_error)
+      fail($sformatf(
+           "queue %0d job error %0h expected %0h (fault %s)",
+           record.queue_id,
+           record.error,
+           job.exp_error,
+           job.fault.name()
+           ));
+    if (record.first_bad_bag != job.exp_first_bad)
+      fail($sformatf("first bad bag %0d expected %0d", record.first_bad_bag, job.exp_first_bad));
+    if (int'(record.bags) != job.bags_seen || job.bags_seen < job.exp_bags_min || job.bags_seen > job.exp_bags_max)
+      fail($sformatf(
+           "bags %0d seen %0d expected %0d..%0d",
+           record.bags,
+           job.bags_seen,
+           job.exp_bags_min,
+           job.exp_bags_max
+           ));
+    if (int'(record.ring_index) != job.ring_index) fail("job end ring index");
+    if (job.fault != FaultDescRead && (record.tag != job.tag || record.op != job_op_e'(job.op)))
+      fail("job end fields");
+    if (record.job != job.job_id) fail("job end id");
+    if (record.version != (job.bags_seen == 0 ? 32'd0 : job.first_version)) fail("job end version");
+    if (job.shape_bag >= 0) shape_restore = 1;
+    errors_seen[int'(record.error)]++;
+    active[record.queue_id] = null;
+    jobs_ended++;
+  endfunction
+
+  // everything the testbench drives, decided on the falling edge
+  task automatic drive();
+    int candidates[$];
+
+    // table commits land between cycles, never under a snapshot
+    if (shape_commit) begin
+      tables[7].dim = tables[7].dim + 8;
+      tables[7].stride = 16'd256;
+      versions[7]++;
+      shape_commit = 0;
+    end
+    if (shape_restore) begin
+      tables[7] = '{
+          base: 48'h0000_7000_0000,
+          rows: 32'd50,
+          dim: 10'd16,
+          fmt: FmtFp32,
+          stride: 16'd64
+      };
+      versions[7]++;
+      shape_restore = 0;
+    end
+    grant_valid = 0;
+    grant = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      aux_req_ready[p] = ($urandom % 100) >= backpressure;
+      issue_ready[p] = ($urandom % 100) >= backpressure;
+      retire_ready[p] = ($urandom % 100) >= backpressure;
+      park_valid[p] = 0;
+      unpark_valid[p] = 0;
+      head_valid[p] = 0;
+      window_release_valid[p] = 0;
+      aux_beat_valid[p] = 0;
+      aux_beat[p] = '0;
+    end
+    job_end_ready = ($urandom % 100) >= backpressure;
+
+    for (int q = 0; q < MaxQueues; q++) begin
+      while (to_post[q].size() != 0 && producer[q] - consumer[q] < (1 << RingLog2)) begin
+        post_job(to_post[q].pop_front());
+      end
+      job_pending[q] = producer[q] != consumer[q];
+      queue_consumer[q] = ring_idx_t'(consumer[q]);
+    end
+
+    // memory answers, any order across reads
+    for (int p = 0; p < NumPorts; p++) begin
+      int ready_list[$];
+      foreach (aux_pending[p][i]) if (aux_pending[p][i].ready_at <= cycle) ready_list.push_back(i);
+      if (ready_list.size() != 0 && $urandom % 4 != 0) begin
+        int i = ready_list[$urandom%ready_list.size()];
+        logic [41:0] line = aux_pending[p][i].addr[47:6] + 42'(aux_pending[p][i].next);
+        aux_beat_valid[p] = 1;
+        aux_beat[p].tag = aux_pending[p][i].tag;
+        aux_beat[p].beat = 2'(aux_pending[p][i].next);
+        aux_beat[p].last = aux_pending[p][i].next == aux_pending[p][i].beats - 1;
+        aux_beat[p].error = error_beat.exists(line);
+        aux_beat[p].data = error_beat.exists(line) ?
+            {16{$urandom}} : (memory.exists(line) ? memory[line] : '0);
+      end
+    end
+
+    // qsched: one grant at most, to an offering queue with a free slot
+    if ($urandom % 3 != 0) begin
+      for (int q = 0; q < MaxQueues; q++) if (offer_valid[q]) candidates.push_back(q);
+      if (candidates.size() != 0) begin
+        int q = candidates[$urandom%candidates.size()];
+        int p = $urandom % NumPorts;
+        int free_slots[$];
+        for (int s = 0; s < Slots; s++) if (!slot_busy[p][s]) free_slots.push_back(s);
+        if (free_slots.size() != 0) begin
+          grant_valid = 1;
+          grant.queue_id = queue_t'(q);
+          grant.pipe = 1'(p);
+          grant.slot = slot_t'(free_slots[$urandom%free_slots.size()]);
+        end
+      end
+    end
+
+    for (int p = 0; p < NumPorts; p++) begin
+      // rowlock: park and unpark
+      for (int s = 0; s < Slots; s++) begin
+        if (parked[p][s] && unpark_at[p][s] <= cycle && !unpark_valid[p]) begin
+          unpark_valid[p] = 1;
+          unpark_slot[p]  = slot_t'(s);
+        end
+      end
+      if ($urandom % 64 == 0) begin
+        int s = $urandom % Slots;
+        if (!parked[p][s] && !(unpark_valid[p] && int'(unpark_slot[p]) == s)) begin
+          park_valid[p] = 1;
+          park_slot[p]  = slot_t'(s);
+        end
+      end
+
+      // pool: heads and window releases
+      for (int s = 0; s < Slots; s++) begin
+        bag_c b = slots[p][s];
+        if (slot_busy[p][s] && b.job.order == OrderDeterministic && b.head != b.sent_head &&
+            !head_valid[p]) begin
+          head_valid[p] = 1;
+          head[p].slot  = slot_t'(s);
+          head[p].seq   = seq_t'(b.head);
+        end
+      end
+      if (release_queue[p].size() != 0 && $urandom % 2 == 0) begin
+        window_release_valid[p] = 1;
+        window_release_beats[p] = release_queue[p][0];
+      end
+    end
+  endtask
+
+  // transfers that happen on the coming rising edge
+  task automatic sample ();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (park_valid[p]) begin
+        parked[p][park_slot[p]] = 1;
+        park_exempt[p][park_slot[p]] = issue_valid[p] && issue[p].slot == park_slot[p];
+        unpark_at[p][park_slot[p]] = cycle + 1 + $urandom % 60;
+      end
+      if (unpark_valid[p]) parked[p][unpark_slot[p]] = 0;
+      if (head_valid[p]) slots[p][head[p].slot].sent_head = int'(head[p].seq);
+      if (window_release_valid[p]) begin
+        window_rows_used[p]--;
+        window_beats_used[p] -= int'(window_release_beats[p]);
+        void'(release_queue[p].pop_front());
+      end
+      if (aux_req_valid[p] && aux_req_ready[p]) begin
+        aux_pending_t entry;
+        logic [1:0] kind = aux_req[p].tag[9:8];
+        entry.addr = aux_req[p].addr;
+        entry.beats = int'(aux_req[p].beats);
+        entry.tag = aux_req[p].tag;
+        entry.next = 0;
+        entry.ready_at = cycle + 3 + (($urandom % 8 == 0) ? $urandom % 300 : $urandom % 30);
+        if (aux_req[p].addr[5:0] != 0) fail("unaligned aux read");
+        if (kind <= 2'd1 && 32'(aux_req[p].tag[0]) != p) fail("job read on the wrong port");
+        aux_pending[p].push_back(entry);
+        last_progress = cycle;
+      end
+      if (aux_beat_valid[p]) begin
+        foreach (aux_pending[p][i]) begin
+          if (aux_pending[p][i].tag == aux_beat[p].tag && aux_pending[p][i].ready_at <= cycle &&
+              2'(aux_pending[p][i].next) == aux_beat[p].beat) begin
+            aux_pending[p][i].next++;
+            if (aux_pending[p][i].next == aux_pending[p][i].beats) aux_pending[p].delete(i);
+            break;
+          end
+        end
+      end
+      if (issue_valid[p] && issue_ready[p]) begin
+        check_issue(p, issue[p]);
+        last_progress = cycle;
+      end
+      if (retire_valid[p] && retire_ready[p]) begin
+        check_retire(p, retire[p]);
+        last_progress = cycle;
+      end
+    end
+
+    if (job_take_valid) begin
+      int   q = int'(job_take_queue);
+      job_c job;
+      if (posted[q].size() == 0) fail("take with nothing posted");
+      if (active[q] != null) fail("take while a job is active");
+      job = posted[q].pop_front();
+      active[q] = job;
+      consumer[q]++;
+      last_progress = cycle;
+      if (job.fault == FaultDescRead) begin
+        logic [47:0] slot_addr = queue_cfg[q].ring_base + 48'((job.ring_index % (1 << RingLog2)) * 128);
+        error_beat.delete(slot_addr[47:6]);
+        error_beat.delete(slot_addr[47:6] + 1);
+      end
+    end
+    if (bag_valid) begin
+      if (!snap_take) fail("bag without snapshot");
+      if (bag.queue_id != grant.queue_id || bag.slot != grant.slot || bag.pipe != grant.pipe)
+        fail("bag does not match grant");
+      if (active[bag.queue_id] != null && active[bag.queue_id].bags_seen == 0)
+        active[bag.queue_id].job_id = bag.job;
+      check_bag(bag);
+      last_progress = cycle;
+    end else if (grant_valid && grant_ready) begin
+      fail("grant without bag");
+    end
+    if (job_end_valid && job_end_ready) begin
+      if (active[job_end.queue_id] != null && active[job_end.queue_id].bags_seen == 0)
+        active[job_end.queue_id].job_id = job_end.job;
+      check_end(job_end);
+      last_progress = cycle;
+    end
+  endtask
+
+  // pool model: rows arrive, heads advance, slots free
+  task automatic advance_models();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int s = 0; s < Slots; s++) begin
+        bag_c b = slots[p][s];
+        if (!slot_busy[p][s]) continue;
+        for (int i = arrive_at[p][s].size() - 1; i >= 0; i--) begin
+          if (arrive_at[p][s][i] <= cycle) begin
+            b.arrived[arrive_seq[p][s][i]] = 1;
+            arrive_at[p][s].delete(i);
+            arrive_seq[p][s].delete(i);
+          end
+        end
+        while (b.head < b.rows && b.arrived[b.head]) begin
+          if (b.reserved[b.head])
+            release_queue[p].push_back(beat_count_t'((data_bytes(b.desc) + 63) / 64));
+          b.head++;
+        end
+        if (b.accounted == b.rows && b.head == b.rows) begin
+          if (slot_free_at[p][s] < 0) slot_free_at[p][s] = cycle + 1 + $urandom % 20;
+          else if (slot_free_at[p][s] <= cycle &&
+                   (b.job.order == OrderArrival || b.sent_head == b.head)) begin
+            slot_busy[p][s] = 0;
+            slots[p][s] = null;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_models();
+    aux_pending[0].delete();
+    aux_pending[1].delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      release_queue[p].delete();
+      window_rows_used[p]  = 0;
+      window_beats_used[p] = 0;
+      for (int s = 0; s < Slots; s++) begin
+        slot_busy[p][s] = 0;
+        slots[p][s] = null;
+        parked[p][s] = 0;
+        park_exempt[p][s] = 0;
+        arrive_at[p][s].delete();
+        arrive_seq[p][s].delete();
+      end
+    end
+    for (int q = 0; q < MaxQueues; q++) begin
+      if (active[q] != null) jobs_ended++;
+      active[q] = null;
+      jobs_ended += posted[q].size() + to_post[q].size();
+      jobs_posted += to_post[q].size();
+      posted[q].delete();
+      to_post[q].delete();
+      consumer[q] = producer[q];
+    end
+    error_beat.delete();
+  endtask
+
+  task automatic run_until_idle(longint limit);
+    longint start = cycle;
+    while (jobs_ended != jobs_posted + 0 || pending_posts() != 0) begin
+      @(negedge clk);
+      drive();
+      #1;
+      sample ();
+      advance_models();
+      if (cycle - last_progress > Watchdog) fail("hang");
+      if (cycle - start > limit) fail("phase did not finish");
+    end
+  endtask
+
+  function automatic int pending_posts();
+    int total = 0;
+    for (int q = 0; q < MaxQueues; q++) total += to_post[q].size();
+    return total;
+  endfunction
+
+  function automatic void queue_job(job_c job);
+    expect_outcome(job);
+    to_post[job.queue_id].push_back(job);
+  endfunction
+
+  function automatic fault_e random_fault();
+    int pick = $urandom % 100;
+    if (pick < 60) return FaultNone;
+    if (pick < 66) return FaultAbort;
+    if (pick < 72) return FaultIndexRead;
+    if (pick < 77) return FaultWeightRead;
+    if (pick < 82) return FaultOffsetRead;
+    if (pick < 86) return FaultBadOffsets;
+    if (pick < 89) return FaultDescRead;
+    if (pick < 92) return FaultBadFields;
+    if (pick < 95) return FaultBadTable;
+    return FaultNone;
+  endfunction
+
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    clk = 0;
+    cycle = 0;
+    last_progress = 0;
+    heap = HeapArea;
+    backpressure = 30;
+    shape_commit = 0;
+    shape_restore = 0;
+    jobs_posted = 0;
+    jobs_ended = 0;
+    rows_issued = 0;
+    rows_retired = 0;
+    tables[0] = '{
+        base: 48'h0000_4000_0000,
+        rows: 32'd1000,
+        dim: 10'd16,
+        fmt: FmtFp32,
+        stride: 16'd64
+    };
+    tables[1] = '{
+        base: 48'h0000_4100_0040,
+        rows: 32'd5000,
+        dim: 10'd128,
+        fmt: FmtBf16,
+        stride: 16'd256
+    };
+    tables[2] = '{
+        base: 48'h0000_4200_0000,
+        rows: 32'd300,
+        dim: 10'd64,
+        fmt: FmtInt8,
+        stride: 16'd128
+    };
+    tables[3] = '{
+        base: 48'h0000_4300_0000,
+        rows: 32'd70000,
+        dim: 10'd512,
+        fmt: FmtInt4,
+        stride: 16'd320
+    };
+    tables[4] = '{
+        base: 48'h0000_4400_0000,
+        rows: 32'd10,
+        dim: 10'd8,
+        fmt: FmtFp16,
+        stride: 16'd64
+    };
+    tables[5] = '{
+        base: 48'hffff_f000_0000,
+        rows: 32'hffff_fff0,
+        dim: 10'd512,
+        fmt: FmtFp32,
+        stride: 16'd2048
+    };
+    tables[6] = '{
+        base: 48'h0000_4600_0000,
+        rows: 32'd100,
+        dim: 10'd32,
+        fmt: FmtFp32,
+        stride: 16'd64
+    };
+    tables[7] = '{
+        base: 48'h0000_7000_0000,
+        rows: 32'd50,
+        dim: 10'd16,
+        fmt: FmtFp32,
+        stride: 16'd64
+    };
+    for (int t = 0; t < TbCfg.num_tables; t++) versions[t] = 32'(t * 100);
+    for (int q = 0; q < MaxQueues; q++) begin
+      queue_cfg[q] = '0;
+      queue_cfg[q].enable = 1;
+      queue_cfg[q].ring_log2 = 4'(RingLog2);
+      queue_cfg[q].ring_base = RingArea + 48'(q * 'h1000);
+      producer[q] = 0;
+      consumer[q] = 0;
+      active[q] = null;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int s = 0; s < Slots; s++) begin
+        slot_busy[p][s] = 0;
+        parked[p][s] = 0;
+      end
+      window_rows_used[p]  = 0;
+      window_beats_used[p] = 0;
+    end
+    grant_valid = 0;
+    grant = '0;
+    job_pending = '0;
+    queue_consumer = '0;
+    aux_req_ready = '0;
+    aux_beat_valid = '0;
+    aux_beat = '0;
+    issue_ready = '0;
+    retire_ready = '0;
+    park_valid = '0;
+    park_slot = '0;
+    unpark_valid = '0;
+    unpark_slot = '0;
+    head_valid = '0;
+    head = '0;
+    window_release_valid = '0;
+    window_release_beats = '0;
+    job_end_ready = 0;
+    rst_n = 0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+
+    // directed: one job of each kind on its own queue
+    queue_job(make_job(0, FaultNone, 6, 20));
+    queue_job(make_job(1, FaultAbort, 6, 20));
+    queue_job(make_job(2, FaultIndexRead, 6, 20));
+    queue_job(make_job(3, FaultWeightRead, 6, 20));
+    queue_job(make_job(4, FaultOffsetRead, 6, 20));
+    queue_job(make_job(5, FaultBadOffsets, 6, 20));
+    queue_job(make_job(6, FaultDescRead, 6, 20));
+    queue_job(make_job(7, FaultBadFields, 6, 20));
+    queue_job(make_job(8, FaultBadTable, 6, 20));
+    queue_job(make_job(9, FaultShape, 6, 20));
+    queue_job(make_job(10, FaultHuge, 3, 10));
+    queue_job(make_job(11, FaultNone, 0, 0));
+    begin
+      job_c job = make_job(12, FaultNone, 3, 300);
+      queue_job(job);
+    end
+    run_until_idle(400000);
+
+    // random traffic on every queue
+    for (int i = 0; i < 160; i++) queue_job(make_job($urandom % MaxQueues, random_fault(), 12, 40));
+    run_until_idle(2000000);
+
+    // reset in mid traffic, then a job pending in the first cycle after reset
+    for (int i = 0; i < 60; i++) queue_job(make_job($urandom % MaxQueues, random_fault(), 10, 30));
+    repeat (1500) begin
+      @(negedge clk);
+      drive();
+      #1;
+      sample ();
+      advance_models();
+    end
+    rst_n = 0;
+    reset_models();
+    grant_valid = 0;
+    aux_beat_valid = '0;
+    park_valid = '0;
+    unpark_valid = '0;
+    head_valid = '0;
+    window_release_valid = '0;
+    repeat (3) @(negedge clk);
+    queue_job(make_job(3, FaultNone, 4, 16));
+    for (int q = 0; q < MaxQueues; q++) begin
+      while (to_post[q].size() != 0) post_job(to_post[q].pop_front());
+      job_pending[q] = producer[q] != consumer[q];
+      queue_consumer[q] = ring_idx_t'(consumer[q]);
+    end
+    rst_n = 1;
+    backpressure = 10;
+    for (int i = 0; i < 80; i++) queue_job(make_job($urandom % MaxQueues, random_fault(), 12, 40));
+    run_until_idle(2000000);
+
+    // every dispatched bag must drain completely
+    repeat (500) begin
+      @(negedge clk);
+      drive();
+      #1;
+      sample ();
+      advance_models();
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_busy[p][s])
+          fail($sformatf(
+               "bag %0d on pipe %0d slot %0d has %0d of %0d rows",
+               slots[p][s].bag,
+               p,
+               s,
+               slots[p][s].accounted,
+               slots[p][s].rows
+               ));
+      end
+    end
+    if (rows_issued == 0 || rows_retired == 0) fail("no traffic");
+    if (!errors_seen.exists(
+            int'(ErrIndexRange)
+        ) || !errors_seen.exists(
+            int'(ErrIndexRead)
+        ) || !errors_seen.exists(
+            int'(ErrBadOffsets)
+        ) || !errors_seen.exists(
+            int'(ErrShapeChange)
+        ))
+      fail("error kinds not covered");
+    $display("tb_mrb_fetch: %0d jobs, %0d rows issued, %0d rows retired, %0d cycles", jobs_ended,
+             rows_issued, rows_retired, cycle);
+    $display("PASS tb_mrb_fetch");
+    $finish;
+  end
+
+  // snapshot from the testbench tables
+  always_comb begin
+    snap = '0;
+    if (int'(snap_table) < TbCfg.num_tables) begin
+      snap.desc = tables[snap_table];
+      snap.version = versions[snap_table];
+      snap.count_idx = count_idx_t'(snap_table * 3);
+    end
+  end
+
+endmodule

@@ -1,0 +1,547 @@
+module mrb_fetch_job
+  import mrb_pkg::*;
+  import mrb_fetch_pkg::*;
+#(
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  queue_cfg_t      [MaxQueues-1:0] queue_cfg,
+    input  ring_idx_t       [MaxQueues-1:0] queue_consumer,
+    input  logic            [MaxQueues-1:0] job_pending,
+    output logic                            job_take_valid,
+    output queue_t                          job_take_queue,
+    output logic            [MaxQueues-1:0] offer_valid,
+    output bag_offer_t      [MaxQueues-1:0] offer,
+    input  logic                            grant_valid,
+    input  dispatch_grant_t                 grant,
+    output logic                            grant_ready,
+    output table_t                          snap_table,
+    input  tbl_snapshot_t                   snap,
+    output logic                            snap_take,
+    output logic                            bag_valid,
+    output bag_ctx_t                        bag,
+    output logic                            job_end_valid,
+    output job_end_t                        job_end,
+    input  logic                            job_end_ready,
+    output logic            [ NumPorts-1:0] req_valid,
+    output aux_req_t        [ NumPorts-1:0] req,
+    input  logic            [ NumPorts-1:0] req_take,
+    input  logic            [ NumPorts-1:0] beat_valid,
+    input  aux_beat_t       [ NumPorts-1:0] beat,
+    output logic                            start_valid,
+    output queue_t                          start_queue,
+    output addr_t                           start_offsets_addr,
+    output addr_t                           start_indices_addr,
+    output addr_t                           start_weights_addr,
+    output logic                            start_off64,
+    output logic                            start_idx64,
+    output bag_count_t                      start_num_bags,
+    output logic            [MaxQueues-1:0] stopped,
+    output logic                            take_valid,
+    output queue_t                          take_queue,
+    input  logic            [MaxQueues-1:0] offer_present,
+    input  row_count_t      [MaxQueues-1:0] offer_rows,
+    input  bag_idx_t        [MaxQueues-1:0] offer_bag,
+    input  addr_t           [MaxQueues-1:0] offer_index_addr,
+    input  addr_t           [MaxQueues-1:0] offer_weight_addr,
+    input  logic            [MaxQueues-1:0] bags_busy,
+    input  logic                            former_error_valid,
+    input  queue_t                          former_error_queue,
+    input  bag_idx_t                        former_error_bag,
+    input  err_code_e                       former_error_code,
+    output logic            [ NumPorts-1:0] init_valid,
+    output slot_init_t                      init,
+    input  logic            [ NumPorts-1:0] stop_valid,
+    input  stop_event_t     [ NumPorts-1:0] stop,
+    input  logic            [ NumPorts-1:0] issued_valid,
+    input  queue_t          [ NumPorts-1:0] issued_queue
+);
+
+  localparam int unsigned InIssueWidth = 9;
+  localparam int unsigned StopSources = NumPorts + 2;
+
+  typedef enum logic [2:0] {
+    JobIdle     = 3'd0,
+    JobDescWait = 3'd1,
+    JobTake     = 3'd2,
+    JobCheck    = 3'd3,
+    JobRun      = 3'd4,
+    JobEnd      = 3'd5
+  } job_state_e;
+
+  typedef logic [InIssueWidth-1:0] in_issue_t;
+
+  // per-queue job
+  job_state_e      [  MaxQueues-1:0]                state_q;
+  job_id_t         [  MaxQueues-1:0]                job_id_q;
+  ring_idx_t       [  MaxQueues-1:0]                ring_index_q;
+  job_op_e         [  MaxQueues-1:0]                op_q;
+  pool_mode_e      [  MaxQueues-1:0]                pool_q;
+  order_e          [  MaxQueues-1:0]                order_q;
+  oor_policy_e     [  MaxQueues-1:0]                oor_q;
+  logic            [  MaxQueues-1:0]                idx64_q;
+  logic            [  MaxQueues-1:0]                off64_q;
+  out_fmt_e        [  MaxQueues-1:0]                out_fmt_q;
+  table_t          [  MaxQueues-1:0]                table_q;
+  bag_count_t      [  MaxQueues-1:0]                num_bags_q;
+  logic            [  MaxQueues-1:0][         31:0] tag_q;
+  addr_t           [  MaxQueues-1:0]                offsets_addr_q;
+  addr_t           [  MaxQueues-1:0]                indices_addr_q;
+  addr_t           [  MaxQueues-1:0]                weights_addr_q;
+  addr_t           [  MaxQueues-1:0]                output_addr_q;
+  logic            [  MaxQueues-1:0]                desc_error_q;
+  logic            [  MaxQueues-1:0]                desc_bad_q;
+
+  // per-queue dispatch progress
+  bag_count_t      [  MaxQueues-1:0]                dispatched_q;
+  in_issue_t       [  MaxQueues-1:0]                in_issue_q;
+  logic            [  MaxQueues-1:0]                stopped_q;
+  err_code_e       [  MaxQueues-1:0]                error_q;
+  logic            [  MaxQueues-1:0][         31:0] first_bad_q;
+  version_t        [  MaxQueues-1:0]                version_q;
+  dim_t            [  MaxQueues-1:0]                dim_q;
+
+  // dispatch check stage
+  logic                                             d1_valid_q;
+  logic                                             d1_first_q;
+  dispatch_grant_t                                  d1_grant_q;
+  tbl_desc_t                                        d1_desc_q;
+  version_t                                         d1_version_q;
+  bag_idx_t                                         d1_bag_q;
+  row_count_t                                       d1_rows_q;
+  addr_t                                            d1_index_addr_q;
+  addr_t                                            d1_weight_addr_q;
+  dim_t                                             d1_job_dim_q;
+  logic                                             d1_bad_desc;
+  logic                                             d1_shape;
+  logic                                             d1_poison;
+
+  logic                                             ready_q;
+  logic                                             grant_fire;
+  queue_t                                           grant_queue;
+
+  logic            [   NumPorts-1:0][MaxQueues-1:0] desc_request;
+  queue_t          [   NumPorts-1:0]                desc_queue;
+  logic            [   NumPorts-1:0]                desc_any;
+
+  logic            [  MaxQueues-1:0]                take_request;
+  queue_t                                           take_pick;
+  logic                                             take_any;
+
+  logic            [  MaxQueues-1:0]                end_request;
+  queue_t                                           end_pick;
+  logic                                             end_any;
+  logic                                             end_load;
+
+  queue_t                                           check_queue;
+  logic            [  MaxQueues-1:0]                check_vector;
+  logic                                             check_valid;
+
+  logic            [StopSources-1:0]                source_valid;
+  stop_event_t     [StopSources-1:0]                source;
+  logic            [  MaxQueues-1:0]                stop_now;
+
+  function automatic logic desc_usable(input row_fmt_e fmt, input dim_t dim, input stride_t stride);
+    logic dim_ok;
+    logic fmt_ok;
+    logic stride_ok;
+    dim_ok = dim >= dim_t'(MinDim) && dim <= dim_t'(MaxDim) && dim[2:0] == '0;
+    fmt_ok = fmt <= FmtInt4;
+    stride_ok = stride[5:0] == '0 && 16'(row_bytes(fmt, dim)) <= stride;
+    return dim_ok && fmt_ok && stride_ok;
+  endfunction
+
+  // descriptor reads, queue q on port q mod 2
+  for (genvar p = 0; p < NumPorts; p++) begin : g_desc
+    always_comb begin
+      for (int q = 0; q < MaxQueues; q++) begin
+        desc_request[p][q] = (q % NumPorts == p) && state_q[q] == JobIdle && job_pending[q] &&
+            !(job_take_valid && job_take_queue == queue_t'(q));
+      end
+    end
+
+    mrb_rr_arb #(
+        .Width(MaxQueues)
+    ) u_desc_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (desc_request[p]),
+        .advance    (req_take[p]),
+        .grant      (),
+        .grant_index(desc_queue[p]),
+        .grant_valid(desc_any[p])
+    );
+
+    always_comb begin
+      logic [AddrWidth-1:0] slot_offset;
+      logic [15:0] ring_mask;
+      ring_mask = 16'((32'd1 << queue_cfg[desc_queue[p]].ring_log2) - 1);
+      slot_offset = AddrWidth'(queue_consumer[desc_queue[p]] & ring_mask) << 7;
+      req_valid[p] = desc_any[p];
+      req[p].addr = {queue_cfg[desc_queue[p]].ring_base[AddrWidth-1:7], 7'h00} + slot_offset;
+      req[p].beats = 3'd2;
+      req[p].tag = job_tag(TagDesc, 1'b0, desc_queue[p]);
+    end
+  end
+
+  // job take pulses
+  always_comb begin
+    for (int q = 0; q < MaxQueues; q++) begin
+      take_request[q] = state_q[q] == JobTake;
+      end_request[q]  = state_q[q] == JobEnd;
+    end
+  end
+
+  mrb_rr_arb #(
+      .Width(MaxQueues)
+  ) u_take_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (take_request),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(take_pick),
+      .grant_valid(take_any)
+  );
+
+  mrb_rr_arb #(
+      .Width(MaxQueues)
+  ) u_end_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (end_request),
+      .advance    (end_load),
+      .grant      (),
+      .grant_index(end_pick),
+      .grant_valid(end_any)
+  );
+
+  assign end_load = end_any && !job_end_valid;
+
+  // only one queue can be in its check cycle, because takes are one per cycle
+  always_comb begin
+    check_valid = 1'b0;
+    check_queue = '0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      check_vector[q] = state_q[q] == JobCheck;
+      if (check_vector[q]) begin
+        check_valid = 1'b1;
+        check_queue = queue_t'(q);
+      end
+    end
+  end
+
+  assign start_valid = check_valid && !desc_error_q[check_queue] && !desc_bad_q[check_queue] &&
+      num_bags_q[check_queue] != '0;
+  assign start_queue = check_queue;
+  assign start_offsets_addr = offsets_addr_q[check_queue];
+  assign start_indices_addr = indices_addr_q[check_queue];
+  assign start_weights_addr = weights_addr_q[check_queue];
+  assign start_off64 = off64_q[check_queue];
+  assign start_idx64 = idx64_q[check_queue];
+  assign start_num_bags = num_bags_q[check_queue];
+
+  // a stop withdraws the queue's offer in the cycle it is seen, without a grant
+  always_comb begin
+    stop_now = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (stop_valid[p] && stop[p].job == job_id_q[stop[p].queue_id]) begin
+        stop_now[stop[p].queue_id] = 1'b1;
+      end
+    end
+    for (int q = 0; q < MaxQueues; q++) begin
+      offer_valid[q] = state_q[q] == JobRun && offer_present[q] && !stopped_q[q] && !stop_now[q];
+      offer[q].rows  = offer_rows[q];
+    end
+  end
+
+  assign stopped = stopped_q;
+
+  // dispatch
+  assign grant_ready = ready_q;
+  assign grant_fire = grant_valid && grant_ready;
+  assign grant_queue = grant.queue_id;
+  assign snap_table = table_q[grant_queue];
+  assign snap_take = grant_fire;
+  assign bag_valid = grant_fire;
+  assign take_valid = grant_fire;
+  assign take_queue = grant_queue;
+
+  always_comb begin
+    bag.queue_id = grant_queue;
+    bag.pipe = grant.pipe;
+    bag.slot = grant.slot;
+    bag.job = job_id_q[grant_queue];
+    bag.bag = offer_bag[grant_queue];
+    bag.rows = offer_rows[grant_queue];
+    bag.pool = pool_q[grant_queue];
+    bag.order = order_q[grant_queue];
+    bag.fmt = snap.desc.fmt;
+    bag.dim = snap.desc.dim;
+    bag.out_fmt = out_fmt_q[grant_queue];
+    bag.grad = 1'b0;
+    bag.count_idx = snap.count_idx;
+    bag.version = snap.version;
+  end
+
+  // snapshot check, one cycle after the grant
+  assign d1_bad_desc = !desc_usable(d1_desc_q.fmt, d1_desc_q.dim, d1_desc_q.stride);
+  assign d1_shape = !d1_first_q && d1_desc_q.dim != d1_job_dim_q;
+  assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape);
+
+  always_comb begin
+    queue_t q;
+    q = d1_grant_q.queue_id;
+    init_valid = '0;
+    init_valid[d1_grant_q.pipe] = d1_valid_q;
+    init.slot = d1_grant_q.slot;
+    init.queue_id = q;
+    init.job = job_id_q[q];
+    init.bag = d1_bag_q;
+    init.rows = d1_rows_q;
+    init.index_addr = d1_index_addr_q;
+    init.weight_addr = d1_weight_addr_q;
+    init.idx64 = idx64_q[q];
+    init.wsum = pool_q[q] == PoolWsum;
+    init.order = order_q[q];
+    init.oor = oor_q[q];
+    init.poisoned = d1_bad_desc || d1_shape;
+    init.version = d1_version_q;
+    init.table_id = table_q[q];
+    init.desc = d1_desc_q;
+  end
+
+  // stop sources: the snapshot check, the offset former and both pipes
+  always_comb begin
+    source_valid[0] = d1_poison;
+    source[0].queue_id = d1_grant_q.queue_id;
+    source[0].job = job_id_q[d1_grant_q.queue_id];
+    source[0].bag = d1_bag_q;
+    source[0].error = d1_bad_desc ? ErrBadDesc : ErrShapeChange;
+    source_valid[1] = former_error_valid;
+    source[1].queue_id = former_error_queue;
+    source[1].job = job_id_q[former_error_queue];
+    source[1].bag = former_error_bag;
+    source[1].error = former_error_code;
+    for (int p = 0; p < NumPorts; p++) begin
+      source_valid[2+p] = stop_valid[p];
+      source[2+p] = stop[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      state_q <= '{default: JobIdle};
+      job_id_q <= '0;
+      ring_index_q <= '0;
+      op_q <= '{default: OpLookup};
+      pool_q <= '{default: PoolSum};
+      order_q <= '{default: OrderArrival};
+      oor_q <= '{default: OorZero};
+      idx64_q <= '0;
+      off64_q <= '0;
+      out_fmt_q <= '{default: OutFp32};
+      table_q <= '0;
+      num_bags_q <= '0;
+      tag_q <= '0;
+      offsets_addr_q <= '0;
+      indices_addr_q <= '0;
+      weights_addr_q <= '0;
+      output_addr_q <= '0;
+      desc_error_q <= '0;
+      desc_bad_q <= '0;
+      dispatched_q <= '0;
+      in_issue_q <= '0;
+      stopped_q <= '0;
+      error_q <= '{default: ErrNone};
+      first_bad_q <= '0;
+      version_q <= '0;
+      dim_q <= '0;
+      d1_valid_q <= 1'b0;
+      d1_first_q <= 1'b0;
+      d1_grant_q <= '0;
+      d1_desc_q <= '0;
+      d1_version_q <= '0;
+      d1_bag_q <= '0;
+      d1_rows_q <= '0;
+      d1_index_addr_q <= '0;
+      d1_weight_addr_q <= '0;
+      d1_job_dim_q <= '0;
+      job_take_valid <= 1'b0;
+      job_take_queue <= '0;
+      job_end_valid <= 1'b0;
+      job_end <= '0;
+    end else begin
+      ready_q <= 1'b1;
+
+      // descriptor read issue and return
+      for (int p = 0; p < NumPorts; p++) begin
+        if (req_valid[p] && req_take[p]) begin
+          state_q[desc_queue[p]] <= JobDescWait;
+          ring_index_q[desc_queue[p]] <= queue_consumer[desc_queue[p]];
+        end
+        if (beat_valid[p]) begin
+          automatic queue_t q = beat[p].tag[QueueWidth-1:0];
+          // verilator lint_off UNUSEDSIGNAL
+          // the training fields of the descriptor are not used by lookups
+          automatic job_desc_t desc = job_desc_decode({{DataWidth{1'b0}}, beat[p].data});
+          // verilator lint_on UNUSEDSIGNAL
+          if (beat[p].beat == 2'd0) begin
+            op_q[q] <= desc.op;
+            pool_q[q] <= desc.pool;
+            order_q[q] <= desc.order;
+            oor_q[q] <= desc.oor;
+            idx64_q[q] <= desc.idx64;
+            off64_q[q] <= desc.off64;
+            out_fmt_q[q] <= desc.out_fmt;
+            table_q[q] <= desc.table_id;
+            num_bags_q[q] <= desc.num_bags;
+            tag_q[q] <= desc.tag;
+            offsets_addr_q[q] <= desc.offsets_addr;
+            indices_addr_q[q] <= desc.indices_addr;
+            weights_addr_q[q] <= desc.weights_addr;
+            output_addr_q[q] <= desc.output_addr;
+            desc_bad_q[q] <= desc.op != OpLookup || 32'(desc.table_id) >= Cfg.num_tables ||
+                beat[p].data[63:32] > 32'(MaxBags) || desc.oor == 2'd3 || desc.out_fmt == 2'd3;
+            desc_error_q[q] <= beat[p].error;
+          end else begin
+            desc_error_q[q] <= desc_error_q[q] || beat[p].error;
+          end
+          if (beat[p].last) state_q[q] <= JobTake;
+        end
+      end
+
+      // take, then check
+      job_take_valid <= take_any;
+      job_take_queue <= take_pick;
+      if (take_any) begin
+        state_q[take_pick] <= JobCheck;
+        job_id_q[take_pick] <= job_id_q[take_pick] + 1'b1;
+        dispatched_q[take_pick] <= '0;
+        in_issue_q[take_pick] <= '0;
+        stopped_q[take_pick] <= 1'b0;
+        error_q[take_pick] <= ErrNone;
+        first_bad_q[take_pick] <= NoBadBag;
+        version_q[take_pick] <= '0;
+      end
+
+      if (check_valid) begin
+        if (desc_error_q[check_queue]) begin
+          state_q[check_queue] <= JobEnd;
+          error_q[check_queue] <= ErrDescRead;
+        end else if (desc_bad_q[check_queue]) begin
+          state_q[check_queue] <= JobEnd;
+          error_q[check_queue] <= ErrBadDesc;
+        end else if (num_bags_q[check_queue] == '0) begin
+          state_q[check_queue] <= JobEnd;
+        end else begin
+          state_q[check_queue] <= JobRun;
+        end
+      end
+
+      // dispatch
+      d1_valid_q <= grant_fire;
+      if (grant_fire) begin
+        d1_first_q <= dispatched_q[grant_queue] == '0;
+        d1_grant_q <= grant;
+        d1_desc_q <= snap.desc;
+        d1_version_q <= snap.version;
+        d1_bag_q <= offer_bag[grant_queue];
+        d1_rows_q <= offer_rows[grant_queue];
+        d1_index_addr_q <= offer_index_addr[grant_queue];
+        d1_weight_addr_q <= offer_weight_addr[grant_queue];
+        d1_job_dim_q <= dim_q[grant_queue];
+        dispatched_q[grant_queue] <= dispatched_q[grant_queue] + 1'b1;
+      end
+      if (d1_valid_q && d1_first_q) begin
+        dim_q[d1_grant_q.queue_id] <= d1_desc_q.dim;
+        version_q[d1_grant_q.queue_id] <= d1_version_q;
+      end
+
+      // bags still issuing rows, per queue
+      for (int q = 0; q < MaxQueues; q++) begin
+        automatic in_issue_t count = in_issue_q[q];
+        if (grant_fire && grant_queue == queue_t'(q) && offer_rows[q] != '0) begin
+          count = count + 1'b1;
+        end
+        for (int p = 0; p < NumPorts; p++) begin
+          if (issued_valid[p] && issued_queue[p] == queue_t'(q)) count = count - 1'b1;
+        end
+        if (!(take_any && take_pick == queue_t'(q))) in_issue_q[q] <= count;
+      end
+
+      // stops keep the lowest bad bag
+      for (int q = 0; q < MaxQueues; q++) begin
+        automatic logic [31:0] lowest = first_bad_q[q];
+        automatic err_code_e code = error_q[q];
+        automatic logic hit = 1'b0;
+        for (int s = 0; s < StopSources; s++) begin
+          if (source_valid[s] && source[s].queue_id == queue_t'(q) &&
+              source[s].job == job_id_q[q] && state_q[q] == JobRun) begin
+            hit = 1'b1;
+            if (32'(source[s].bag) < lowest) begin
+              lowest = 32'(source[s].bag);
+              code   = source[s].error;
+            end
+          end
+        end
+        if (hit) begin
+          stopped_q[q] <= 1'b1;
+          first_bad_q[q] <= lowest;
+          error_q[q] <= code;
+        end
+      end
+
+      // the record waits for the last row of every dispatched bag, so an abort found late
+      // still reaches it
+      for (int q = 0; q < MaxQueues; q++) begin
+        if (state_q[q] == JobRun && (stopped_q[q] || dispatched_q[q] == num_bags_q[q]) &&
+            in_issue_q[q] == '0 && !bags_busy[q] && !(d1_valid_q && d1_grant_q.queue_id == queue_t'(q))) begin
+          state_q[q] <= JobEnd;
+        end
+      end
+
+      // completion to mrb_out
+      if (job_end_valid && job_end_ready) begin
+        job_end_valid <= 1'b0;
+        state_q[job_end.queue_id] <= JobIdle;
+      end
+      if (end_load) begin
+        job_end_valid <= 1'b1;
+        job_end.queue_id <= end_pick;
+        job_end.job <= job_id_q[end_pick];
+        job_end.op <= op_q[end_pick];
+        job_end.tag <= tag_q[end_pick];
+        job_end.ring_index <= ring_index_q[end_pick];
+        job_end.bags <= dispatched_q[end_pick];
+        job_end.error <= error_q[end_pick];
+        job_end.first_bad_bag <= first_bad_q[end_pick];
+        job_end.version <= version_q[end_pick];
+        job_end.output_addr <= output_addr_q[end_pick];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  mrb_fetch_job_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end_valid && !job_end_ready |=> job_end_valid && $stable(
+      job_end
+  ));
+  mrb_fetch_job_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> offer_valid[grant_queue]);
+  mrb_fetch_job_one_check :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_vector));
+  for (genvar p = 0; p < NumPorts; p++) begin : g_assert
+    mrb_fetch_job_desc_beat_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] |-> state_q[beat[p].tag[QueueWidth-1:0]] == JobDescWait);
+    mrb_fetch_job_issued_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issued_valid[p] |-> in_issue_q[issued_queue[p]] != '0);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,386 @@
+module mrb_fetch_slots
+  import mrb_pkg::*;
+  import mrb_fetch_pkg::*;
+#(
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter int unsigned OutEntries = 8,
+    localparam int unsigned Slots = Cfg.slots_per_pipe
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        init_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // the table fields of init are kept by mrb_fetch_issue
+    input  slot_init_t                  init,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [NumPorts-1:0] poison_valid,
+    input  stop_event_t  [NumPorts-1:0] poison,
+    input  logic                        park_valid,
+    input  slot_t                       park_slot,
+    input  logic                        unpark_valid,
+    input  slot_t                       unpark_slot,
+    input  logic                        head_valid,
+    input  head_update_t                head,
+    input  logic                        window_release_valid,
+    input  beat_count_t                 window_release_beats,
+    input  logic                        window_return_valid,
+    input  beat_count_t                 window_return_beats,
+    output logic                        req_valid,
+    output aux_req_t                    req,
+    input  logic                        req_take,
+    input  logic                        beat_valid,
+    input  logic         [         7:0] beat_payload,
+    input  logic                        beat_error,
+    output logic                        pick_valid,
+    output pick_t                       pick,
+    input  logic         [         1:0] output_free,
+    output logic         [   Slots-1:0] parked
+);
+
+  localparam int unsigned LeftWidth = 14;
+  localparam int unsigned RowCreditWidth = $clog2(Cfg.window_rows + 1);
+  localparam int unsigned BeatCreditWidth = $clog2(Cfg.window_beats + 1);
+  localparam int unsigned OutCreditWidth = $clog2(OutEntries + 1);
+  localparam int unsigned SlotIndexWidth = $clog2(Slots);
+
+  typedef logic [LeftWidth-1:0] left_t;
+
+  // per-slot bag progress
+  logic         [          Slots-1:0]                   poisoned_q;
+  logic         [          Slots-1:0]                   parked_q;
+  queue_t       [          Slots-1:0]                   queue_q;
+  job_id_t      [          Slots-1:0]                   job_q;
+  bag_idx_t     [          Slots-1:0]                   bag_q;
+  row_count_t   [          Slots-1:0]                   rows_q;
+  row_count_t   [          Slots-1:0]                   seq_q;
+  seq_t         [          Slots-1:0]                   head_q;
+  logic         [          Slots-1:0]                   idx64_q;
+  logic         [          Slots-1:0]                   wsum_q;
+  logic         [          Slots-1:0]                   determ_q;
+  beat_count_t  [          Slots-1:0]                   beats_q;
+
+  // per-slot index buffer entries
+  entry_state_e [          Slots-1:0][ChunkEntries-1:0] entry_state_q;
+  logic         [          Slots-1:0][ChunkEntries-1:0] entry_error_q;
+  logic         [          Slots-1:0][             7:0] index_pos_q;
+  logic         [          Slots-1:0][             6:0] weight_pos_q;
+  beat_addr_t   [          Slots-1:0]                   index_addr_q;
+  beat_addr_t   [          Slots-1:0]                   weight_addr_q;
+  left_t        [          Slots-1:0]                   index_left_q;
+  left_t        [          Slots-1:0]                   weight_left_q;
+  entry_t       [          Slots-1:0]                   index_fetch_q;
+  logic         [          Slots-1:0]                   weight_fetch_q;
+
+  logic         [ RowCreditWidth-1:0]                   row_credit_q;
+  logic         [BeatCreditWidth-1:0]                   beat_credit_q;
+  logic         [ OutCreditWidth-1:0]                   out_credit_q;
+
+  logic         [          Slots-1:0]                   live;
+  logic         [          Slots-1:0]                   row_request;
+  logic         [          Slots-1:0]                   first_request;
+  logic         [          Slots-1:0]                   poison_request;
+  entry_t       [          Slots-1:0]                   index_entry;
+  entry_t       [          Slots-1:0]                   weight_entry;
+  logic         [          Slots-1:0]                   is_head;
+
+  logic         [ SlotIndexWidth-1:0]                   first_index;
+  logic                                                 first_any;
+  logic         [ SlotIndexWidth-1:0]                   any_index;
+  logic                                                 any_any;
+  logic                                                 pick_enable;
+  logic                                                 pick_fire;
+  logic         [ SlotIndexWidth-1:0]                   pick_index;
+
+  logic         [        2*Slots-1:0]                   fetch_request;
+  logic         [   SlotIndexWidth:0]                   fetch_index;
+  logic                                                 fetch_any;
+  slot_t                                                fetch_slot;
+  logic                                                 fetch_weight;
+  entry_t                                               fetch_entry;
+
+  logic         [          Slots-1:0]                   poison_hit;
+  logic         [               20:0]                   init_index_bytes;
+  logic         [               20:0]                   init_weight_bytes;
+
+  function automatic entry_t index_entry_of(input logic wsum, input entry_t count);
+    return wsum ? {1'b0, count[0]} : count;
+  endfunction
+
+  // fetch and pick candidates
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      logic have_index;
+      logic have_weight;
+      logic window_ok;
+      logic pending;
+      live[s] = seq_q[s] != rows_q[s];
+      index_entry[s] = wsum_q[s] ? {1'b0, index_pos_q[s][6]} : index_pos_q[s][7:6];
+      weight_entry[s] = {1'b1, weight_pos_q[s][6]};
+      is_head[s] = seq_q[s][SeqWidth-1:0] == head_q[s];
+      have_index = entry_state_q[s][index_entry[s]] == EntryFull;
+      have_weight = !wsum_q[s] || entry_state_q[s][weight_entry[s]] == EntryFull;
+      window_ok = !determ_q[s] || is_head[s] ||
+          (row_credit_q != '0 && 32'(beats_q[s]) <= 32'(beat_credit_q));
+      pending = 1'b0;
+      for (int e = 0; e < ChunkEntries; e++) begin
+        if (entry_state_q[s][e] == EntryPending) pending = 1'b1;
+      end
+      row_request[s] = live[s] && !poisoned_q[s] && !parked_q[s] && have_index && have_weight &&
+          window_ok;
+      poison_request[s] = live[s] && poisoned_q[s] && !pending;
+      first_request[s] = poison_request[s] || (row_request[s] && determ_q[s] && is_head[s]);
+
+      fetch_request[s] = live[s] && !poisoned_q[s] && index_left_q[s] != '0 &&
+          entry_state_q[s][index_entry_of(wsum_q[s], index_fetch_q[s])] == EntryEmpty;
+      fetch_request[Slots+s] = live[s] && !poisoned_q[s] && weight_left_q[s] != '0 &&
+          entry_state_q[s][{1'b1, weight_fetch_q[s]}] == EntryEmpty;
+    end
+  end
+
+  // row issue arbiter, heads and poisoned bags first
+  mrb_rr_arb #(
+      .Width(Slots)
+  ) u_first_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (first_request & {Slots{pick_enable}}),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(first_index),
+      .grant_valid(first_any)
+  );
+
+  mrb_rr_arb #(
+      .Width(Slots)
+  ) u_any_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    ((row_request | poison_request) & {Slots{pick_enable && !first_any}}),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(any_index),
+      .grant_valid(any_any)
+  );
+
+  assign pick_enable = out_credit_q != '0;
+  assign pick_fire   = first_any || any_any;
+  assign pick_index  = first_any ? first_index : any_index;
+
+  // index and weight reads
+  mrb_rr_arb #(
+      .Width(2 * Slots)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fetch_request),
+      .advance    (req_take),
+      .grant      (),
+      .grant_index(fetch_index),
+      .grant_valid(fetch_any)
+  );
+
+  assign fetch_weight = fetch_index[SlotIndexWidth];
+  assign fetch_slot = slot_t'(fetch_index[SlotIndexWidth-1:0]);
+  assign fetch_entry = fetch_weight ? {1'b1, weight_fetch_q[fetch_slot]} : index_entry_of(
+      wsum_q[fetch_slot], index_fetch_q[fetch_slot]
+  );
+
+  assign req_valid = fetch_any;
+  assign req.addr = fetch_weight ? {weight_addr_q[fetch_slot], 6'b0} :
+      {index_addr_q[fetch_slot], 6'b0};
+  assign req.beats = 3'd1;
+  assign req.tag = chunk_tag(fetch_weight ? TagWeight : TagIndex, fetch_slot, fetch_entry);
+
+  // later bags of a stopped job
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      poison_hit[s] = 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (poison_valid[p] && poison[p].queue_id == queue_q[s] && poison[p].job == job_q[s] &&
+            bag_q[s] >= poison[p].bag) begin
+          poison_hit[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign init_index_bytes = 21'(init.index_addr[5:0]) + (21'(init.rows) << (init.idx64 ? 3 : 2)) +
+      21'd63;
+  assign init_weight_bytes = 21'(init.weight_addr[5:0]) + (21'(init.rows) << 2) + 21'd63;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_q <= '0;
+      parked_q <= '0;
+      queue_q <= '0;
+      job_q <= '0;
+      bag_q <= '0;
+      rows_q <= '0;
+      seq_q <= '0;
+      head_q <= '0;
+      idx64_q <= '0;
+      wsum_q <= '0;
+      determ_q <= '0;
+      beats_q <= '0;
+      entry_state_q <= '0;
+      entry_error_q <= '0;
+      index_pos_q <= '0;
+      weight_pos_q <= '0;
+      index_addr_q <= '0;
+      weight_addr_q <= '0;
+      index_left_q <= '0;
+      weight_left_q <= '0;
+      index_fetch_q <= '0;
+      weight_fetch_q <= '0;
+      row_credit_q <= RowCreditWidth'(Cfg.window_rows);
+      beat_credit_q <= BeatCreditWidth'(Cfg.window_beats);
+      out_credit_q <= OutCreditWidth'(OutEntries);
+      pick_valid <= 1'b0;
+      pick <= '0;
+    end else begin
+      // poison reaches only slots that still have rows to account for
+      for (int s = 0; s < Slots; s++) begin
+        if (poison_hit[s] && live[s]) poisoned_q[s] <= 1'b1;
+      end
+
+      // index and weight reads
+      if (req_valid && req_take) begin
+        entry_state_q[fetch_slot][fetch_entry] <= EntryPending;
+        if (fetch_weight) begin
+          weight_left_q[fetch_slot]  <= weight_left_q[fetch_slot] - 1'b1;
+          weight_addr_q[fetch_slot]  <= weight_addr_q[fetch_slot] + 1'b1;
+          weight_fetch_q[fetch_slot] <= !weight_fetch_q[fetch_slot];
+        end else begin
+          index_left_q[fetch_slot]  <= index_left_q[fetch_slot] - 1'b1;
+          index_addr_q[fetch_slot]  <= index_addr_q[fetch_slot] + 1'b1;
+          index_fetch_q[fetch_slot] <= index_fetch_q[fetch_slot] + 1'b1;
+        end
+      end
+      if (beat_valid) begin
+        automatic slot_t  slot = beat_payload[EntryWidth+:SlotWidth];
+        automatic entry_t entry = beat_payload[EntryWidth-1:0];
+        entry_state_q[slot][entry] <= EntryFull;
+        entry_error_q[slot][entry] <= beat_error;
+      end
+
+      // row pick
+      pick_valid <= pick_fire;
+      if (pick_fire) begin
+        automatic int unsigned s = 32'(pick_index);
+        automatic logic reserve = determ_q[s] && !is_head[s] && !poisoned_q[s];
+        automatic logic [7:0] next_index = index_pos_q[s] + (idx64_q[s] ? 8'd8 : 8'd4);
+        automatic logic [6:0] next_weight = weight_pos_q[s] + 7'd4;
+        pick.slot <= slot_t'(pick_index);
+        pick.seq <= seq_q[s][SeqWidth-1:0];
+        pick.reserved <= reserve;
+        pick.poison_run <= poisoned_q[s];
+        pick.run_count <= rows_q[s] - seq_q[s];
+        pick.index_entry <= index_entry[s];
+        pick.index_word <= index_pos_q[s][5:2];
+        pick.weight_entry <= weight_entry[s];
+        pick.weight_word <= weight_pos_q[s][5:2];
+        pick.index_error <= entry_error_q[s][index_entry[s]];
+        pick.weight_error <= wsum_q[s] && entry_error_q[s][weight_entry[s]];
+        pick.wsum <= wsum_q[s];
+        if (poisoned_q[s]) begin
+          pick.last <= 1'b1;
+          seq_q[s]  <= rows_q[s];
+        end else begin
+          pick.last <= seq_q[s] + 1'b1 == rows_q[s];
+          seq_q[s] <= seq_q[s] + 1'b1;
+          index_pos_q[s] <= next_index;
+          weight_pos_q[s] <= next_weight;
+          if (next_index[6] != index_pos_q[s][6]) begin
+            entry_state_q[s][index_entry[s]] <= EntryEmpty;
+          end
+          if (wsum_q[s] && next_weight[6] != weight_pos_q[s][6]) begin
+            entry_state_q[s][weight_entry[s]] <= EntryEmpty;
+          end
+        end
+      end
+
+      // window credits
+      row_credit_q <= row_credit_q + RowCreditWidth'(window_release_valid) +
+          RowCreditWidth'(window_return_valid) -
+          RowCreditWidth'(pick_fire && determ_q[pick_index] && !is_head[pick_index] &&
+                          !poisoned_q[pick_index]);
+      beat_credit_q <= beat_credit_q +
+          (window_release_valid ? BeatCreditWidth'(window_release_beats) : '0) +
+          (window_return_valid ? BeatCreditWidth'(window_return_beats) : '0) -
+          (pick_fire && determ_q[pick_index] && !is_head[pick_index] && !poisoned_q[pick_index] ?
+           BeatCreditWidth'(beats_q[pick_index]) : '0);
+      out_credit_q <= out_credit_q + OutCreditWidth'(output_free) - OutCreditWidth'(pick_fire);
+
+      // park and head updates from the request path and the pool
+      if (park_valid) parked_q[park_slot] <= 1'b1;
+      if (unpark_valid) parked_q[unpark_slot] <= 1'b0;
+      if (head_valid) head_q[head.slot] <= head.seq;
+
+      // new bag
+      if (init_valid) begin
+        automatic logic hit = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (poison_valid[p] && poison[p].queue_id == init.queue_id &&
+              poison[p].job == init.job && init.bag >= poison[p].bag) begin
+            hit = 1'b1;
+          end
+        end
+        poisoned_q[init.slot] <= init.poisoned || hit;
+        queue_q[init.slot] <= init.queue_id;
+        job_q[init.slot] <= init.job;
+        bag_q[init.slot] <= init.bag;
+        rows_q[init.slot] <= init.rows;
+        seq_q[init.slot] <= '0;
+        head_q[init.slot] <= '0;
+        idx64_q[init.slot] <= init.idx64;
+        wsum_q[init.slot] <= init.wsum;
+        determ_q[init.slot] <= init.order == OrderDeterministic;
+        beats_q[init.slot] <= row_data_beats(init.desc.fmt, init.desc.dim);
+        entry_state_q[init.slot] <= '0;
+        entry_error_q[init.slot] <= '0;
+        index_pos_q[init.slot] <= {2'b00, init.index_addr[5:0]};
+        weight_pos_q[init.slot] <= {1'b0, init.weight_addr[5:0]};
+        index_addr_q[init.slot] <= init.index_addr[AddrWidth-1:6];
+        weight_addr_q[init.slot] <= init.weight_addr[AddrWidth-1:6];
+        index_fetch_q[init.slot] <= '0;
+        weight_fetch_q[init.slot] <= 1'b0;
+        if (init.poisoned || init.rows == '0) begin
+          index_left_q[init.slot]  <= '0;
+          weight_left_q[init.slot] <= '0;
+        end else begin
+          index_left_q[init.slot]  <= left_t'(init_index_bytes >> 6);
+          weight_left_q[init.slot] <= init.wsum ? left_t'(init_weight_bytes >> 6) : '0;
+        end
+      end
+    end
+  end
+
+  // a park takes effect on the output in its own cycle
+  always_comb begin
+    parked = parked_q;
+    if (park_valid) parked[park_slot[SlotIndexWidth-1:0]] = 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  mrb_fetch_slots_init_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> !live[init.slot]);
+  mrb_fetch_slots_beat_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> entry_state_q[beat_payload[EntryWidth+:SlotWidth]][beat_payload[EntryWidth-1:0]] ==
+      EntryPending);
+  mrb_fetch_slots_row_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(row_credit_q) <= Cfg.window_rows);
+  mrb_fetch_slots_beat_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(beat_credit_q) <= Cfg.window_beats);
+  mrb_fetch_slots_out_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_credit_q) <= OutEntries);
+  mrb_fetch_slots_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_any && any_any));
+  mrb_fetch_slots_no_parked_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && !poisoned_q[pick_index] |-> !parked_q[pick_index]);
+  mrb_fetch_slots_chunk_ratio :
+  assert property (@(posedge clk) Cfg.index_chunks == ChunkEntries * Cfg.slots_per_pipe);
+`endif
+
+endmodule
