@@ -218,6 +218,8 @@ package mrb_pkg;
     addr_t       state_addr;
   } job_desc_t;
 
+  // reserved descriptor bytes are read and ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic job_desc_t job_desc_decode(input logic [2*DataWidth-1:0] raw);
     job_desc_t desc;
     logic [31:0] ctrl;
@@ -245,15 +247,14 @@ package mrb_pkg;
     desc.state_addr = raw[640+:AddrWidth];
     return desc;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // completion record, one 64-byte beat
   typedef struct packed {
     logic [31:0] tag;
     err_code_e   error;
-    logic [3:0]  reserved0;
     queue_t      queue_id;
     job_op_e     op;
-    logic [11:0] reserved1;
     logic [31:0] ring_index;
     logic [31:0] first_bad_bag;
     logic [31:0] bags_done;
@@ -304,9 +305,7 @@ package mrb_pkg;
   endfunction
 
   function automatic beat_count_t row_data_beats(input row_fmt_e fmt, input dim_t dim);
-    logic [11:0] bytes;
-    bytes = row_data_bytes(fmt, dim) + 12'(DataBytes - 1);
-    return beat_count_t'(bytes[11:6]);
+    return beat_count_t'((row_data_bytes(fmt, dim) + 12'(DataBytes - 1)) >> 6);
   endfunction
 
   function automatic logic [11:0] row_bytes(input row_fmt_e fmt, input dim_t dim);
@@ -314,9 +313,7 @@ package mrb_pkg;
   endfunction
 
   function automatic logic [4:0] row_lines(input row_fmt_e fmt, input dim_t dim);
-    logic [11:0] bytes;
-    bytes = row_bytes(fmt, dim) + 12'(LineBytes - 1);
-    return bytes[11:7];
+    return 5'((row_bytes(fmt, dim) + 12'(LineBytes - 1)) >> 7);
   endfunction
 
   function automatic logic [6:0] elems_per_beat(input row_fmt_e fmt);
