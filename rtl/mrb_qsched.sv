@@ -20,9 +20,353 @@ module mrb_qsched
     input slot_free_t [NumPorts-1:0] slot_free
 );
 
-  assign queue_consumer = '0;
-  assign job_pending = '0;
-  assign grant_valid = '0;
-  assign grant = '0;
+  localparam int unsigned NumQueues = Cfg.num_queues;
+  localparam int unsigned SlotsPerPipe = Cfg.slots_per_pipe;
+  localparam int unsigned NumLevels = 4;
+  localparam int unsigned CostWidth = SeqWidth + 1;
+  localparam int unsigned QuantumShift = 8;
+  localparam int unsigned QuantumWidth = 8 + QuantumShift;
+  localparam int unsigned DeficitWidth = CostWidth + 2;
+  localparam int unsigned InflightWidth = $clog2(NumPorts * MaxSlotsPerPipe + 1);
+  localparam int unsigned FreeCountWidth = $clog2(MaxSlotsPerPipe + 1);
+  localparam logic [InflightWidth-1:0] FullCap = InflightWidth'(NumPorts * MaxSlotsPerPipe);
+
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+  typedef logic [InflightWidth-1:0] inflight_t;
+  typedef logic [FreeCountWidth-1:0] free_count_t;
+  typedef logic [MaxSlotsPerPipe-1:0] slot_map_t;
+
+  // per queue state
+  ring_idx_t       [MaxQueues-1:0]                consumer_q;
+  deficit_t        [MaxQueues-1:0]                deficit_q;
+  inflight_t       [MaxQueues-1:0]                inflight_q;
+  logic            [NumLevels-1:0][MaxQueues-1:0] rr_mask_q;
+
+  // per pipe slot state
+  slot_map_t       [ NumPorts-1:0]                free_map_q;
+  free_count_t     [ NumPorts-1:0]                free_count_q;
+  logic                                           last_pipe_q;
+
+  logic                                           grant_valid_q;
+  dispatch_grant_t                                grant_q;
+
+  // queue status
+  logic            [MaxQueues-1:0]                active;
+  logic            [MaxQueues-1:0]                eligible;
+  logic            [MaxQueues-1:0]                credit;
+  logic            [NumLevels-1:0][MaxQueues-1:0] level_member;
+  inflight_t       [MaxQueues-1:0]                cap;
+  deficit_t        [MaxQueues-1:0]                charged;
+  deficit_t        [MaxQueues-1:0]                refilled;
+
+  // decision
+  logic                                           slot_available;
+  logic                                           load;
+  logic                                           withdrawn;
+  logic            [NumLevels-1:0]                level_eligible;
+  logic            [NumLevels-1:0]                top_level;
+  logic            [MaxQueues-1:0]                top_members;
+  logic            [MaxQueues-1:0]                top_eligible;
+  logic            [MaxQueues-1:0]                candidates;
+  logic            [MaxQueues-1:0]                masked_candidates;
+  logic            [MaxQueues-1:0]                top_mask;
+  logic            [MaxQueues-1:0]                pick_request;
+  logic            [MaxQueues-1:0]                pick;
+  queue_t                                         pick_queue;
+  logic            [MaxQueues-1:0]                granted_queue;
+  logic                                           decide;
+  logic                                           issue;
+  logic                                           refill;
+  logic                                           pick_pipe;
+  slot_t           [ NumPorts-1:0]                first_free;
+  slot_t                                          pick_slot;
+
+  // slot returns
+  logic            [ NumPorts-1:0]                pipe_taken;
+  logic            [ NumPorts-1:0][          1:0] pipe_returned;
+  logic            [MaxQueues-1:0][ NumPorts-1:0] queue_freed;
+
+  // every bit at or above a set bit, as a prefix OR of log depth
+  function automatic logic [MaxQueues-1:0] spread_queues(input logic [MaxQueues-1:0] request);
+    logic [MaxQueues-1:0] seen;
+    seen = request;
+    for (int step = 1; step < MaxQueues; step = step * 2) seen = seen | (seen << step);
+    return seen;
+  endfunction
+
+  function automatic slot_map_t spread_slots(input slot_map_t request);
+    slot_map_t seen;
+    seen = request;
+    for (int step = 1; step < MaxSlotsPerPipe; step = step * 2) seen = seen | (seen << step);
+    return seen;
+  endfunction
+
+  // ring consumers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consumer_q <= '0;
+    end else if (job_take_valid) begin
+      consumer_q[job_take_queue] <= consumer_q[job_take_queue] + 1'b1;
+    end
+  end
+
+  assign queue_consumer = consumer_q;
+
+  always_comb begin
+    job_pending = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      job_pending[q] = queue_cfg[q].enable && queue_producer[q] != consumer_q[q];
+    end
+  end
+
+  // eligibility
+  assign slot_available = free_count_q[0] != '0 || free_count_q[1] != '0;
+  // a job that stops withdraws its offer, and a grant already made for it is dropped
+  assign withdrawn = grant_valid_q && !offer_valid[grant_q.queue_id];
+  assign load = !grant_valid_q || grant_ready || withdrawn;
+
+  always_comb begin
+    active = '0;
+    eligible = '0;
+    credit = '0;
+    level_member = '0;
+    cap = '0;
+    charged = '0;
+    refilled = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      logic [QuantumWidth-1:0] quantum;
+      logic [CostWidth-1:0] cost;
+      deficit_t sum;
+      deficit_t limit;
+
+      cap[q] = queue_cfg[q].slot_cap == '0 ? FullCap : inflight_t'(queue_cfg[q].slot_cap);
+      active[q] = queue_cfg[q].enable && !queue_cfg[q].pause;
+      eligible[q] = active[q] && offer_valid[q] && inflight_q[q] < cap[q] && slot_available &&
+          !granted_queue[q];
+      credit[q] = deficit_q[q] > 0;
+      level_member[queue_cfg[q].priority_level][q] = active[q];
+
+      // charge by rows, an empty bag costs one
+      cost = offer[q].rows == '0 ? CostWidth'(1) : offer[q].rows;
+      charged[q] = deficit_q[q] - deficit_t'(cost);
+
+      // weight zero counts as one
+      quantum = {(queue_cfg[q].weight == '0 ? 8'd1 : queue_cfg[q].weight), QuantumShift'(0)};
+      sum = deficit_q[q] + deficit_t'(quantum);
+      limit = deficit_t'({quantum, 1'b0});
+      refilled[q] = sum > limit ? limit : sum;
+    end
+  end
+
+  // strict priority, level 3 first
+  always_comb begin
+    for (int l = 0; l < NumLevels; l++) begin
+      level_eligible[l] = (eligible & level_member[l]) != '0;
+    end
+    top_level = '0;
+    for (int l = 0; l < NumLevels; l++) begin
+      if (level_eligible[l]) top_level = NumLevels'(1) << l;
+    end
+    top_members = '0;
+    top_mask = '0;
+    for (int l = 0; l < NumLevels; l++) begin
+      if (top_level[l]) begin
+        top_members = level_member[l];
+        top_mask = rr_mask_q[l];
+      end
+    end
+  end
+
+  assign top_eligible = eligible & top_members;
+  assign candidates = top_eligible & credit;
+  assign masked_candidates = candidates & top_mask;
+
+  // round robin among queues in credit, lowest first above the last pick
+  assign pick_request = masked_candidates != '0 ? masked_candidates : candidates;
+  assign pick = pick_request & ~(spread_queues(pick_request) << 1);
+
+  always_comb begin
+    pick_queue = '0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      pick_queue = pick_queue | (pick[q] ? queue_t'(q) : '0);
+    end
+  end
+
+  // refill the level when none of its eligible queues has credit left. A queue whose grant
+  // is being taken is not eligible in that cycle, so when it is the last one in credit the
+  // refill waits a cycle for its next offer, which keeps queues of small bags at their share.
+  always_comb begin
+    granted_queue = '0;
+    if (grant_valid_q) granted_queue[grant_q.queue_id] = 1'b1;
+  end
+
+  assign decide = load && top_eligible != '0;
+  assign issue = decide && candidates != '0;
+  assign refill = decide && candidates == '0 && (granted_queue & top_members & credit) == '0;
+
+  // pipe with more free slots, ties alternate
+  assign pick_pipe = free_count_q[1] > free_count_q[0] ||
+      (free_count_q[1] == free_count_q[0] && !last_pipe_q);
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      slot_map_t lowest;
+      lowest = free_map_q[p] & ~(spread_slots(free_map_q[p]) << 1);
+      first_free[p] = '0;
+      for (int s = 0; s < MaxSlotsPerPipe; s++) begin
+        first_free[p] = first_free[p] | (lowest[s] ? slot_t'(s) : '0);
+      end
+    end
+  end
+
+  assign pick_slot = first_free[pick_pipe];
+
+  // deficit and round robin state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_q <= '0;
+      rr_mask_q <= '1;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (issue && pick[q]) begin
+          deficit_q[q] <= charged[q];
+        end else if (refill && top_members[q]) begin
+          deficit_q[q] <= refilled[q];
+        end
+      end
+      for (int l = 0; l < NumLevels; l++) begin
+        if (issue && top_level[l]) rr_mask_q[l] <= spread_queues(pick) << 1;
+      end
+    end
+  end
+
+  // in flight bags per queue
+  always_comb begin
+    queue_freed = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (slot_free_valid[p]) queue_freed[slot_free[p].queue_id][p] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        inflight_q[q] <= inflight_q[q] + inflight_t'(issue && pick[q]) -
+            inflight_t'(queue_freed[q][0]) - inflight_t'(queue_freed[q][1]) -
+            inflight_t'(withdrawn && grant_q.queue_id == queue_t'(q));
+      end
+    end
+  end
+
+  // free slot maps
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      pipe_taken[p] = issue && pick_pipe == p[0];
+      pipe_returned[p] = {1'b0, withdrawn && grant_q.pipe == p[0]};
+      for (int lane = 0; lane < NumPorts; lane++) begin
+        if (slot_free_valid[lane] && slot_free[lane].pipe == p[0]) begin
+          pipe_returned[p] = pipe_returned[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        free_map_q[p]   <= slot_map_t'((65'd1 << SlotsPerPipe) - 65'd1);
+        free_count_q[p] <= free_count_t'(SlotsPerPipe);
+      end
+      last_pipe_q <= 1'b1;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int lane = 0; lane < NumPorts; lane++) begin
+          if (slot_free_valid[lane] && slot_free[lane].pipe == p[0]) begin
+            free_map_q[p][slot_free[lane].slot] <= 1'b1;
+          end
+        end
+        if (withdrawn && grant_q.pipe == p[0]) free_map_q[p][grant_q.slot] <= 1'b1;
+        if (pipe_taken[p]) free_map_q[p][pick_slot] <= 1'b0;
+        free_count_q[p] <= free_count_q[p] - free_count_t'(pipe_taken[p]) +
+            free_count_t'(pipe_returned[p]);
+      end
+      if (issue) last_pipe_q <= pick_pipe;
+    end
+  end
+
+  // registered grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q <= 1'b0;
+      grant_q <= '0;
+    end else if (load) begin
+      grant_valid_q <= issue;
+      if (issue) begin
+        grant_q.queue_id <= pick_queue;
+        grant_q.pipe <= pick_pipe;
+        grant_q.slot <= pick_slot;
+      end
+    end
+  end
+
+  assign grant_valid = grant_valid_q && !withdrawn;
+  assign grant = grant_q;
+
+`ifndef SYNTHESIS
+  logic grant_held;
+  logic [NumPorts-1:0][FreeCountWidth-1:0] free_ones;
+
+  assign grant_held = grant_valid && !grant_ready;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) free_ones[p] = FreeCountWidth'($countones(free_map_q[p]));
+  end
+
+  mrb_qsched_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_held |=> grant_valid || withdrawn);
+  mrb_qsched_grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_held |=> $stable(grant));
+  mrb_qsched_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> offer_valid[grant.queue_id]);
+  mrb_qsched_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  mrb_qsched_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (pick & ~eligible) == '0);
+  mrb_qsched_slot_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> free_map_q[pick_pipe][pick_slot]);
+  mrb_qsched_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> 32'(pick_slot) < SlotsPerPipe);
+  mrb_qsched_inflight_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue |-> inflight_q[pick_queue] < cap[pick_queue]);
+  mrb_qsched_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_take_valid |-> queue_producer[job_take_queue] != consumer_q[job_take_queue]);
+  mrb_qsched_free_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &slot_free_valid |-> slot_free[0].pipe != slot_free[1].pipe ||
+        slot_free[0].slot != slot_free[1].slot);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_free_checks
+    mrb_qsched_free_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid[p] |-> !free_map_q[slot_free[p].pipe][slot_free[p].slot]);
+    mrb_qsched_free_inflight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid[p] |-> inflight_q[slot_free[p].queue_id] != '0);
+    mrb_qsched_free_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid[p] |-> 32'(slot_free[p].slot) < SlotsPerPipe);
+    mrb_qsched_free_count :
+    assert property (@(posedge clk) disable iff (!rst_n) free_ones[p] == free_count_q[p]);
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
+    mrb_qsched_inflight_range :
+    assert property (@(posedge clk) disable iff (!rst_n) inflight_q[q] <= FullCap);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,613 @@
+module tb_mrb_qsched;
+  import mrb_pkg::*;
+
+  localparam mrb_cfg_t Cfg = MrbDefaultCfg;
+  localparam int NumQ = Cfg.num_queues;
+  localparam int Slots = Cfg.slots_per_pipe;
+  localparam int MaxCycles = 2000000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  queue_cfg_t [MaxQueues-1:0] queue_cfg;
+  ring_idx_t [MaxQueues-1:0] queue_producer;
+  ring_idx_t [MaxQueues-1:0] queue_consumer;
+  logic [MaxQueues-1:0] job_pending;
+  logic job_take_valid;
+  queue_t job_take_queue;
+  logic [MaxQueues-1:0] offer_valid;
+  bag_offer_t [MaxQueues-1:0] offer;
+  logic grant_valid;
+  dispatch_grant_t grant;
+  logic grant_ready;
+  logic [NumPorts-1:0] slot_free_valid;
+  slot_free_t [NumPorts-1:0] slot_free;
+
+  mrb_qsched #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .queue_cfg      (queue_cfg),
+      .queue_producer (queue_producer),
+      .queue_consumer (queue_consumer),
+      .job_pending    (job_pending),
+      .job_take_valid (job_take_valid),
+      .job_take_queue (job_take_queue),
+      .offer_valid    (offer_valid),
+      .offer          (offer),
+      .grant_valid    (grant_valid),
+      .grant          (grant),
+      .grant_ready    (grant_ready),
+      .slot_free_valid(slot_free_valid),
+      .slot_free      (slot_free)
+  );
+
+  always #5 clk = ~clk;
+
+  int errors = 0;
+  int cycle = 0;
+  int seed = 1;
+
+  // one generator shared by every process, so that +seed alone sets the run
+  logic [31:0] rng_state = 32'h1234_5679;
+
+  function automatic logic [31:0] rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_range(input int unsigned a, input int unsigned b = 0);
+    int unsigned low;
+    int unsigned high;
+    low  = a < b ? a : b;
+    high = a < b ? b : a;
+    return low + rnd() % (high - low + 1);
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // traffic settings, changed by the test phases
+  int ready_pct = 30;
+  int offer_gap_max = 0;
+  int rows_min[MaxQueues];
+  int rows_max[MaxQueues];
+  int empty_pct[MaxQueues];
+  int offer_pct[MaxQueues];
+  int free_base = 10;
+  int free_per_row = 2;
+  int free_jitter = 40;
+  int take_pct = 20;
+  int idle_bound = 4;
+  bit traffic_on = 1'b0;
+
+  // reference model of the scheduler's visible state
+  int m_inflight[MaxQueues];
+  bit m_reserved[NumPorts][MaxSlotsPerPipe];
+  int m_free_count[NumPorts];
+  bit m_last_pipe;
+  ring_idx_t m_consumer[MaxQueues];
+  bit m_owned[NumPorts][MaxSlotsPerPipe];
+
+  // decision snapshot from the previous edge
+  bit s_valid;
+  bit s_decide;
+  logic [MaxQueues-1:0] s_eligible;
+  int s_top;
+  int s_free_count[NumPorts];
+  bit s_last_pipe;
+  int s_inflight[MaxQueues];
+  int s_cap[MaxQueues];
+  bit s_freed[NumPorts][MaxSlotsPerPipe];
+  dispatch_grant_t s_grant;
+  queue_cfg_t [MaxQueues-1:0] queue_cfg_q;
+  bit s_grant_valid;
+  int idle_run;
+
+  // measurements
+  longint rows_granted[MaxQueues];
+  longint bags_granted[MaxQueues];
+  int n_grants;
+  int n_idle_decisions;
+  int max_inflight_seen[MaxQueues];
+
+  // pending slot returns
+  typedef struct {
+    int pipe;
+    int slot;
+    int queue;
+    int due;
+  } pending_free_t;
+  pending_free_t frees[$];
+
+  task automatic model_reset();
+    for (int q = 0; q < MaxQueues; q++) begin
+      m_inflight[q] = 0;
+      m_consumer[q] = '0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int s = 0; s < MaxSlotsPerPipe; s++) begin
+        m_reserved[p][s] = 1'b0;
+        m_owned[p][s] = 1'b0;
+      end
+      m_free_count[p] = Slots;
+    end
+    m_last_pipe = 1'b1;
+    s_valid = 1'b0;
+    idle_run = 0;
+    frees.delete();
+  endtask
+
+  function automatic int cap_of(input int q);
+    return queue_cfg[q].slot_cap == 0 ? 128 : int'(queue_cfg[q].slot_cap);
+  endfunction
+
+  function automatic int offer_cost(input int q);
+    return offer[q].rows == 0 ? 1 : int'(offer[q].rows);
+  endfunction
+
+  // checks and model updates on every rising edge
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (grant_valid) fail("grant in reset");
+      model_reset();
+    end else begin
+      bit new_grant;
+      bit any_free;
+
+      // consumer indices and pending jobs
+      for (int q = 0; q < MaxQueues; q++) begin
+        bit pending;
+        pending = q < NumQ && queue_cfg[q].enable && queue_producer[q] != m_consumer[q];
+        if (queue_consumer[q] != m_consumer[q]) fail($sformatf("consumer[%0d]", q));
+        if (job_pending[q] != pending) fail($sformatf("job_pending[%0d]", q));
+      end
+      if (job_take_valid) m_consumer[job_take_queue] = m_consumer[job_take_queue] + 1'b1;
+
+      // a grant not yet taken holds still
+      new_grant = 1'b0;
+      if (s_valid && !s_decide) begin
+        if (!grant_valid || grant != s_grant) fail("grant changed before it was taken");
+      end else if (s_valid && s_decide) begin
+        new_grant = grant_valid;
+        if (!grant_valid && s_eligible != '0) begin
+          idle_run++;
+          n_idle_decisions++;
+          if (idle_run > idle_bound) fail($sformatf("%0d decisions without a grant", idle_run));
+        end
+      end
+
+      // a new grant against the state it was decided on
+      if (new_grant) begin
+        int q;
+        int p;
+        int s;
+        int expect_pipe;
+        q = int'(grant.queue_id);
+        p = int'(grant.pipe);
+        s = int'(grant.slot);
+        idle_run = 0;
+        n_grants++;
+        if (!s_eligible[q]) begin
+          fail($sformatf("grant to queue %0d, which was not eligible (%b)", q, s_eligible));
+        end else if (int'(queue_cfg_q[q].priority_level) != s_top) begin
+          fail($sformatf(
+               "grant to queue %0d at level %0d while level %0d waited",
+               q,
+               queue_cfg_q[q].priority_level,
+               s_top
+               ));
+        end
+        if (s_inflight[q] >= s_cap[q]) fail($sformatf("queue %0d over its cap", q));
+        expect_pipe = s_free_count[1] > s_free_count[0] ? 1 :
+            s_free_count[0] > s_free_count[1] ? 0 : int'(!s_last_pipe);
+        if (p != expect_pipe) begin
+          fail($sformatf(
+               "pipe %0d chosen with free counts %0d/%0d", p, s_free_count[0], s_free_count[1]));
+        end
+        if (s >= Slots || m_reserved[p][s] || s_freed[p][s]) begin
+          fail($sformatf("slot %0d.%0d granted while in use", p, s));
+        end
+        m_reserved[p][s] = 1'b1;
+        m_free_count[p]--;
+        m_inflight[q]++;
+        m_last_pipe = p[0];
+        if (m_inflight[q] > max_inflight_seen[q]) max_inflight_seen[q] = m_inflight[q];
+        rows_granted[q] += longint'(offer_cost(q));
+        bags_granted[q]++;
+      end
+
+      // decision inputs seen at this edge
+      any_free = m_free_count[0] > 0 || m_free_count[1] > 0;
+      s_eligible = '0;
+      s_top = -1;
+      for (int q = 0; q < NumQ; q++) begin
+        s_cap[q] = cap_of(q);
+        s_inflight[q] = m_inflight[q];
+        if (offer_valid[q] && queue_cfg[q].enable && !queue_cfg[q].pause &&
+            m_inflight[q] < s_cap[q] && any_free &&
+            !(grant_valid && int'(grant.queue_id) == q)) begin
+          s_eligible[q] = 1'b1;
+          if (int'(queue_cfg[q].priority_level) > s_top) s_top = int'(queue_cfg[q].priority_level);
+        end
+      end
+      s_free_count = m_free_count;
+      s_last_pipe = m_last_pipe;
+      s_decide = !grant_valid || grant_ready;
+      s_grant = grant;
+      s_grant_valid = grant_valid;
+      s_valid = 1'b1;
+      queue_cfg_q = queue_cfg;
+
+      // slot returns
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int s = 0; s < MaxSlotsPerPipe; s++) s_freed[p][s] = 1'b0;
+      end
+      for (int lane = 0; lane < NumPorts; lane++) begin
+        if (slot_free_valid[lane]) begin
+          int p;
+          int s;
+          int q;
+          p = int'(slot_free[lane].pipe);
+          s = int'(slot_free[lane].slot);
+          q = int'(slot_free[lane].queue_id);
+          m_reserved[p][s] = 1'b0;
+          m_free_count[p]++;
+          m_inflight[q]--;
+          s_freed[p][s] = 1'b1;
+        end
+      end
+
+      // a grant taken by the fetch side
+      if (grant_valid && grant_ready) begin
+        int q;
+        q = int'(grant.queue_id);
+        if (!offer_valid[q]) fail($sformatf("grant to queue %0d, which offered nothing", q));
+        if (m_owned[grant.pipe][grant.slot]) fail("slot handed out twice");
+        m_owned[grant.pipe][grant.slot] = 1'b1;
+      end
+    end
+  end
+
+  // fetch and out side stimulus, driven on the falling edge
+  int next_offer[MaxQueues];
+  bit taken_last;
+  dispatch_grant_t taken_grant;
+  int taken_rows;
+
+  typedef logic [SeqWidth:0] rows_t;
+
+  function automatic rows_t draw_rows(input int q);
+    if (rnd_range(99) < empty_pct[q]) return '0;
+    return rows_t'(rnd_range(rows_min[q], rows_max[q]));
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      offer_valid <= '0;
+      grant_ready <= 1'b0;
+      slot_free_valid <= '0;
+      job_take_valid <= 1'b0;
+      for (int q = 0; q < MaxQueues; q++) next_offer[q] = 0;
+    end else if (traffic_on) begin
+      logic [MaxQueues-1:0] offers;
+      offers = offer_valid;
+
+      // the bag taken at the last edge leaves its offer
+      if (taken_last) begin
+        int q;
+        q = int'(taken_grant.queue_id);
+        offers[q] = 1'b0;
+        next_offer[q] = cycle + rnd_range(offer_gap_max);
+        frees.push_back('{int'(taken_grant.pipe), int'(taken_grant.slot), q,
+                        cycle + free_base + free_per_row * taken_rows + int'(rnd_range(free_jitter))
+                        });
+      end
+      for (int q = 0; q < MaxQueues; q++) begin
+        if (!offers[q] && cycle >= next_offer[q] && rnd_range(99) < offer_pct[q]) begin
+          offers[q] = 1'b1;
+          offer[q].rows <= draw_rows(q);
+        end
+      end
+      offer_valid <= offers;
+      grant_ready <= rnd_range(99) < ready_pct;
+
+      // at most one return per pipe, any due slot
+      slot_free_valid <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        int pick;
+        pick = -1;
+        foreach (frees[i]) begin
+          if (frees[i].pipe == p && frees[i].due <= cycle && (pick < 0 || rnd_range(1) == 0)) begin
+            pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          slot_free_valid[p] <= 1'b1;
+          slot_free[p].pipe <= p[0];
+          slot_free[p].slot <= slot_t'(frees[pick].slot);
+          slot_free[p].queue_id <= queue_t'(frees[pick].queue);
+          m_owned[p][frees[pick].slot] = 1'b0;
+          frees.delete(pick);
+        end
+      end
+
+      // descriptor reads
+      job_take_valid <= 1'b0;
+      if (rnd_range(99) < take_pct) begin
+        int q;
+        q = rnd_range(NumQ - 1);
+        if (queue_producer[q] != queue_consumer[q]) begin
+          job_take_valid <= 1'b1;
+          job_take_queue <= queue_t'(q);
+        end
+      end
+      if (rnd_range(99) < 5) begin
+        int q;
+        q = rnd_range(NumQ - 1);
+        queue_producer[q] <= queue_producer[q] + ring_idx_t'(rnd_range(3));
+      end
+    end
+  end
+
+  // the grant handshake seen by the stimulus
+  always @(posedge clk) begin
+    taken_last  <= rst_n && grant_valid && grant_ready;
+    taken_grant <= grant;
+    taken_rows  <= grant_valid ? int'(offer[grant.queue_id].rows) : 0;
+  end
+
+  // configuration helpers
+  task automatic set_queue(input int q, input bit enable, input bit pause, input int level,
+                           input int weight, input int cap);
+    queue_cfg[q].enable = enable;
+    queue_cfg[q].pause = pause;
+    queue_cfg[q].priority_level = 2'(level);
+    queue_cfg[q].weight = 8'(weight);
+    queue_cfg[q].slot_cap = 8'(cap);
+  endtask
+
+  task automatic all_off();
+    for (int q = 0; q < MaxQueues; q++) begin
+      set_queue(q, 1'b0, 1'b0, 0, 1, 0);
+      offer_pct[q] = 0;
+    end
+  endtask
+
+  task automatic clear_stats();
+    for (int q = 0; q < MaxQueues; q++) begin
+      rows_granted[q] = 0;
+      bags_granted[q] = 0;
+      max_inflight_seen[q] = 0;
+    end
+  endtask
+
+  task automatic traffic(input int queue_mask, input int lo, input int hi, input int empty);
+    for (int q = 0; q < MaxQueues; q++) begin
+      if (queue_mask[q]) begin
+        rows_min[q]  = lo;
+        rows_max[q]  = hi;
+        empty_pct[q] = empty;
+        offer_pct[q] = 100;
+      end
+    end
+  endtask
+
+  // rows per unit weight of the listed queues must agree within the tolerance
+  task automatic check_shares(input string name, input int queues[$], input int weights[$],
+                              input real tolerance);
+    real   per_weight[$];
+    real   low;
+    real   high;
+    string line;
+    line = "";
+    foreach (queues[i]) begin
+      per_weight.push_back(real'(rows_granted[queues[i]]) / real'(weights[i]));
+      line = {line, $sformatf(" q%0d:%0d", queues[i], rows_granted[queues[i]])};
+    end
+    low  = per_weight[0];
+    high = per_weight[0];
+    foreach (per_weight[i]) begin
+      if (per_weight[i] < low) low = per_weight[i];
+      if (per_weight[i] > high) high = per_weight[i];
+    end
+    $display("%s rows%s, spread %.1f%%", name, line, 100.0 * (high - low) / high);
+    if (high == 0.0 || (high - low) > tolerance * high) begin
+      fail($sformatf("%s: rows per weight differ by more than %.0f%%", name, 100.0 * tolerance));
+    end
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // watchdog
+  initial begin
+    repeat (MaxCycles) @(posedge clk);
+    $display("FAIL tb_mrb_qsched: watchdog expired");
+    $fatal(1);
+  end
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 32'(seed) * 32'h9e37_79b9 + 32'h1234_5679;
+    queue_cfg = '0;
+    queue_producer = '0;
+    offer = '0;
+    offer_valid = '0;
+    job_take_queue = '0;
+    slot_free = '0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      rows_min[q]  = 1;
+      rows_max[q]  = 32;
+      empty_pct[q] = 0;
+      offer_pct[q] = 0;
+    end
+    all_off();
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    traffic_on = 1'b1;
+
+    // equal weights, different bag sizes
+    for (int q = 0; q < 4; q++) set_queue(q, 1'b1, 1'b0, 2, 1, 0);
+    rows_min[0]  = 1;
+    rows_max[0]  = 8;
+    rows_min[1]  = 16;
+    rows_max[1]  = 64;
+    rows_min[2]  = 0;
+    rows_max[2]  = 32;
+    empty_pct[2] = 20;
+    rows_min[3]  = 32;
+    rows_max[3]  = 64;
+    for (int q = 0; q < 4; q++) offer_pct[q] = 100;
+    run(2000);
+    clear_stats();
+    run(30000);
+    check_shares("equal weights", '{0, 1, 2, 3}, '{1, 1, 1, 1}, 0.10);
+
+    // weights 1, 2, 4, 8 on the same bags
+    set_queue(0, 1'b1, 1'b0, 2, 1, 0);
+    set_queue(1, 1'b1, 1'b0, 2, 2, 0);
+    set_queue(2, 1'b1, 1'b0, 2, 4, 0);
+    set_queue(3, 1'b1, 1'b0, 2, 8, 0);
+    traffic(32'hf, 8, 48, 0);
+    run(2000);
+    clear_stats();
+    run(40000);
+    check_shares("weights 1:2:4:8", '{0, 1, 2, 3}, '{1, 2, 4, 8}, 0.10);
+
+    // weight 0 counts as 1
+    set_queue(0, 1'b1, 1'b0, 2, 0, 0);
+    set_queue(1, 1'b1, 1'b0, 2, 1, 0);
+    set_queue(2, 1'b0, 1'b0, 2, 1, 0);
+    set_queue(3, 1'b0, 1'b0, 2, 1, 0);
+    run(2000);
+    clear_stats();
+    run(20000);
+    check_shares("weight 0 and 1", '{0, 1}, '{1, 1}, 0.10);
+
+    // pause, resume and reweight one queue while two others run
+    all_off();
+    for (int q = 4; q < 7; q++) set_queue(q, 1'b1, 1'b0, 1, 2, 0);
+    traffic(32'h70, 4, 40, 5);
+    run(2000);
+    clear_stats();
+    for (int i = 0; i < 40; i++) begin
+      run(rnd_range(200, 900));
+      case (rnd_range(
+          3
+      ))
+        0: queue_cfg[6].pause = !queue_cfg[6].pause;
+        1: queue_cfg[6].weight = 8'(rnd_range(1, 16));
+        2: queue_cfg[6].slot_cap = 8'(rnd_range(0, 6));
+        default: queue_cfg[6].enable = !queue_cfg[6].enable;
+      endcase
+    end
+    check_shares("beside a changing queue", '{4, 5}, '{1, 1}, 0.10);
+
+    // reweight mid-run, then measure the new ratio
+    set_queue(6, 1'b0, 1'b0, 1, 1, 0);
+    queue_cfg[5].weight = 8'd6;
+    run(3000);
+    clear_stats();
+    run(30000);
+    check_shares("reweighted 2:6", '{4, 5}, '{2, 6}, 0.10);
+
+    // strict priority: level 3 with a small cap, levels 2 and 0 below it
+    all_off();
+    set_queue(8, 1'b1, 1'b0, 3, 1, 3);
+    set_queue(9, 1'b1, 1'b0, 2, 1, 0);
+    set_queue(10, 1'b1, 1'b0, 2, 1, 0);
+    set_queue(11, 1'b1, 1'b0, 0, 1, 0);
+    traffic(32'hf00, 8, 40, 0);
+    free_base = 200;
+    clear_stats();
+    run(20000);
+    $display("priority bags q8:%0d q9:%0d q10:%0d q11:%0d, q8 peak in flight %0d", bags_granted[8],
+             bags_granted[9], bags_granted[10], bags_granted[11], max_inflight_seen[8]);
+    if (max_inflight_seen[8] != 3) fail("level 3 queue did not run at its cap");
+    if (bags_granted[9] == 0) fail("level 2 starved while level 3 was at its cap");
+    check_shares("level 2 pair", '{9, 10}, '{1, 1}, 0.10);
+
+    // slots run out: every queue capped, returns slow
+    all_off();
+    free_base = 400;
+    free_per_row = 4;
+    ready_pct = 90;
+    for (int q = 0; q < NumQ; q++) set_queue(q, 1'b1, 1'b0, q % 4, 1 + q, q % 3 == 0 ? 0 : 4 + q);
+    traffic(32'hffff, 1, 64, 5);
+    run(2);
+    clear_stats();
+    run(20000);
+    for (int q = 0; q < NumQ; q++) begin
+      if (queue_cfg[q].slot_cap != 0 && max_inflight_seen[q] > int'(queue_cfg[q].slot_cap)) begin
+        fail($sformatf(
+             "queue %0d peaked at %0d over cap %0d", q, max_inflight_seen[q], queue_cfg[q].slot_cap
+             ));
+      end
+    end
+
+    // random configuration and traffic, large bags, reset in the middle
+    free_base = 10;
+    free_per_row = 1;
+    idle_bound = 5000;
+    offer_gap_max = 6;
+    for (int r = 0; r < 6; r++) begin
+      int reset_at;
+      longint grants_before;
+      reset_at = rnd_range(3000, 12000);
+      for (int c = 0; c < reset_at; c += 50) begin
+        int q;
+        q = rnd_range(NumQ - 1);
+        set_queue(q, rnd_range(9) != 0, rnd_range(5) == 0, rnd_range(3), rnd_range(255), rnd_range(3
+                  ) == 0 ? rnd_range(1, 8) : 0);
+        offer_pct[q] = rnd_range(100);
+        rows_min[q] = 0;
+        rows_max[q] = rnd_range(19) == 0 ? 65535 : rnd_range(1, 200);
+        empty_pct[q] = rnd_range(20);
+        ready_pct = rnd_range(10, 100);
+        free_jitter = rnd_range(1, 300);
+        run(50);
+      end
+      #2;
+      rst_n <= 1'b0;
+      traffic_on = 1'b0;
+      for (int q = 0; q < MaxQueues; q++) offer[q] = '0;
+      run(rnd_range(1, 4));
+
+      // an offer and a descriptor read in the first cycle after reset
+      #1;
+      grants_before = bags_granted[0];
+      rst_n = 1'b1;
+      queue_cfg[0].enable = 1'b1;
+      queue_cfg[0].pause = 1'b0;
+      queue_cfg[0].slot_cap = 8'd0;
+      offer_valid[0] = 1'b1;
+      offer[0].rows = 17'd5;
+      queue_producer[0] = 16'd3;
+      job_take_valid = 1'b1;
+      job_take_queue = 4'd0;
+      grant_ready = 1'b1;
+      @(negedge clk);
+      job_take_valid = 1'b0;
+      run(2);
+      if (bags_granted[0] == grants_before) fail("no grant after reset");
+      traffic_on = 1'b1;
+    end
+
+    $display("grants %0d, decisions without a grant %0d", n_grants, n_idle_decisions);
+    if (errors != 0) begin
+      $display("FAIL tb_mrb_qsched: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_mrb_qsched");
+    $finish;
+  end
+
+endmodule
