@@ -10,6 +10,7 @@ rtl/mrb_ram_1r1w.sv
 rtl/mrb_rr_arb.sv
 rtl/mrb_fp_add.sv
 rtl/mrb_fp_mul.sv
+rtl/mrb_fp_recip.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
 rtl/mrb_fetch_bags.sv
@@ -31,6 +32,9 @@ rtl/mrb_axim_issue.sv
 rtl/mrb_axim_resp.sv
 rtl/mrb_axim.sv
 rtl/mrb_dequant.sv
+rtl/mrb_pool_in_fifo.sv
+rtl/mrb_pool_acc.sv
 rtl/mrb_pool.sv
+rtl/mrb_out_pack.sv
 rtl/mrb_out.sv
 rtl/mrb_infer.sv

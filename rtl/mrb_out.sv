@@ -8,7 +8,10 @@ module mrb_out
     input logic clk,
     input logic rst_n,
     input logic bag_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // the version, job and fetch fields of a bag concern other units
     input bag_ctx_t bag,
+    // verilator lint_on UNUSEDSIGNAL
     input logic job_end_valid,
     input job_end_t job_end,
     output logic job_end_ready,
@@ -31,17 +34,384 @@ module mrb_out
     output logic stream_beat_event
 );
 
-  assign job_end_ready = '0;
-  assign drain_valid = '0;
-  assign drain_slot = '0;
-  assign acc_ready = '0;
-  assign stream_req = '0;
-  assign slot_free_valid = '0;
-  assign slot_free = '0;
-  assign count_release_valid = '0;
-  assign count_release_idx = '0;
-  assign job_done_valid = '0;
-  assign job_done = '0;
-  assign stream_beat_event = '0;
+  localparam int unsigned Queues = Cfg.num_queues;
+  localparam int unsigned Entries = NumPorts * MaxSlotsPerPipe;
+  localparam int unsigned EntryWidth = $clog2(Entries);
+  localparam int unsigned QueueCountWidth = $clog2(Entries + 1);
+
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [SeqWidth:0] rows_t;
+  typedef logic [QueueCountWidth-1:0] queue_count_t;
+
+  // one packet chosen for the stream: a vector or a completion record
+  typedef struct packed {
+    logic        record;
+    logic        pipe;
+    slot_t       slot;
+    queue_t      queue_id;
+    bag_idx_t    bag;
+    logic        error;
+    out_fmt_e    out_fmt;
+    dim_t        dim;
+    count_idx_t  count_idx;
+    logic        mean;
+    fp32_t       scale;
+    cpl_record_t cpl;
+  } packet_t;
+
+  // bag context per pipe and slot
+  bag_idx_t                   entry_bag_q      [Entries];
+  pool_mode_e                 entry_mode_q     [Entries];
+  out_fmt_e                   entry_fmt_q      [Entries];
+  dim_t                       entry_dim_q      [Entries];
+  count_idx_t                 entry_count_q    [Entries];
+  entry_t                     entry_next_q     [Entries];
+  rows_t                      entry_rows_q     [Entries];
+  fp32_t                      entry_scale_q    [Entries];
+  logic         [Entries-1:0] entry_done_q;
+  logic         [Entries-1:0] entry_error_q;
+  logic         [Entries-1:0] entry_scaled_q;
+
+  // per-queue lists in dispatch order, and the job being output
+  entry_t                     head_q           [ Queues];
+  entry_t                     tail_q           [ Queues];
+  queue_count_t               length_q         [ Queues];
+  logic         [ Queues-1:0] job_end_held_q;
+  job_end_t                   job_end_q        [ Queues];
+  bag_count_t                 job_sent_q       [ Queues];
+  logic         [ Queues-1:0] job_error_q;
+  logic         [       31:0] job_first_bad_q  [ Queues];
+
+  // selection
+  logic         [ Queues-1:0] record_ready;
+  logic         [ Queues-1:0] vector_ready;
+  logic         [ Queues-1:0] queue_request;
+  queue_t                     select_queue;
+  logic                       select_valid;
+  logic                       select;
+  entry_t                     select_entry;
+  packet_t                    select_packet;
+  logic                       packet_ready;
+  logic                       packet_valid;
+  packet_t                    packet;
+  logic                       packet_pop;
+  logic                       order_push;
+  logic                       order_ready;
+  logic                       order_valid;
+  packet_t                    order;
+  logic                       order_pop;
+  entry_t                     bag_entry;
+  logic         [ Queues-1:0] list_push;
+  logic         [ Queues-1:0] list_pop;
+
+  // reciprocal for MEAN
+  logic         [Entries-1:0] recip_want;
+  logic                       recip_pick_valid;
+  entry_t                     recip_pick;
+  logic                       recip_busy_q;
+  entry_t                     recip_entry_q;
+  logic                       recip_start;
+  logic                       recip_ready;
+  logic                       recip_done;
+  fp32_t                      recip_value;
+  logic                       memo_valid_q;
+  rows_t                      memo_rows_q;
+  fp32_t                      memo_value_q;
+  logic                       memo_hit;
+
+  assign bag_entry = {bag.pipe, bag.slot};
+
+  always_comb begin
+    for (int queue = 0; queue < Queues; queue++) begin
+      list_push[queue] = bag_valid && bag.queue_id == queue_t'(queue);
+      list_pop[queue]  = select && select_queue == queue_t'(queue) && !select_packet.record;
+    end
+  end
+
+  // dispatch, completion and job ends
+  always_ff @(posedge clk) begin
+    if (bag_valid) begin
+      entry_bag_q[bag_entry]   <= bag.bag;
+      entry_mode_q[bag_entry]  <= bag.pool;
+      entry_fmt_q[bag_entry]   <= bag.out_fmt;
+      entry_dim_q[bag_entry]   <= bag.dim;
+      entry_count_q[bag_entry] <= bag.count_idx;
+    end
+    if (bag_valid && length_q[bag.queue_id] != '0) begin
+      entry_next_q[tail_q[bag.queue_id]] <= bag_entry;
+    end
+    for (int pipe = 0; pipe < NumPorts; pipe++) begin
+      if (done_valid[pipe]) entry_rows_q[{1'(pipe), done[pipe].slot}] <= done[pipe].rows;
+    end
+    if (recip_done) entry_scale_q[recip_entry_q] <= recip_value;
+    else if (recip_pick_valid && !recip_busy_q && memo_hit)
+      entry_scale_q[recip_pick] <= memo_value_q;
+    for (int queue = 0; queue < Queues; queue++) begin
+      if (job_end_valid && job_end_ready && job_end.queue_id == queue_t'(queue)) begin
+        job_end_q[queue] <= job_end;
+      end
+    end
+  end
+
+  assign job_end_ready = !job_end_held_q[job_end.queue_id];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_done_q   <= '0;
+      entry_error_q  <= '0;
+      entry_scaled_q <= '0;
+      job_end_held_q <= '0;
+      job_error_q    <= '0;
+      for (int queue = 0; queue < Queues; queue++) begin
+        head_q[queue]          <= '0;
+        tail_q[queue]          <= '0;
+        length_q[queue]        <= '0;
+        job_sent_q[queue]      <= '0;
+        job_first_bad_q[queue] <= NoBadBag;
+      end
+    end else begin
+      for (int pipe = 0; pipe < NumPorts; pipe++) begin
+        if (done_valid[pipe]) begin
+          entry_done_q[{1'(pipe), done[pipe].slot}]  <= 1'b1;
+          entry_error_q[{1'(pipe), done[pipe].slot}] <= done[pipe].error;
+        end
+      end
+      if (recip_done) entry_scaled_q[recip_entry_q] <= 1'b1;
+      else if (recip_pick_valid && !recip_busy_q && memo_hit) entry_scaled_q[recip_pick] <= 1'b1;
+      if (job_end_valid && job_end_ready) job_end_held_q[job_end.queue_id] <= 1'b1;
+
+      // list update, a push and a pop may meet on one queue
+      for (int queue = 0; queue < Queues; queue++) begin
+        if (list_push[queue]) tail_q[queue] <= bag_entry;
+        if (list_pop[queue]) begin
+          head_q[queue] <= length_q[queue] == queue_count_t'(1) ? bag_entry :
+              entry_next_q[head_q[queue]];
+        end else if (list_push[queue] && length_q[queue] == '0) begin
+          head_q[queue] <= bag_entry;
+        end
+        length_q[queue] <= length_q[queue] + queue_count_t'(list_push[queue]) -
+            queue_count_t'(list_pop[queue]);
+      end
+
+      if (select) begin
+        if (select_packet.record) begin
+          job_end_held_q[select_queue]  <= 1'b0;
+          job_sent_q[select_queue]      <= '0;
+          job_error_q[select_queue]     <= 1'b0;
+          job_first_bad_q[select_queue] <= NoBadBag;
+        end else begin
+          entry_done_q[select_entry]   <= 1'b0;
+          entry_scaled_q[select_entry] <= 1'b0;
+          job_sent_q[select_queue]     <= job_sent_q[select_queue] + 1'b1;
+          if (select_packet.error) begin
+            job_error_q[select_queue] <= 1'b1;
+            if (32'(select_packet.bag) < job_first_bad_q[select_queue]) begin
+              job_first_bad_q[select_queue] <= 32'(select_packet.bag);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // a queue is ready when its record is due or its oldest bag is complete
+  always_comb begin
+    for (int queue = 0; queue < Queues; queue++) begin
+      entry_t head_entry;
+      head_entry = head_q[queue];
+      record_ready[queue] = job_end_held_q[queue] && job_sent_q[queue] == job_end_q[queue].bags;
+      vector_ready[queue] = !record_ready[queue] && length_q[queue] != '0 &&
+          entry_done_q[head_entry] && (entry_mode_q[head_entry] != PoolMean ||
+          entry_scaled_q[head_entry]);
+    end
+  end
+
+  assign queue_request = record_ready | vector_ready;
+  assign select = select_valid && packet_ready;
+
+  mrb_rr_arb #(
+      .Width(Queues)
+  ) u_queue_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (queue_request),
+      .advance    (select),
+      .grant      (),
+      .grant_index(select_queue),
+      .grant_valid(select_valid)
+  );
+
+  // the output address and job number of a job end are not needed on the stream
+  // verilator lint_off UNUSEDSIGNAL
+  job_end_t ending;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    logic [31:0] first_bad;
+    ending = job_end_q[select_queue];
+    select_entry = head_q[select_queue];
+    first_bad = ending.first_bad_bag < job_first_bad_q[select_queue] ? ending.first_bad_bag :
+        job_first_bad_q[select_queue];
+    select_packet = '0;
+    select_packet.record = record_ready[select_queue];
+    select_packet.queue_id = select_queue;
+    select_packet.pipe = select_entry[EntryWidth-1];
+    select_packet.slot = slot_t'(select_entry);
+    select_packet.bag = entry_bag_q[select_entry];
+    select_packet.error = entry_error_q[select_entry];
+    select_packet.out_fmt = entry_fmt_q[select_entry];
+    select_packet.dim = entry_dim_q[select_entry];
+    select_packet.count_idx = entry_count_q[select_entry];
+    select_packet.mean = entry_mode_q[select_entry] == PoolMean;
+    select_packet.scale = entry_scale_q[select_entry];
+    select_packet.cpl.tag = ending.tag;
+    select_packet.cpl.error = ending.error != ErrNone ? ending.error :
+        job_error_q[select_queue] ? ErrRowRead : ErrNone;
+    select_packet.cpl.queue_id = select_queue;
+    select_packet.cpl.op = ending.op;
+    select_packet.cpl.ring_index = 32'(ending.ring_index);
+    select_packet.cpl.first_bad_bag = first_bad;
+    select_packet.cpl.bags_done = 32'(ending.bags);
+    select_packet.cpl.version = ending.version;
+  end
+
+  mrb_fifo #(
+      .T    (packet_t),
+      .Depth(2)
+  ) u_packet_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (select_packet),
+      .push_valid(select),
+      .push_ready(packet_ready),
+      .pop_data  (packet),
+      .pop_valid (packet_valid),
+      .pop_ready (packet_pop),
+      .count     ()
+  );
+
+  // drain requests in packet order
+  always_comb begin
+    drain_valid = '0;
+    drain_slot  = '0;
+    for (int pipe = 0; pipe < NumPorts; pipe++) drain_slot[pipe] = packet.slot;
+    if (packet_valid && !packet.record && order_ready) drain_valid[packet.pipe] = 1'b1;
+  end
+
+  assign order_push = packet_valid && order_ready && (packet.record || drain_ready[packet.pipe]);
+  assign packet_pop = order_push;
+
+  mrb_fifo #(
+      .T    (packet_t),
+      .Depth(2)
+  ) u_order_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (packet),
+      .push_valid(order_push),
+      .push_ready(order_ready),
+      .pop_data  (order),
+      .pop_valid (order_valid),
+      .pop_ready (order_pop),
+      .count     ()
+  );
+
+  mrb_out_pack #(
+      .packet_t(packet_t),
+      .stream_req_t(stream_req_t),
+      .stream_rsp_t(stream_rsp_t)
+  ) u_pack (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .order_valid        (order_valid),
+      .order              (order),
+      .order_pop          (order_pop),
+      .acc_valid          (acc_valid),
+      .acc                (acc),
+      .acc_ready          (acc_ready),
+      .stream_req         (stream_req),
+      .stream_rsp         (stream_rsp),
+      .slot_free_valid    (slot_free_valid),
+      .slot_free          (slot_free),
+      .count_release_valid(count_release_valid),
+      .count_release_idx  (count_release_idx),
+      .job_done_valid     (job_done_valid),
+      .job_done           (job_done),
+      .stream_beat_event  (stream_beat_event)
+  );
+
+  // reciprocals for MEAN bags, reusing the last one when the count repeats
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      recip_want[entry] = entry_done_q[entry] && !entry_scaled_q[entry] &&
+          entry_mode_q[entry] == PoolMean;
+    end
+    recip_pick_valid = 1'b0;
+    recip_pick = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (recip_want[entry] && !(recip_busy_q && recip_entry_q == entry_t'(entry))) begin
+        recip_pick_valid = 1'b1;
+        recip_pick = entry_t'(entry);
+      end
+    end
+  end
+
+  assign memo_hit = memo_valid_q && memo_rows_q == entry_rows_q[recip_pick];
+  assign recip_start = recip_pick_valid && !recip_busy_q && !memo_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_busy_q  <= 1'b0;
+      recip_entry_q <= '0;
+      memo_valid_q  <= 1'b0;
+      memo_rows_q   <= '0;
+      memo_value_q  <= '0;
+    end else begin
+      if (recip_start && recip_ready) begin
+        recip_busy_q  <= 1'b1;
+        recip_entry_q <= recip_pick;
+        memo_rows_q   <= entry_rows_q[recip_pick];
+        memo_valid_q  <= 1'b0;
+      end
+      if (recip_done) begin
+        recip_busy_q <= 1'b0;
+        memo_valid_q <= 1'b1;
+        memo_value_q <= recip_value;
+      end
+    end
+  end
+
+  mrb_fp_recip u_recip (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_valid (recip_start),
+      .count       (entry_rows_q[recip_pick]),
+      .start_ready (recip_ready),
+      .result_valid(recip_done),
+      .result      (recip_value)
+  );
+
+`ifndef SYNTHESIS
+  mrb_out_queue_known :
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> !$isunknown(
+      select_packet.record
+  ));
+  mrb_out_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select && !select_packet.record |-> length_q[select_queue] != '0);
+  mrb_out_bag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bag_valid |-> !entry_done_q[bag_entry]);
+  mrb_out_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid[0] |-> !entry_done_q[{
+    1'b0, done[0].slot
+  }]);
+  mrb_out_job_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end_valid && !job_end_ready |=> job_end_valid && $stable(
+      job_end
+  ));
+  mrb_out_recip_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) recip_done |-> recip_busy_q);
+`endif
 
 endmodule

@@ -6,9 +6,15 @@ module mrb_pool
     input logic clk,
     input logic rst_n,
     input logic bag_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // the queue, job and version fields of a bag are for mrb_out
     input bag_ctx_t bag,
+    // verilator lint_on UNUSEDSIGNAL
     input logic retire_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // the position of a retired run matters only to a reorder window
     input row_retire_t retire,
+    // verilator lint_on UNUSEDSIGNAL
     output logic retire_ready,
     input logic port_valid,
     input pipe_beat_t port_beat,
@@ -38,22 +44,316 @@ module mrb_pool
     input logic acc_ready
 );
 
-  assign retire_ready = '0;
-  assign port_ready = '0;
-  assign hit_ready = '0;
-  assign deq_in_valid = '0;
-  assign deq_in = '0;
-  assign deq_out_ready = '0;
-  assign delivered_valid = '0;
-  assign delivered_epoch = '0;
-  assign head_valid = '0;
+  localparam int unsigned Slots = Cfg.slots_per_pipe;
+
+  typedef logic [SeqWidth:0] rows_t;
+
+  // slot context, written when a bag opens
+  pool_mode_e             mode_q            [Slots];
+  row_fmt_e               fmt_q             [Slots];
+  dim_t                   dim_q             [Slots];
+  rows_t                  expected_q        [Slots];
+
+  // row accounting
+  rows_t                  accounted_q       [Slots];
+  rows_t                  counted_q         [Slots];
+  logic       [Slots-1:0] error_q;
+  logic       [Slots-1:0] zero_q;
+  logic       [Slots-1:0] done_pending_q;
+
+  // input, closed until the first cycle after reset
+  logic                   active_q;
+  logic                   port_push_ready;
+  pipe_beat_t             fifo_beat;
+  logic                   fifo_valid;
+  logic                   fifo_ready;
+  logic       [      1:0] source_request;
+  logic       [      1:0] source_grant;
+  logic                   source_index;
+  logic                   source_valid;
+  logic                   take;
+  // whether a beat came from the cache does not change how it is summed
+  // verilator lint_off UNUSEDSIGNAL
+  pipe_beat_t             taken;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   deq_in_valid_q;
+  deq_in_t                deq_in_q;
+  logic                   delivered_valid_q;
+  logic                   delivered_epoch_q;
+
+  logic                   retire_fire;
+
+  // accumulator side
+  logic                   row_done_valid;
+  slot_t                  row_done_slot;
+  logic                   drain_take;
+  logic                   acc_drain_ready;
+
+  // done output
+  logic                   done_valid_q;
+  bag_done_t              done_q;
+  logic                   done_pick_valid;
+  slot_t                  done_pick;
+
+  mrb_pool_in_fifo #(
+      .T    (pipe_beat_t),
+      .Depth(Cfg.input_fifo_beats)
+  ) u_in_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (port_beat),
+      .push_valid(port_valid && active_q),
+      .push_ready(port_push_ready),
+      .pop_data  (fifo_beat),
+      .pop_valid (fifo_valid),
+      .pop_ready (fifo_ready),
+      .count     ()
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  assign port_ready = port_push_ready && active_q;
+
+  // port and cache beats share the dequantizer input
+  assign source_request = {hit_valid && active_q, fifo_valid};
+  assign take = source_valid && (!deq_in_valid_q || deq_in_ready);
+  assign fifo_ready = take && source_grant[0];
+  assign hit_ready = take && source_grant[1];
+  assign taken = source_index ? hit_beat : fifo_beat;
+
+  mrb_rr_arb #(
+      .Width(2)
+  ) u_source_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (source_request),
+      .advance    (take),
+      .grant      (source_grant),
+      .grant_index(source_index),
+      .grant_valid(source_valid)
+  );
+
+  function automatic elem_idx_t beat_first_elem(input row_fmt_e fmt, input beat_idx_t beat);
+    case (fmt)
+      FmtFp32: return elem_idx_t'({beat, 4'b0000});
+      FmtBf16, FmtFp16: return elem_idx_t'({beat, 5'b00000});
+      FmtInt8: return elem_idx_t'({beat, 6'b000000});
+      default: return elem_idx_t'({beat, 7'b0000000});
+    endcase
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deq_in_valid_q    <= 1'b0;
+      delivered_valid_q <= 1'b0;
+      delivered_epoch_q <= 1'b0;
+    end else begin
+      if (take) deq_in_valid_q <= 1'b1;
+      else if (deq_in_ready) deq_in_valid_q <= 1'b0;
+      delivered_valid_q <= take && taken.last;
+      if (take && taken.last) delivered_epoch_q <= taken.epoch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      deq_in_q.slot       <= taken.slot;
+      deq_in_q.seq        <= taken.seq;
+      deq_in_q.last       <= taken.last;
+      deq_in_q.error      <= taken.error;
+      deq_in_q.fmt        <= fmt_q[taken.slot];
+      deq_in_q.first_elem <= beat_first_elem(fmt_q[taken.slot], taken.beat);
+      deq_in_q.weight     <= taken.weight;
+      deq_in_q.scale      <= taken.scale;
+      deq_in_q.bias       <= taken.bias;
+      deq_in_q.data       <= taken.data;
+    end
+  end
+
+  assign deq_in_valid = deq_in_valid_q;
+  assign deq_in = deq_in_q;
+  assign delivered_valid = delivered_valid_q;
+  assign delivered_epoch = delivered_epoch_q;
+
+  // arrival order only: no reorder window, so no head updates or window space
+  assign head_valid = 1'b0;
   assign head = '0;
-  assign window_release_valid = '0;
+  assign window_release_valid = 1'b0;
   assign window_release_beats = '0;
-  assign done_valid = '0;
-  assign done = '0;
-  assign drain_ready = '0;
-  assign acc_valid = '0;
-  assign acc = '0;
+
+  // slot context
+  always_ff @(posedge clk) begin
+    if (bag_valid) begin
+      mode_q[bag.slot]     <= bag.pool;
+      fmt_q[bag.slot]      <= bag.fmt;
+      dim_q[bag.slot]      <= bag.dim;
+      expected_q[bag.slot] <= bag.rows;
+    end
+  end
+
+  // rows are accounted when their last beat is written, and retired rows at once
+  assign retire_ready = active_q;
+  assign retire_fire  = retire_valid && active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        accounted_q[slot] <= '0;
+        counted_q[slot]   <= '0;
+      end
+      error_q        <= '0;
+      zero_q         <= '0;
+      done_pending_q <= '0;
+    end else begin
+      if (bag_valid) begin
+        accounted_q[bag.slot]    <= '0;
+        counted_q[bag.slot]      <= '0;
+        error_q[bag.slot]        <= 1'b0;
+        zero_q[bag.slot]         <= 1'b0;
+        done_pending_q[bag.slot] <= bag.rows == '0;
+      end
+
+      if (take && taken.error) error_q[taken.slot] <= 1'b1;
+
+      if (row_done_valid && retire_fire && retire.slot == row_done_slot) begin
+        accounted_q[row_done_slot] <= accounted_q[row_done_slot] + 1'b1 + retire.count;
+        counted_q[row_done_slot] <= counted_q[row_done_slot] + 1'b1 +
+            (retire.kind == RetireZero ? retire.count : '0);
+        if (accounted_q[row_done_slot] + 1'b1 + retire.count == expected_q[row_done_slot]) begin
+          done_pending_q[row_done_slot] <= 1'b1;
+        end
+      end else begin
+        if (row_done_valid) begin
+          accounted_q[row_done_slot] <= accounted_q[row_done_slot] + 1'b1;
+          counted_q[row_done_slot]   <= counted_q[row_done_slot] + 1'b1;
+          if (accounted_q[row_done_slot] + 1'b1 == expected_q[row_done_slot]) begin
+            done_pending_q[row_done_slot] <= 1'b1;
+          end
+        end
+        if (retire_fire) begin
+          accounted_q[retire.slot] <= accounted_q[retire.slot] + retire.count;
+          if (retire.kind == RetireZero) begin
+            counted_q[retire.slot] <= counted_q[retire.slot] + retire.count;
+          end
+          if (accounted_q[retire.slot] + retire.count == expected_q[retire.slot]) begin
+            done_pending_q[retire.slot] <= 1'b1;
+          end
+        end
+      end
+
+      if (retire_fire && retire.kind == RetireZero) zero_q[retire.slot] <= 1'b1;
+      if (retire_fire && retire.kind == RetirePoison) error_q[retire.slot] <= 1'b1;
+
+      if (done_pick_valid) done_pending_q[done_pick] <= 1'b0;
+    end
+  end
+
+  // one done pulse a cycle, lowest slot first
+  always_comb begin
+    done_pick_valid = done_pending_q != '0;
+    done_pick = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (done_pending_q[slot]) done_pick = slot_t'(slot);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+    end else begin
+      done_valid_q <= done_pick_valid;
+      if (done_pick_valid) begin
+        done_q.slot  <= done_pick;
+        done_q.rows  <= counted_q[done_pick];
+        done_q.error <= error_q[done_pick];
+      end
+    end
+  end
+
+  assign done_valid = done_valid_q;
+  assign done = done_q;
+
+  assign drain_take = drain_valid && drain_ready;
+  assign drain_ready = acc_drain_ready && active_q;
+
+  mrb_pool_acc #(
+      .Cfg(Cfg)
+  ) u_acc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (deq_out_valid),
+      .in            (deq_out),
+      .in_mode       (mode_q[deq_out.slot]),
+      .in_dim        (dim_q[deq_out.slot]),
+      .in_ready      (deq_out_ready),
+      .open_valid    (bag_valid),
+      .open_slot     (bag.slot),
+      .row_done_valid(row_done_valid),
+      .row_done_slot (row_done_slot),
+      .drain_valid   (drain_valid && active_q),
+      .drain_slot    (drain_slot),
+      .drain_mode    (mode_q[drain_slot]),
+      .drain_dim     (dim_q[drain_slot]),
+      .drain_zero    (zero_q[drain_slot]),
+      .drain_ready   (acc_drain_ready),
+      .acc_valid     (acc_valid),
+      .acc           (acc),
+      .acc_ready     (acc_ready)
+  );
+
+`ifndef SYNTHESIS
+  logic [Slots-1:0] open_q;
+  logic [Slots-1:0] finished_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q     <= '0;
+      finished_q <= '0;
+    end else begin
+      if (drain_take) open_q[drain_slot] <= 1'b0;
+      if (done_pick_valid) finished_q[done_pick] <= 1'b1;
+      if (bag_valid) begin
+        open_q[bag.slot]     <= 1'b1;
+        finished_q[bag.slot] <= 1'b0;
+      end
+    end
+  end
+
+  mrb_pool_bag_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bag_valid |-> !open_q[bag.slot]);
+  mrb_pool_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> open_q[taken.slot] && !finished_q[taken.slot]);
+  mrb_pool_retire_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_fire |-> open_q[retire.slot] && !finished_q[retire.slot]);
+  mrb_pool_drain_finished :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_take |-> finished_q[drain_slot] && !done_pending_q[drain_slot]);
+  mrb_pool_no_overcount :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_done_valid |-> accounted_q[row_done_slot] < expected_q[row_done_slot]);
+  mrb_pool_port_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_valid && !port_ready |=> port_valid && $stable(
+      port_beat
+  ));
+  mrb_pool_hit_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_valid && !hit_ready |=> hit_valid && $stable(
+      hit_beat
+  ));
+  mrb_pool_deq_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_in_valid && !deq_in_ready |=> deq_in_valid && $stable(
+      deq_in
+  ));
+  mrb_pool_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !$isunknown(done));
+`endif
 
 endmodule

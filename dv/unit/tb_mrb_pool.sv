@@ -1,0 +1,603 @@
+module tb_mrb_pool;
+  import mrb_pkg::*;
+  import mrb_tb_fp_pkg::*;
+
+  localparam mrb_cfg_t Cfg = MrbDefaultCfg;
+  localparam int unsigned Slots = Cfg.slots_per_pipe;
+  localparam int unsigned RandomBags = 1500;
+  localparam int unsigned SpeedCycles = 6000;
+  localparam int unsigned WatchdogCycles = 20000;
+
+  // one bag as the testbench sees it
+  class bag_model;
+    slot_t slot;
+    pool_mode_e mode;
+    row_fmt_e fmt;
+    int dim;
+    int rows;
+    int data_rows;
+    int zero_rows;
+    int counted;
+    bit error;
+    bit done_seen;
+    real total[MaxDim];
+    real magnitude[MaxDim];
+    logic [31:0] maximum[MaxDim];
+    logic [31:0] single[MaxDim];
+  endclass
+
+  // beats of one row, in order
+  class row_stream;
+    pipe_beat_t beats[$];
+    longint unsigned start;
+  endclass
+
+  logic clk;
+  logic rst_n;
+  logic bag_valid;
+  bag_ctx_t bag;
+  logic retire_valid;
+  row_retire_t retire;
+  logic retire_ready;
+  logic port_valid;
+  pipe_beat_t port_beat;
+  logic port_ready;
+  logic hit_valid;
+  pipe_beat_t hit_beat;
+  logic hit_ready;
+  logic deq_in_valid;
+  deq_in_t deq_in;
+  logic deq_in_ready;
+  logic deq_out_valid;
+  deq_out_t deq_out;
+  logic deq_out_ready;
+  logic delivered_valid;
+  logic delivered_epoch;
+  logic head_valid;
+  head_update_t head;
+  logic window_release_valid;
+  beat_count_t window_release_beats;
+  logic done_valid;
+  bag_done_t done;
+  logic drain_valid;
+  slot_t drain_slot;
+  logic drain_ready;
+  logic acc_valid;
+  acc_beat_t acc;
+  logic acc_ready;
+
+  mrb_pool #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bag_valid           (bag_valid),
+      .bag                 (bag),
+      .retire_valid        (retire_valid),
+      .retire              (retire),
+      .retire_ready        (retire_ready),
+      .port_valid          (port_valid),
+      .port_beat           (port_beat),
+      .port_ready          (port_ready),
+      .hit_valid           (hit_valid),
+      .hit_beat            (hit_beat),
+      .hit_ready           (hit_ready),
+      .deq_in_valid        (deq_in_valid),
+      .deq_in              (deq_in),
+      .deq_in_ready        (deq_in_ready),
+      .deq_out_valid       (deq_out_valid),
+      .deq_out             (deq_out),
+      .deq_out_ready       (deq_out_ready),
+      .delivered_valid     (delivered_valid),
+      .delivered_epoch     (delivered_epoch),
+      .head_valid          (head_valid),
+      .head                (head),
+      .window_release_valid(window_release_valid),
+      .window_release_beats(window_release_beats),
+      .done_valid          (done_valid),
+      .done                (done),
+      .drain_valid         (drain_valid),
+      .drain_slot          (drain_slot),
+      .drain_ready         (drain_ready),
+      .acc_valid           (acc_valid),
+      .acc                 (acc),
+      .acc_ready           (acc_ready)
+  );
+
+  mrb_dequant u_dequant (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (deq_in_valid),
+      .in       (deq_in),
+      .in_ready (deq_in_ready),
+      .out_valid(deq_out_valid),
+      .out      (deq_out),
+      .out_ready(deq_out_ready)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // testbench state
+  bag_model bags[Slots];
+  row_stream port_streams[$];
+  row_stream hit_streams[$];
+  row_retire_t retire_queue[$];
+  slot_t drain_queue[$];
+  int unsigned seed;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int bags_opened;
+  int bags_checked;
+  int beats_sent;
+  int rows_sent;
+  int delivered_count;
+  int errors;
+  bit speed_mode;
+  bit generate_on;
+  int port_busy_percent;
+  int hit_busy_percent;
+  int acc_ready_percent;
+  bit draining;
+  slot_t drain_current;
+  int drain_beat;
+  longint unsigned speed_start;
+  int speed_beats;
+  bit speed_measure;
+  bit force_open;
+  bag_ctx_t bag_next;
+
+  function automatic int random_range(input int low, input int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic void fail(input string reason);
+    $display("FAIL tb_mrb_pool: %s", reason);
+    $fatal(1);
+  endfunction
+
+  // a random element in the given format
+  function automatic logic [15:0] random_half(input bit brain);
+    logic [15:0] value;
+    value = 16'($urandom);
+    if (brain) value[14:7] = 8'(random_range(117, 137));
+    else if ($urandom % 16 == 0) value[14:10] = 5'd0;
+    else value[14:10] = 5'(random_range(8, 22));
+    if ($urandom % 32 == 0) value[14:0] = '0;
+    return value;
+  endfunction
+
+  function automatic logic [31:0] random_single();
+    logic [31:0] value;
+    value = $urandom;
+    value[30:23] = 8'(random_range(112, 142));
+    if ($urandom % 32 == 0) value[30:0] = '0;
+    return value;
+  endfunction
+
+  // one row: byte image, dequantized values, beats
+  function automatic void make_row(input bag_model model, input slot_t slot, input int seq,
+                                   input bit on_hit, input bit bad);
+    logic [7:0] image[];
+    logic [31:0] value[MaxDim];
+    logic [15:0] scale;
+    logic [15:0] bias;
+    logic [31:0] weight;
+    int data_bytes;
+    int beats;
+    row_stream stream;
+    data_bytes = int'(row_data_bytes(model.fmt, dim_t'(model.dim)));
+    beats = int'(row_data_beats(model.fmt, dim_t'(model.dim)));
+    image = new[beats * 64 + 64];
+    foreach (image[i]) image[i] = 8'($urandom);
+    scale = random_half(1'b0);
+    scale[14:10] = 5'(random_range(10, 18));
+    bias = random_half(1'b0);
+    weight = random_single();
+    for (int e = 0; e < model.dim; e++) begin
+      case (model.fmt)
+        FmtFp32: begin
+          value[e] = random_single();
+          for (int k = 0; k < 4; k++) image[4*e+k] = value[e][8*k+:8];
+        end
+        FmtBf16: begin
+          logic [15:0] half;
+          half = random_half(1'b1);
+          value[e] = {half, 16'h0};
+          image[2*e] = half[7:0];
+          image[2*e+1] = half[15:8];
+        end
+        FmtFp16: begin
+          logic [15:0] half;
+          half = random_half(1'b0);
+          value[e] = real_to_fp32(fp16_to_real(half));
+          image[2*e] = half[7:0];
+          image[2*e+1] = half[15:8];
+        end
+        FmtInt8: begin
+          value[e] =
+              real_to_fp32(real'($signed(image[e])) * fp16_to_real(scale) + fp16_to_real(bias));
+        end
+        default: begin
+          logic [3:0] nibble;
+          nibble = e % 2 == 0 ? image[e/2][3:0] : image[e/2][7:4];
+          value[e] =
+              real_to_fp32(real'($signed(nibble)) * fp16_to_real(scale) + fp16_to_real(bias));
+        end
+      endcase
+    end
+    if (fmt_is_quant(model.fmt)) begin
+      image[data_bytes]   = scale[7:0];
+      image[data_bytes+1] = scale[15:8];
+      image[data_bytes+2] = bias[7:0];
+      image[data_bytes+3] = bias[15:8];
+    end
+
+    stream = new();
+    stream.start = cycle + 2;
+    for (int b = 0; b < beats; b++) begin
+      pipe_beat_t beat;
+      beat = '0;
+      beat.slot = slot;
+      beat.seq = seq_t'(seq);
+      beat.beat = beat_idx_t'(b);
+      beat.last = b == beats - 1;
+      beat.error = bad && b == beats / 2;
+      beat.weight = weight;
+      beat.scale = scale;
+      beat.bias = bias;
+      beat.epoch = 1'($urandom);
+      beat.cached = on_hit;
+      for (int k = 0; k < 64; k++) beat.data[8*k+:8] = image[64*b+k];
+      stream.beats.push_back(beat);
+    end
+    if (on_hit) hit_streams.push_back(stream);
+    else if (speed_mode) port_streams.insert($urandom % (port_streams.size() + 1), stream);
+    else port_streams.push_back(stream);
+
+    // reference
+    if (bad) model.error = 1'b1;
+    for (int e = 0; e < model.dim; e++) begin
+      logic [31:0] term;
+      real exact;
+      exact = fp32_to_real(value[e]);
+      term  = value[e];
+      if (model.mode == PoolWsum) begin
+        exact = exact * fp32_to_real(weight);
+        term  = fp32_mul(value[e], weight);
+      end
+      model.total[e] += exact;
+      model.magnitude[e] += exact < 0.0 ? -exact : exact;
+      model.maximum[e] = model.data_rows == 0 ? term : fp32_max(model.maximum[e], term);
+      model.single[e]  = term;
+    end
+    model.data_rows++;
+    model.counted++;
+    rows_sent++;
+  endfunction
+
+  // open a bag on a free slot and queue its rows
+  function automatic void open_bag(input slot_t slot);
+    bag_model model;
+    int rows;
+    int seq;
+    model = new();
+    model.slot = slot;
+    if (speed_mode) begin
+      model.mode = PoolSum;
+      model.fmt  = FmtBf16;
+      model.dim  = 128;
+      rows       = 32;
+    end else begin
+      model.mode = pool_mode_e'($urandom % 4);
+      model.fmt  = row_fmt_e'($urandom % 5);
+      model.dim  = 8 * ($urandom % 4 == 0 ? random_range(1, 64) : random_range(1, 16));
+      case ($urandom % 8)
+        0: rows = 0;
+        1: rows = 1;
+        2: rows = random_range(10, 40);
+        default: rows = random_range(2, 6);
+      endcase
+    end
+    model.rows = rows;
+    for (int e = 0; e < MaxDim; e++) begin
+      model.total[e] = 0.0;
+      model.magnitude[e] = 0.0;
+    end
+    bags[slot] = model;
+
+    bag_next = '0;
+    bag_next.slot = slot;
+    bag_next.rows = 17'(rows);
+    bag_next.pool = model.mode;
+    bag_next.order = OrderArrival;
+    bag_next.fmt = model.fmt;
+    bag_next.dim = dim_t'(model.dim);
+    bags_opened++;
+
+    seq = 0;
+    while (seq < rows) begin
+      int kind;
+      kind = speed_mode ? 0 : int'($urandom % 10);
+      if (kind < 7) begin
+        make_row(model, slot, seq, speed_mode ? 1'b0 : 1'($urandom % 3 == 0),
+                 !speed_mode && $urandom % 50 == 0);
+        seq++;
+      end else begin
+        row_retire_t run;
+        run.slot = slot;
+        run.seq = seq_t'(seq);
+        run.count = 17'(random_range(1, rows - seq));
+        run.kind = kind == 9 && $urandom % 4 == 0 ? RetirePoison : kind == 7 ? RetireZero :
+            RetireSkip;
+        if (run.kind == RetireZero) begin
+          model.zero_rows += int'(run.count);
+          model.counted += int'(run.count);
+        end
+        if (run.kind == RetirePoison) model.error = 1'b1;
+        retire_queue.push_back(run);
+        seq += int'(run.count);
+      end
+    end
+  endfunction
+
+  function automatic pipe_beat_t next_beat(ref row_stream streams[$], input bit whole_rows,
+                                           output bit found);
+    int pick;
+    int ready[$];
+    found = 1'b0;
+    foreach (streams[i]) if (streams[i].start <= cycle) ready.push_back(i);
+    if (ready.size() == 0) return '0;
+    pick = whole_rows ? ready[0] : ready[$urandom%ready.size()];
+    found = 1'b1;
+    next_beat = streams[pick].beats.pop_front();
+    if (streams[pick].beats.size() == 0) streams.delete(pick);
+  endfunction
+
+  // check one drained vector
+  function automatic void check_vector(input bag_model model, input int beat,
+                                       input acc_beat_t data);
+    for (int lane = 0; lane < 16; lane++) begin
+      int e;
+      logic [31:0] got;
+      logic [31:0] want;
+      real bound;
+      e   = 16 * beat + lane;
+      got = data.data[32*lane+:32];
+      if (e >= model.dim || model.error) continue;
+      if (model.data_rows == 0) begin
+        want = '0;
+      end else if (model.mode == PoolMax) begin
+        want = model.zero_rows != 0 ? fp32_max(model.maximum[e], '0) : model.maximum[e];
+      end else if (model.data_rows == 1) begin
+        want = model.single[e];
+        if (model.zero_rows != 0 && want == 32'h8000_0000) want = '0;
+      end else begin
+        bound = real'(model.rows + 1) * pow2(-24) * model.magnitude[e];
+        if (fp32_to_real(
+                got
+            ) - model.total[e] > bound || model.total[e] - fp32_to_real(
+                got
+            ) > bound) begin
+          $display("slot %0d element %0d: got %h (%g), sum %g, bound %g", model.slot, e, got,
+                   fp32_to_real(got), model.total[e], bound);
+          errors++;
+        end
+        continue;
+      end
+      if (got !== want) begin
+        $display("slot %0d mode %0d element %0d: got %h, want %h", model.slot, model.mode, e, got,
+                 want);
+        errors++;
+      end
+    end
+    if (errors > 10) fail("vector mismatch");
+  endfunction
+
+  function automatic void clear_state();
+    foreach (bags[i]) bags[i] = null;
+    port_streams.delete();
+    hit_streams.delete();
+    retire_queue.delete();
+    drain_queue.delete();
+    draining = 1'b0;
+    rows_sent = 0;
+    delivered_count = 0;
+  endfunction
+
+  // drivers and monitors
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bag_valid    <= 1'b0;
+      bag          <= '0;
+      port_valid   <= 1'b0;
+      port_beat    <= '0;
+      hit_valid    <= 1'b0;
+      hit_beat     <= '0;
+      retire_valid <= 1'b0;
+      retire       <= '0;
+      drain_valid  <= 1'b0;
+      drain_slot   <= '0;
+      acc_ready    <= 1'b0;
+      clear_state();
+    end else begin
+      bit found;
+      bit opened;
+      opened = 1'b0;
+      cycle <= cycle + 1;
+      bag_valid <= 1'b0;
+
+      // handshakes of this edge
+      if (port_valid && port_ready) begin
+        port_valid <= 1'b0;
+        beats_sent++;
+        if (speed_measure) speed_beats++;
+        last_progress = cycle;
+      end
+      if (hit_valid && hit_ready) begin
+        hit_valid <= 1'b0;
+        beats_sent++;
+        last_progress = cycle;
+      end
+      if (retire_valid && retire_ready) retire_valid <= 1'b0;
+      if (delivered_valid) delivered_count++;
+      if (done_valid) begin
+        bag_model model;
+        model = bags[done.slot];
+        if (model == null || model.done_seen)
+          fail($sformatf("unexpected done on slot %0d", done.slot));
+        if (int'(done.rows) != model.counted) begin
+          fail($sformatf("slot %0d counted %0d rows, want %0d", done.slot, done.rows, model.counted
+               ));
+        end
+        if (done.error != model.error) fail($sformatf("slot %0d error flag", done.slot));
+        model.done_seen = 1'b1;
+        drain_queue.push_back(done.slot);
+      end
+      if (drain_valid && drain_ready) begin
+        drain_valid <= 1'b0;
+        draining      = 1'b1;
+        drain_current = drain_slot;
+        drain_beat    = 0;
+      end
+      if (acc_valid && acc_ready) begin
+        bag_model model;
+        model = bags[drain_current];
+        if (!draining) fail("acc beat without a drain");
+        check_vector(model, drain_beat, acc);
+        drain_beat++;
+        if (acc.last != (drain_beat == (model.dim + 15) / 16)) fail("acc last flag");
+        if (acc.last) begin
+          draining = 1'b0;
+          bags[drain_current] = null;
+          bags_checked++;
+          last_progress = cycle;
+        end
+      end
+
+      // new bags
+      if (generate_on && ($urandom % (speed_mode ? 4 : 6) == 0 || force_open)) begin
+        int open_count;
+        int free[$];
+        open_count = 0;
+        free.delete();
+        foreach (bags[i]) begin
+          if (bags[i] == null) free.push_back(i);
+          else open_count++;
+        end
+        if (free.size() != 0 && open_count < (speed_mode ? 16 : 24) &&
+            port_streams.size() + hit_streams.size() < (speed_mode ? 400 : 60)) begin
+          open_bag(slot_t'(free[$urandom%free.size()]));
+          opened = 1'b1;
+          bag_valid <= 1'b1;
+          bag <= bag_next;
+        end
+        force_open = 1'b0;
+      end
+
+      // next port and hit beats
+      if ((!port_valid || port_ready) && $urandom % 100 < port_busy_percent) begin
+        pipe_beat_t beat;
+        beat = next_beat(port_streams, speed_mode, found);
+        if (found) begin
+          port_valid <= 1'b1;
+          port_beat  <= beat;
+        end
+      end
+      if ((!hit_valid || hit_ready) && $urandom % 100 < hit_busy_percent) begin
+        pipe_beat_t beat;
+        beat = next_beat(hit_streams, 1'b0, found);
+        if (found) begin
+          hit_valid <= 1'b1;
+          hit_beat  <= beat;
+        end
+      end
+      if ((!retire_valid || retire_ready) && retire_queue.size() != 0 && !opened &&
+          $urandom % 4 == 0) begin
+        retire_valid <= 1'b1;
+        retire       <= retire_queue.pop_front();
+      end
+      if (!drain_valid && !draining && drain_queue.size() != 0 && $urandom % 3 == 0) begin
+        drain_valid <= 1'b1;
+        drain_slot  <= drain_queue.pop_front();
+      end
+      acc_ready <= $urandom % 100 < acc_ready_percent;
+
+      if (cycle - last_progress > WatchdogCycles) fail("no progress");
+    end
+  end
+
+  // activity outside the arrival-order feature set
+  always @(posedge clk) begin
+    if (rst_n && (head_valid || window_release_valid)) fail("window output in arrival order");
+  end
+
+  function automatic int open_bags();
+    int count;
+    count = 0;
+    foreach (bags[i]) if (bags[i] != null) count++;
+    return count;
+  endfunction
+
+  // every bag done and drained
+  task automatic wait_idle();
+    while (open_bags() != 0 || port_streams.size() + hit_streams.size() + retire_queue.size() != 0)
+    begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    cycle = 0;
+    last_progress = 0;
+    generate_on = 1'b0;
+    speed_mode = 1'b0;
+    port_busy_percent = 70;
+    hit_busy_percent = 50;
+    acc_ready_percent = 70;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // random traffic with a reset in the middle
+    generate_on = 1'b1;
+    while (bags_opened < RandomBags / 2) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    force_open = 1'b1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    while (bags_opened < RandomBags) @(posedge clk);
+    generate_on = 1'b0;
+    wait_idle();
+    if (delivered_count != rows_sent) begin
+      fail($sformatf("delivered %0d rows of %0d", delivered_count, rows_sent));
+    end
+
+    // throughput: BF16 rows of dimension 128, many bags, no backpressure
+    speed_mode = 1'b1;
+    port_busy_percent = 100;
+    hit_busy_percent = 0;
+    acc_ready_percent = 100;
+    generate_on = 1'b1;
+    repeat (1000) @(posedge clk);
+    speed_measure = 1'b1;
+    speed_start   = cycle;
+    repeat (SpeedCycles) @(posedge clk);
+    speed_measure = 1'b0;
+    generate_on   = 1'b0;
+    wait_idle();
+    $display("port beats per cycle, BF16 dim 128: %0.3f", real'(speed_beats) / real'(SpeedCycles));
+    $display("bags checked %0d, beats %0d", bags_checked, beats_sent);
+    if (errors != 0) fail($sformatf("%0d element mismatches", errors));
+    if (real'(speed_beats) / real'(SpeedCycles) < 0.85)
+      fail("throughput below 0.85 beats per cycle");
+    $display("PASS tb_mrb_pool");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,442 @@
+module mrb_pool_acc
+  import mrb_pkg::*;
+#(
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       in_valid,
+    input  deq_out_t   in,
+    input  pool_mode_e in_mode,
+    input  dim_t       in_dim,
+    output logic       in_ready,
+    input  logic       open_valid,
+    input  slot_t      open_slot,
+    output logic       row_done_valid,
+    output slot_t      row_done_slot,
+    input  logic       drain_valid,
+    input  slot_t      drain_slot,
+    input  pool_mode_e drain_mode,
+    input  dim_t       drain_dim,
+    input  logic       drain_zero,
+    output logic       drain_ready,
+    output logic       acc_valid,
+    output acc_beat_t  acc,
+    input  logic       acc_ready
+);
+
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankLanes = 16;
+  localparam int unsigned Groups = MaxDim / (Banks * BankLanes);
+  localparam int unsigned GroupWidth = $clog2(Groups);
+  localparam int unsigned Slots = Cfg.slots_per_pipe;
+  localparam int unsigned RamDepth = Slots * Groups;
+  localparam int unsigned RamAddrWidth = $clog2(RamDepth);
+  localparam int unsigned FrontStages = FpMulStages + 1;
+  localparam int unsigned DrainFifoDepth = 4;
+  localparam fp32_t One = 32'h3f80_0000;
+  localparam fp32_t NegZero = 32'h8000_0000;
+
+  typedef logic [BankLanes-1:0][31:0] word_t;
+  typedef logic [GroupWidth-1:0] group_t;
+  typedef logic [Banks-1:0] bank_mask_t;
+
+  typedef struct packed {
+    logic       valid;
+    slot_t      slot;
+    group_t     group;
+    bank_mask_t banks;
+    pool_mode_e mode;
+    logic       last;
+  } op_t;
+
+  typedef struct packed {
+    logic       valid;
+    slot_t      slot;
+    group_t     group;
+    bank_mask_t banks;
+  } write_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // mode and row end do not take part in the compare
+  function automatic logic same_word(input op_t a, input op_t b);
+    return a.valid && b.valid && a.slot == b.slot && a.group == b.group && (a.banks & b.banks) != '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [RamAddrWidth-1:0] word_addr(input slot_t slot, input group_t group);
+    return RamAddrWidth'({slot, group});
+  endfunction
+
+  // front: lane rotation, then the weight multiply
+  op_t front_q[FrontStages];
+  word_t [Banks-1:0] front_value_q;
+  fp32_t front_weight_q;
+  word_t [Banks-1:0] product;
+  logic front_advance;
+  logic issue;
+  op_t issue_op;
+  logic hazard;
+  logic drain_block;
+
+  // read-modify-write pipe
+  op_t p1_q;
+  op_t p2_q;
+  op_t add_q[FpAddStages];
+  logic [Banks-1:0] p1_first_q;
+  logic [Banks-1:0] p2_first_q;
+  word_t [Banks-1:0] p1_addend_q;
+  word_t [Banks-1:0] p2_addend_q;
+  word_t [Banks-1:0] p2_stored_q;
+  logic [Banks-1:0] p2_forward_q;
+  word_t [Banks-1:0] stored;
+  word_t [Banks-1:0] add_a;
+  word_t [Banks-1:0] add_b;
+  word_t [Banks-1:0] sum;
+  write_t history_q;
+  word_t [Banks-1:0] history_data_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the mode of a beat is spent before write back
+  op_t write_op;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // banks
+  logic [Banks-1:0] read_enable;
+  logic [Banks-1:0][RamAddrWidth-1:0] read_addr;
+  word_t [Banks-1:0] read_data;
+  logic [Slots-1:0][Groups-1:0][Banks-1:0] written_q;
+
+  // drain
+  logic draining_q;
+  slot_t drain_slot_q;
+  pool_mode_e drain_mode_q;
+  dim_t drain_dim_q;
+  logic drain_zero_q;
+  beat_count_t drain_beat_q;
+  beat_count_t drain_beats_q;
+  logic drain_urgent_q;
+  logic [1:0] drain_bank;
+  group_t drain_group;
+  logic drain_want;
+  logic drain_read;
+  logic d1_valid_q;
+  logic [1:0] d1_bank_q;
+  logic d1_written_q;
+  logic d1_last_q;
+  logic [4:0] d1_lanes_q;
+  dim_t drain_left;
+  word_t d1_value;
+  logic [$clog2(DrainFifoDepth+1)-1:0] drain_count;
+  logic drain_push_ready;
+
+  // lane rotation into bank order
+  op_t in_op;
+  word_t [Banks-1:0] in_value;
+  logic [1:0] in_bank0;
+  always_comb begin
+    in_bank0 = in.first_elem[5:4];
+    in_op = '0;
+    in_op.valid = in_valid;
+    in_op.slot = in.slot;
+    in_op.group = group_t'(in.first_elem[8:6]);
+    in_op.mode = in_mode;
+    in_op.last = in.last;
+    in_value = '0;
+    for (int block = 0; block < Banks; block++) begin
+      if (7'(block * BankLanes) < in.lanes && 10'(in.first_elem) + 10'(block * BankLanes) < in_dim)
+      begin
+        in_op.banks[2'(in_bank0+2'(block))] = 1'b1;
+      end
+      in_value[2'(in_bank0+2'(block))] = in.value[block*BankLanes+:BankLanes];
+    end
+  end
+
+  assign front_advance = !front_q[FrontStages-1].valid || issue;
+  assign in_ready = front_advance;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < FrontStages; stage++) front_q[stage] <= '0;
+    end else if (front_advance) begin
+      front_q[0] <= in_op;
+      for (int stage = 1; stage < FrontStages; stage++) front_q[stage] <= front_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_advance && in_valid) begin
+      front_value_q  <= in_value;
+      front_weight_q <= in_mode == PoolWsum ? in.weight : One;
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_mul_bank
+    for (genvar lane = 0; lane < BankLanes; lane++) begin : g_mul_lane
+      mrb_fp_mul u_mul (
+          .clk    (clk),
+          .enable (front_advance),
+          .a      (front_value_q[bank][lane]),
+          .b      (front_weight_q),
+          .product(product[bank][lane])
+      );
+    end
+  end
+
+  // issue: one beat a cycle unless a word is still in the adder
+  assign issue_op = front_q[FrontStages-1];
+  assign hazard = same_word(
+      issue_op, p1_q
+  ) || same_word(
+      issue_op, p2_q
+  ) || same_word(
+      issue_op, add_q[0]
+  ) || same_word(
+      issue_op, add_q[1]
+  );
+  assign drain_block = drain_want && drain_urgent_q && issue_op.banks[drain_bank];
+  assign issue = issue_op.valid && !hazard && !drain_block;
+
+  // a drain read takes a bank the issuing beat leaves free, or any bank once it has waited
+  assign drain_bank = drain_beat_q[1:0];
+  assign drain_group = group_t'(drain_beat_q[4:2]);
+  assign drain_want = draining_q && 32'(drain_count) + 32'(d1_valid_q) < DrainFifoDepth;
+  assign drain_read = drain_want && (drain_urgent_q || !(issue && issue_op.banks[drain_bank]));
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      read_enable[bank] = 1'b0;
+      read_addr[bank]   = word_addr(issue_op.slot, issue_op.group);
+      if (drain_read && drain_bank == 2'(bank)) begin
+        read_enable[bank] = 1'b1;
+        read_addr[bank]   = word_addr(drain_slot_q, drain_group);
+      end else if (issue && issue_op.banks[bank]) begin
+        read_enable[bank] = 1'b1;
+      end
+    end
+  end
+
+  // written bits: the first write of a bag ignores the stored word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      if (open_valid) written_q[open_slot] <= '0;
+      if (issue) begin
+        written_q[issue_op.slot][issue_op.group] <=
+            written_q[issue_op.slot][issue_op.group] | issue_op.banks;
+      end
+    end
+  end
+
+  // p1: stored word arrives, merge writes the read missed
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      stored[bank] = read_data[bank];
+      if (history_q.valid && history_q.banks[bank] && history_q.slot == p1_q.slot &&
+          history_q.group == p1_q.group) begin
+        stored[bank] = history_data_q[bank];
+      end
+      if (write_op.valid && write_op.banks[bank] && write_op.slot == p1_q.slot &&
+          write_op.group == p1_q.group) begin
+        stored[bank] = sum[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_q <= '0;
+      p2_q <= '0;
+      for (int stage = 0; stage < FpAddStages; stage++) add_q[stage] <= '0;
+      history_q <= '0;
+    end else begin
+      p1_q     <= issue ? issue_op : '0;
+      p2_q     <= p1_q;
+      add_q[0] <= p2_q;
+      for (int stage = 1; stage < FpAddStages; stage++) add_q[stage] <= add_q[stage-1];
+      history_q <= '{
+          valid: write_op.valid,
+          slot: write_op.slot,
+          group: write_op.group,
+          banks: write_op.banks
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      p1_addend_q <= product;
+      for (int bank = 0; bank < Banks; bank++) begin
+        p1_first_q[bank] <= !written_q[issue_op.slot][issue_op.group][bank];
+      end
+    end
+    p2_addend_q <= p1_addend_q;
+    p2_first_q  <= p1_first_q;
+    p2_stored_q <= stored;
+    for (int bank = 0; bank < Banks; bank++) begin
+      p2_forward_q[bank] <= add_q[FpAddStages-2].valid && add_q[FpAddStages-2].banks[bank] &&
+          p1_q.valid && add_q[FpAddStages-2].slot == p1_q.slot &&
+          add_q[FpAddStages-2].group == p1_q.group;
+    end
+    history_data_q <= sum;
+  end
+
+  // p2: operands into the adders
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int lane = 0; lane < BankLanes; lane++) begin
+        fp32_t addend;
+        fp32_t current;
+        addend  = p2_addend_q[bank][lane];
+        current = p2_forward_q[bank] ? sum[bank][lane] : p2_stored_q[bank][lane];
+        if (p2_q.mode == PoolMax) begin
+          add_a[bank][lane] = p2_first_q[bank] ? addend : mrb_fp_pkg::fp32_max(addend, current);
+          add_b[bank][lane] = NegZero;
+        end else begin
+          add_a[bank][lane] = addend;
+          add_b[bank][lane] = p2_first_q[bank] ? NegZero : current;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_add_bank
+    for (genvar lane = 0; lane < BankLanes; lane++) begin : g_add_lane
+      mrb_fp_add u_add (
+          .clk   (clk),
+          .enable(1'b1),
+          .a     (add_a[bank][lane]),
+          .b     (add_b[bank][lane]),
+          .sum   (sum[bank][lane])
+      );
+    end
+  end
+
+  // write back
+  assign write_op = add_q[FpAddStages-1];
+  assign row_done_valid = write_op.valid && write_op.last;
+  assign row_done_slot = write_op.slot;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    mrb_ram_1r1w #(
+        .Width($bits(word_t)),
+        .Depth(RamDepth)
+    ) u_ram (
+        .clk         (clk),
+        .read_enable (read_enable[bank]),
+        .read_addr   (read_addr[bank]),
+        .rdata       (read_data[bank]),
+        .write_enable(write_op.valid && write_op.banks[bank]),
+        .write_addr  (word_addr(write_op.slot, write_op.group)),
+        .wdata       (sum[bank])
+    );
+  end
+
+  // drain
+  assign drain_ready = !draining_q;
+  assign drain_left  = drain_dim_q - {drain_beat_q[4:0], 4'b0000};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q     <= 1'b0;
+      drain_slot_q   <= '0;
+      drain_mode_q   <= PoolSum;
+      drain_dim_q    <= '0;
+      drain_zero_q   <= 1'b0;
+      drain_beat_q   <= '0;
+      drain_beats_q  <= '0;
+      drain_urgent_q <= 1'b0;
+      d1_valid_q     <= 1'b0;
+      d1_bank_q      <= '0;
+      d1_written_q   <= 1'b0;
+      d1_last_q      <= 1'b0;
+      d1_lanes_q     <= '0;
+    end else begin
+      if (drain_valid && drain_ready) begin
+        draining_q    <= 1'b1;
+        drain_slot_q  <= drain_slot;
+        drain_mode_q  <= drain_mode;
+        drain_dim_q   <= drain_dim;
+        drain_zero_q  <= drain_zero;
+        drain_beat_q  <= '0;
+        drain_beats_q <= beat_count_t'((drain_dim + 10'(BankLanes - 1)) >> 4);
+      end else if (drain_read) begin
+        drain_beat_q <= drain_beat_q + 1'b1;
+        if (drain_beat_q + 1'b1 == drain_beats_q) draining_q <= 1'b0;
+      end
+      drain_urgent_q <= drain_want && !drain_read;
+      d1_valid_q     <= drain_read;
+      if (drain_read) begin
+        d1_bank_q    <= drain_bank;
+        d1_written_q <= written_q[drain_slot_q][drain_group][drain_bank];
+        d1_last_q    <= drain_beat_q + 1'b1 == drain_beats_q;
+        d1_lanes_q   <= drain_left >= dim_t'(BankLanes) ? 5'(BankLanes) : 5'(drain_left);
+      end
+    end
+  end
+
+  // words no row wrote read as +0.0, and a zero row is applied here once
+  always_comb begin
+    for (int lane = 0; lane < BankLanes; lane++) begin
+      fp32_t value;
+      value = read_data[d1_bank_q][lane];
+      if (drain_zero_q) begin
+        if (drain_mode_q == PoolMax) begin
+          value = mrb_fp_pkg::fp32_max(value, '0);
+        end else if (value == NegZero) begin
+          value = '0;
+        end else if (value[30:23] == 8'hff && value[22:0] != '0) begin
+          value = mrb_fp_pkg::CanonicalNan;
+        end
+      end
+      d1_value[lane] = d1_written_q && 5'(lane) < d1_lanes_q ? value : '0;
+    end
+  end
+
+  mrb_fifo #(
+      .T    (acc_beat_t),
+      .Depth(DrainFifoDepth)
+  ) u_drain_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data ('{data: d1_value, last: d1_last_q}),
+      .push_valid(d1_valid_q),
+      .push_ready(drain_push_ready),
+      .pop_data  (acc),
+      .pop_valid (acc_valid),
+      .pop_ready (acc_ready),
+      .count     (drain_count)
+  );
+
+`ifndef SYNTHESIS
+  mrb_pool_acc_in_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> 7'(in.first_elem[5:0]) + in.lanes <= 7'd64);
+  mrb_pool_acc_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in
+  ));
+  mrb_pool_acc_no_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !same_word(
+      issue_op, p1_q
+  ) && !same_word(
+      issue_op, add_q[1]
+  ));
+  mrb_pool_acc_drain_room :
+  assert property (@(posedge clk) disable iff (!rst_n) d1_valid_q |-> drain_push_ready);
+  mrb_pool_acc_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_read && issue |-> !issue_op.banks[drain_bank]);
+  mrb_pool_acc_open_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid |-> !(issue && issue_op.slot == open_slot) &&
+      !(draining_q && drain_slot_q == open_slot));
+  mrb_pool_acc_drain_valid_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid && !acc_ready |=> acc_valid && $stable(
+      acc
+  ));
+`endif
+
+endmodule
