@@ -111,7 +111,9 @@ Registers
 ---------
 
 The register port is APB4 with 32-bit data and a 16-bit byte address. Only
-full-word accesses are supported. Reads complete with zero or one wait state.
+full-word accesses are supported. Reads complete with zero or one wait state
+and return the value the register held in the setup cycle of the transfer.
+Write-only registers read as 0.
 A write to ``COMMIT`` or ``LOCK_CMD`` waits while the engine cannot yet take
 the command. The following accesses complete with PSLVERR and have no effect
 (a read returns 0): an unmapped address, a write to a read-only register, a
@@ -267,7 +269,8 @@ set wins.
    * - 0x28
      - ``CPL_BASE_LO``
      - RW
-     - completion ring base [31:0] (``mrb_train``), bits [5:0] ignored
+     - completion ring base [31:0], bits [5:0] ignored; present in both
+       variants and used by ``mrb_train`` only
    * - 0x2C
      - ``CPL_BASE_HI``
      - RW
@@ -618,7 +621,8 @@ bad bag.
      - Cause and effect
    * - 0x01
      - ``DESC_READ``
-     - error response reading the job descriptor; no bag is dispatched
+     - error response reading the job descriptor; no bag is dispatched, and
+       the record's tag and op are undefined
    * - 0x02
      - ``OFFSET_READ``
      - error response reading offsets; dispatch stops, the first bag not
