@@ -12,7 +12,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test model clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test model synth clean
 
 all: lint test elab
 
@@ -53,6 +53,24 @@ model:
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
 	  timeout 300 $(BUILD)/model/$$name || exit 1; \
 	done
+
+FLOW_HOME ?= /opt/orfs/flow
+UNIT ?= $(TOP)
+SYN_CORES ?= 3
+SYN_BUILD := $(BUILD)/syn/$(UNIT)
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) \
+	WORK_HOME=$(CURDIR)/$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
+
+synth:
+	@rm -rf $(SYN_BUILD)
+	@mkdir -p $(SYN_BUILD)
+	@echo "synth: $(UNIT) on asap7, log in $(SYN_BUILD)/flow.log"
+	@$(SYN_FLOW) synth > $(SYN_BUILD)/flow.log 2>&1 || { tail -20 $(SYN_BUILD)/flow.log; exit 1; }
+	@$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/unit_timing.tcl \
+	  UNIT_REPORT=$(CURDIR)/$(SYN_BUILD)/report.txt >> $(SYN_BUILD)/flow.log 2>&1 || \
+	  { tail -20 $(SYN_BUILD)/flow.log; exit 1; }
+	@bash syn/unit_summary.sh $(SYN_BUILD)/report.txt $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,18 @@
+set clk_period 2500
+set io_max [expr {0.40 * $clk_period}]
+set io_min [expr {0.05 * $clk_period}]
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $io_max $data_inputs
+set_input_delay -clock clk -min $io_min $data_inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]
+
+# the reset net is unbuffered until placement, so only data pins are timed
+# before then; recovery and removal at the register reset pins are left out
+set reset_pins [all_registers -async_pins]
+if {[llength $reset_pins] > 0} {
+  set_false_path -to $reset_pins
+}
