@@ -14,13 +14,13 @@ mkdir -p "$results" "$logs"
 rm -f "$results"/*
 
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
-  -j "$jobs" rtl/lint.vlt -f "rtl/$top.f")
+  rtl/lint.vlt -f "rtl/$top.f")
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
   mkdir -p "$dir"
-  verilator "${vflags[@]}" "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
+  verilator "${vflags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }
 
 run_one() {
@@ -44,26 +44,30 @@ run_one() {
 
 selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
 
+# top-level testbench, built alongside the unit tests
+tops=$(grep -vE '^\s*(#|$)' "dv/tests/$variant.list" 2>/dev/null || true)
+tb=tb_$top
+top_build=
+if [ -n "$tops" ] && { [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; }; then
+  mkdir -p "$build/unit/$tb"
+  # shellcheck disable=SC2046
+  verilator "${vflags[@]}" -j 4 $(cat dv/tb/sources.f) --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
+    >"$logs/build_$tb.log" 2>&1 &
+  top_build=$!
+fi
+
 # unit tests: name and extra sources per line
 while read -r name sources; do
   case "$name" in ''|\#*) continue ;; esac
   selected "$name" || continue
   # shellcheck disable=SC2086
-  build_unit "$name" $sources || true
-  run_one "$name" "$build/unit/$name/obj/V$name" "$seed" &
+  (build_unit "$name" $sources; run_one "$name" "$build/unit/$name/obj/V$name" "$seed") &
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
 done < dv/tests/units.list
 
 # top-level tests: name and seed per line
-tops=$(grep -vE '^\s*(#|$)' "dv/tests/$variant.list" 2>/dev/null || true)
-if [ -n "$tops" ]; then
-  tb=tb_$top
-  if [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
-    mkdir -p "$build/unit/$tb"
-    # shellcheck disable=SC2046
-    verilator "${vflags[@]}" $(cat dv/tb/sources.f) --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
-      >"$logs/build_$tb.log" 2>&1 || true
-  fi
+if [ -n "$top_build" ]; then
+  wait "$top_build"
   while read -r name test_seed args; do
     selected "$name" || continue
     [ -n "$only" ] && test_seed=$seed

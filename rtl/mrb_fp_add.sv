@@ -188,7 +188,7 @@ module mrb_fp_add
 
 `ifndef SYNTHESIS
   mrb_fp_add_nan_canonical :
-  assert property (@(posedge clk) !$isunknown(sum) && fp32_is_nan(sum) |-> sum == CanonicalNan);
+  assert property (@(posedge clk) enable && fp32_is_nan(sum_d) |-> sum_d == CanonicalNan);
 `endif
 
 endmodule

@@ -384,10 +384,14 @@ module tb_mrb_regs;
   // model and checks, on every rising edge
   always @(posedge clk) begin
     cycle++;
+    // the simulation starts in reset with no falling edge, so the first edge is the one that
+    // clears the random initial state
     if (!rst_n) begin
-      if (apb_rsp.pready) fail("PREADY high in reset");
-      if (commit_valid || lock_cmd_valid || stage_valid) fail("command valid in reset");
-      if (irq_done || irq_error || irq_event) fail("interrupt in reset");
+      if (cycle > 1) begin
+        if (apb_rsp.pready) fail("PREADY high in reset");
+        if (commit_valid || lock_cmd_valid || stage_valid) fail("command valid in reset");
+        if (irq_done || irq_error || irq_event) fail("interrupt in reset");
+      end
       model_reset();
     end else begin
       bit setup;
