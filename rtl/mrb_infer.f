@@ -34,6 +34,7 @@ rtl/mrb_axim.sv
 rtl/mrb_dequant.sv
 rtl/mrb_pool_in_fifo.sv
 rtl/mrb_pool_acc.sv
+rtl/mrb_pool_window.sv
 rtl/mrb_pool.sv
 rtl/mrb_out_pack.sv
 rtl/mrb_out.sv

@@ -11,10 +11,7 @@ module mrb_pool
     input bag_ctx_t bag,
     // verilator lint_on UNUSEDSIGNAL
     input logic retire_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // the position of a retired run matters only to a reorder window
     input row_retire_t retire,
-    // verilator lint_on UNUSEDSIGNAL
     output logic retire_ready,
     input logic port_valid,
     input pipe_beat_t port_beat,
@@ -45,55 +42,97 @@ module mrb_pool
 );
 
   localparam int unsigned Slots = Cfg.slots_per_pipe;
+  localparam int unsigned HeadPorts = 2;
+  localparam int unsigned RowEndPort = 0;
+  localparam int unsigned RetirePort = 1;
 
   typedef logic [SeqWidth:0] rows_t;
 
   // slot context, written when a bag opens
-  pool_mode_e             mode_q            [Slots];
-  row_fmt_e               fmt_q             [Slots];
-  dim_t                   dim_q             [Slots];
-  rows_t                  expected_q        [Slots];
+  pool_mode_e                  mode_q                 [Slots];
+  row_fmt_e                    fmt_q                  [Slots];
+  dim_t                        dim_q                  [Slots];
+  rows_t                       expected_q             [Slots];
+  beat_count_t                 row_beats_q            [Slots];
+  logic        [    Slots-1:0] ordered_q;
+
+  // deterministic order: next position per bag and one retired run waiting for it
+  seq_t                        head_q                 [Slots];
+  logic        [    Slots-1:0] head_window_q;
+  logic        [    Slots-1:0] run_valid_q;
+  seq_t                        run_start_q            [Slots];
+  seq_t                        run_end_q              [Slots];
+  logic        [HeadPorts-1:0] moved_q;
+  slot_t       [HeadPorts-1:0] moved_slot_q;
+  seq_t        [HeadPorts-1:0] moved_seq_q;
+  logic        [HeadPorts-1:0] moved_found;
+  logic                        row_end;
+  logic        [    Slots-1:0] run_ready;
+  logic                        run_fire;
+  slot_t                       run_slot;
+  logic                        window_release_valid_q;
+  beat_count_t                 window_release_beats_q;
 
   // row accounting
-  rows_t                  accounted_q       [Slots];
-  rows_t                  counted_q         [Slots];
-  logic       [Slots-1:0] error_q;
-  logic       [Slots-1:0] zero_q;
-  logic       [Slots-1:0] done_pending_q;
+  rows_t                       accounted_q            [Slots];
+  rows_t                       counted_q              [Slots];
+  logic        [    Slots-1:0] error_q;
+  logic        [    Slots-1:0] zero_q;
+  logic        [    Slots-1:0] done_pending_q;
 
   // input, closed until the first cycle after reset
-  logic                   active_q;
-  logic                   port_push_ready;
-  pipe_beat_t             fifo_beat;
-  logic                   fifo_valid;
-  logic                   fifo_ready;
-  logic       [      1:0] source_request;
-  logic       [      1:0] source_grant;
-  logic                   source_index;
-  logic                   source_valid;
-  logic                   take;
+  logic                        active_q;
+  logic                        port_push_ready;
+  pipe_beat_t                  fifo_beat;
+  logic                        fifo_valid;
+  logic                        fifo_ready;
+  logic        [          1:0] source_request;
+  logic        [          1:0] source_grant;
+  logic                        source_index;
+  logic                        source_valid;
+  logic                        source_take;
+  pipe_beat_t                  source_beat;
+
+  // sorting stage: straight to the pipe or into the window
+  logic                        stage_valid_q;
+  pipe_beat_t                  stage_q;
+  logic                        stage_ordered;
+  logic                        stage_hold;
+  logic                        stage_direct;
+  logic                        stage_leave;
+  logic                        window_write;
+  logic                        window_write_ready;
+  logic                        window_valid;
+  pipe_beat_t                  window_beat;
+
+  // pipe input: direct beats and window drains
+  logic        [          1:0] pipe_request;
+  logic        [          1:0] pipe_grant;
+  logic                        pipe_index;
+  logic                        pipe_valid;
+  logic                        take;
   // whether a beat came from the cache does not change how it is summed
   // verilator lint_off UNUSEDSIGNAL
-  pipe_beat_t             taken;
+  pipe_beat_t                  taken;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   deq_in_valid_q;
-  deq_in_t                deq_in_q;
-  logic                   delivered_valid_q;
-  logic                   delivered_epoch_q;
+  logic                        deq_in_valid_q;
+  deq_in_t                     deq_in_q;
+  logic                        delivered_valid_q;
+  logic                        delivered_epoch_q;
 
-  logic                   retire_fire;
+  logic                        retire_fire;
 
   // accumulator side
-  logic                   row_done_valid;
-  slot_t                  row_done_slot;
-  logic                   drain_take;
-  logic                   acc_drain_ready;
+  logic                        row_done_valid;
+  slot_t                       row_done_slot;
+  logic                        drain_take;
+  logic                        acc_drain_ready;
 
   // done output
-  logic                   done_valid_q;
-  bag_done_t              done_q;
-  logic                   done_pick_valid;
-  slot_t                  done_pick;
+  logic                        done_valid_q;
+  bag_done_t                   done_q;
+  logic                        done_pick_valid;
+  slot_t                       done_pick;
 
   mrb_pool_in_fifo #(
       .T    (pipe_beat_t),
@@ -117,12 +156,12 @@ module mrb_pool
 
   assign port_ready = port_push_ready && active_q;
 
-  // port and cache beats share the dequantizer input
+  // port and cache beats share the sorting stage
   assign source_request = {hit_valid && active_q, fifo_valid};
-  assign take = source_valid && (!deq_in_valid_q || deq_in_ready);
-  assign fifo_ready = take && source_grant[0];
-  assign hit_ready = take && source_grant[1];
-  assign taken = source_index ? hit_beat : fifo_beat;
+  assign source_take = source_valid && (!stage_valid_q || stage_leave);
+  assign fifo_ready = source_take && source_grant[0];
+  assign hit_ready = source_take && source_grant[1];
+  assign source_beat = source_index ? hit_beat : fifo_beat;
 
   mrb_rr_arb #(
       .Width(2)
@@ -130,10 +169,70 @@ module mrb_pool
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (source_request),
-      .advance    (take),
+      .advance    (source_take),
       .grant      (source_grant),
       .grant_index(source_index),
       .grant_valid(source_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (source_take) begin
+      stage_valid_q <= 1'b1;
+    end else if (stage_leave) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (source_take) stage_q <= source_beat;
+  end
+
+  // A beat waits one cycle while its own bag's head moves, because the window
+  // reports whether the new head row is stored only in the cycle after.
+  assign stage_ordered = ordered_q[stage_q.slot];
+  assign stage_hold = stage_ordered &&
+      ((moved_q[RowEndPort] && moved_slot_q[RowEndPort] == stage_q.slot) ||
+       (moved_q[RetirePort] && moved_slot_q[RetirePort] == stage_q.slot));
+  assign stage_direct = !stage_ordered ||
+      (stage_q.seq == head_q[stage_q.slot] && !head_window_q[stage_q.slot]);
+  assign window_write = stage_valid_q && !stage_hold && !stage_direct;
+  assign stage_leave = (window_write && window_write_ready) || (take && pipe_grant[0]);
+
+  mrb_pool_window #(
+      .Cfg(Cfg)
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_valid    (window_write),
+      .write_beat     (stage_q),
+      .write_row_beats(row_beats_q[stage_q.slot]),
+      .write_ready    (window_write_ready),
+      .head_valid     (moved_q),
+      .head_slot      (moved_slot_q),
+      .head_seq       (moved_seq_q),
+      .head_found     (moved_found),
+      .out_valid      (window_valid),
+      .out_beat       (window_beat),
+      .out_ready      (take && pipe_grant[1])
+  );
+
+  // direct beats and window drains share the dequantizer input
+  assign pipe_request = {window_valid, stage_valid_q && !stage_hold && stage_direct};
+  assign take = pipe_valid && (!deq_in_valid_q || deq_in_ready);
+  assign taken = pipe_index ? window_beat : stage_q;
+
+  mrb_rr_arb #(
+      .Width(2)
+  ) u_pipe_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (pipe_request),
+      .advance    (take),
+      .grant      (pipe_grant),
+      .grant_index(pipe_index),
+      .grant_valid(pipe_valid)
   );
 
   function automatic elem_idx_t beat_first_elem(input row_fmt_e fmt, input beat_idx_t beat);
@@ -153,8 +252,8 @@ module mrb_pool
     end else begin
       if (take) deq_in_valid_q <= 1'b1;
       else if (deq_in_ready) deq_in_valid_q <= 1'b0;
-      delivered_valid_q <= take && taken.last;
-      if (take && taken.last) delivered_epoch_q <= taken.epoch;
+      delivered_valid_q <= source_take && source_beat.last;
+      if (source_take && source_beat.last) delivered_epoch_q <= source_beat.epoch;
     end
   end
 
@@ -178,25 +277,111 @@ module mrb_pool
   assign delivered_valid = delivered_valid_q;
   assign delivered_epoch = delivered_epoch_q;
 
-  // arrival order only: no reorder window, so no head updates or window space
+  // A beat does not say whether its row was issued with window space. Head
+  // positions are therefore never reported, so every row after the first of a
+  // bag arrives reserved and its space is returned when its last beat enters
+  // the pipe.
   assign head_valid = 1'b0;
   assign head = '0;
-  assign window_release_valid = 1'b0;
-  assign window_release_beats = '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_release_valid_q <= 1'b0;
+      window_release_beats_q <= '0;
+    end else begin
+      window_release_valid_q <= row_end && taken.seq != '0;
+      if (row_end) window_release_beats_q <= row_beats_q[taken.slot];
+    end
+  end
+
+  assign window_release_valid = window_release_valid_q;
+  assign window_release_beats = window_release_beats_q;
 
   // slot context
   always_ff @(posedge clk) begin
     if (bag_valid) begin
-      mode_q[bag.slot]     <= bag.pool;
-      fmt_q[bag.slot]      <= bag.fmt;
-      dim_q[bag.slot]      <= bag.dim;
-      expected_q[bag.slot] <= bag.rows;
+      mode_q[bag.slot]      <= bag.pool;
+      fmt_q[bag.slot]       <= bag.fmt;
+      dim_q[bag.slot]       <= bag.dim;
+      expected_q[bag.slot]  <= bag.rows;
+      row_beats_q[bag.slot] <= row_data_beats(bag.fmt, bag.dim);
+    end
+  end
+
+  // head moves: a row end, or a retired run that the head has reached
+  assign row_end = take && ordered_q[taken.slot] && taken.last;
+
+  always_comb begin
+    run_fire = 1'b0;
+    run_slot = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      run_ready[slot] = run_valid_q[slot] && run_start_q[slot] == head_q[slot];
+      if (run_ready[slot]) begin
+        run_fire = 1'b1;
+        run_slot = slot_t'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ordered_q     <= '0;
+      head_window_q <= '0;
+      run_valid_q   <= '0;
+      moved_q       <= '0;
+      moved_slot_q  <= '0;
+      moved_seq_q   <= '0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        head_q[slot]      <= '0;
+        run_start_q[slot] <= '0;
+        run_end_q[slot]   <= '0;
+      end
+    end else begin
+      for (int port = 0; port < HeadPorts; port++) begin
+        if (moved_found[port]) head_window_q[moved_slot_q[port]] <= 1'b1;
+      end
+
+      moved_q[RowEndPort] <= row_end;
+      if (row_end) begin
+        head_q[taken.slot] <= taken.seq + 1'b1;
+        head_window_q[taken.slot] <= 1'b0;
+        moved_slot_q[RowEndPort] <= taken.slot;
+        moved_seq_q[RowEndPort] <= taken.seq + 1'b1;
+      end
+
+      moved_q[RetirePort] <= run_fire;
+      if (run_fire) begin
+        head_q[run_slot] <= run_end_q[run_slot];
+        run_valid_q[run_slot] <= 1'b0;
+        moved_slot_q[RetirePort] <= run_slot;
+        moved_seq_q[RetirePort] <= run_end_q[run_slot];
+      end
+
+      // retired runs of one bag arrive in order, so a run that follows the
+      // waiting one is merged into it
+      if (retire_fire && ordered_q[retire.slot]) begin
+        if (run_valid_q[retire.slot] && !(run_fire && run_slot == retire.slot)) begin
+          run_end_q[retire.slot] <= retire.seq + seq_t'(retire.count);
+        end else begin
+          run_valid_q[retire.slot] <= 1'b1;
+          run_start_q[retire.slot] <= retire.seq;
+          run_end_q[retire.slot]   <= retire.seq + seq_t'(retire.count);
+        end
+      end
+
+      if (bag_valid) begin
+        ordered_q[bag.slot]     <= bag.order == OrderDeterministic;
+        head_q[bag.slot]        <= '0;
+        head_window_q[bag.slot] <= 1'b0;
+        run_valid_q[bag.slot]   <= 1'b0;
+      end
     end
   end
 
   // rows are accounted when their last beat is written, and retired rows at once
-  assign retire_ready = active_q;
-  assign retire_fire  = retire_valid && active_q;
+  assign retire_ready = active_q && !(ordered_q[retire.slot] && run_valid_q[retire.slot] &&
+                                      run_end_q[retire.slot] != retire.seq);
+  assign retire_fire = retire_valid && retire_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,7 +401,7 @@ module mrb_pool
         done_pending_q[bag.slot] <= bag.rows == '0;
       end
 
-      if (take && taken.error) error_q[taken.slot] <= 1'b1;
+      if (source_take && source_beat.error) error_q[source_beat.slot] <= 1'b1;
 
       if (row_done_valid && retire_fire && retire.slot == row_done_slot) begin
         accounted_q[row_done_slot] <= accounted_q[row_done_slot] + 1'b1 + retire.count;
@@ -327,7 +512,27 @@ module mrb_pool
   assert property (@(posedge clk) disable iff (!rst_n) bag_valid |-> !open_q[bag.slot]);
   mrb_pool_beat_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> open_q[taken.slot] && !finished_q[taken.slot]);
+      source_take |-> open_q[source_beat.slot] && !finished_q[source_beat.slot]);
+  mrb_pool_head_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && ordered_q[taken.slot] |-> taken.seq == head_q[taken.slot]);
+  mrb_pool_head_one_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(row_end && run_fire && run_slot == taken.slot));
+  mrb_pool_run_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_fire && ordered_q[retire.slot] |-> retire.seq >= head_q[retire.slot]);
+  mrb_pool_open_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bag_valid |-> !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == bag.slot) &&
+      !(moved_q[RetirePort] && moved_slot_q[RetirePort] == bag.slot));
+  mrb_pool_window_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) window_write |-> stage_ordered);
+  mrb_pool_stage_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q && !stage_leave |=> stage_valid_q && $stable(
+      stage_q
+  ));
   mrb_pool_retire_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_fire |-> open_q[retire.slot] && !finished_q[retire.slot]);

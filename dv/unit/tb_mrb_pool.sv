@@ -8,9 +8,30 @@ module tb_mrb_pool;
   localparam int unsigned SpeedCycles = 6000;
   localparam int unsigned WatchdogCycles = 20000;
 
+  // beats of one row, in order
+  class row_stream;
+    pipe_beat_t beats[$];
+    longint unsigned start;
+  endclass
+
+  // a row or retired run of an ordered bag, not yet issued
+  class issue_item;
+    int seq;
+    bit is_row;
+    bit on_hit;
+    row_stream stream;
+    row_retire_t run;
+  endclass
+
   // one bag as the testbench sees it
   class bag_model;
     slot_t slot;
+    bit ordered;
+    int beats;
+    int fetch_head;
+    bit started;
+    logic [31:0] ordered_sum[MaxDim];
+    issue_item items[$];
     pool_mode_e mode;
     row_fmt_e fmt;
     int dim;
@@ -24,12 +45,6 @@ module tb_mrb_pool;
     real magnitude[MaxDim];
     logic [31:0] maximum[MaxDim];
     logic [31:0] single[MaxDim];
-  endclass
-
-  // beats of one row, in order
-  class row_stream;
-    pipe_beat_t beats[$];
-    longint unsigned start;
   endclass
 
   logic clk;
@@ -146,6 +161,13 @@ module tb_mrb_pool;
   bit speed_measure;
   bit force_open;
   bag_ctx_t bag_next;
+  int ordered_percent;
+  int latency_low;
+  int latency_high;
+  int open_limit;
+  int row_credit;
+  int beat_credit;
+  int reserved_rows;
 
   function automatic int random_range(input int low, input int high);
     return low + int'($urandom % (high - low + 1));
@@ -154,6 +176,17 @@ module tb_mrb_pool;
   function automatic void fail(input string reason);
     $display("FAIL tb_mrb_pool: %s", reason);
     $fatal(1);
+  endfunction
+
+  function automatic logic [31:0] fp32_add(input logic [31:0] a, input logic [31:0] b);
+    if (is_nan32(a) || is_nan32(b)) return 32'h7fc0_0000;
+    return real_to_fp32(fp32_to_real(a) + fp32_to_real(b));
+  endfunction
+
+  // index order: the first row starts the sum, every later row is one add
+  function automatic void add_in_order(input bag_model model, input int e, input logic [31:0] term);
+    if (model.started) model.ordered_sum[e] = fp32_add(model.ordered_sum[e], term);
+    else model.ordered_sum[e] = term;
   endfunction
 
   // a random element in the given format
@@ -235,6 +268,15 @@ module tb_mrb_pool;
 
     stream = new();
     stream.start = cycle + 2;
+    if (model.ordered) begin
+      issue_item item;
+      item = new();
+      item.seq = seq;
+      item.is_row = 1'b1;
+      item.on_hit = on_hit;
+      item.stream = stream;
+      model.items.push_back(item);
+    end
     for (int b = 0; b < beats; b++) begin
       pipe_beat_t beat;
       beat = '0;
@@ -251,9 +293,7 @@ module tb_mrb_pool;
       for (int k = 0; k < 64; k++) beat.data[8*k+:8] = image[64*b+k];
       stream.beats.push_back(beat);
     end
-    if (on_hit) hit_streams.push_back(stream);
-    else if (speed_mode) port_streams.insert($urandom % (port_streams.size() + 1), stream);
-    else port_streams.push_back(stream);
+    if (!model.ordered) queue_stream(stream, on_hit);
 
     // reference
     if (bad) model.error = 1'b1;
@@ -270,10 +310,18 @@ module tb_mrb_pool;
       model.magnitude[e] += exact < 0.0 ? -exact : exact;
       model.maximum[e] = model.data_rows == 0 ? term : fp32_max(model.maximum[e], term);
       model.single[e]  = term;
+      add_in_order(model, e, term);
     end
+    model.started = 1'b1;
     model.data_rows++;
     model.counted++;
     rows_sent++;
+  endfunction
+
+  function automatic void queue_stream(input row_stream stream, input bit on_hit);
+    if (on_hit) hit_streams.push_back(stream);
+    else if (speed_mode) port_streams.insert($urandom % (port_streams.size() + 1), stream);
+    else port_streams.push_back(stream);
   endfunction
 
   // open a bag on a free slot and queue its rows
@@ -283,6 +331,7 @@ module tb_mrb_pool;
     int seq;
     model = new();
     model.slot = slot;
+    model.ordered = $urandom % 100 < ordered_percent;
     if (speed_mode) begin
       model.mode = PoolSum;
       model.fmt  = FmtBf16;
@@ -299,10 +348,12 @@ module tb_mrb_pool;
         default: rows = random_range(2, 6);
       endcase
     end
-    model.rows = rows;
+    model.rows  = rows;
+    model.beats = int'(row_data_beats(model.fmt, dim_t'(model.dim)));
     for (int e = 0; e < MaxDim; e++) begin
       model.total[e] = 0.0;
       model.magnitude[e] = 0.0;
+      model.ordered_sum[e] = '0;
     end
     bags[slot] = model;
 
@@ -310,7 +361,7 @@ module tb_mrb_pool;
     bag_next.slot = slot;
     bag_next.rows = 17'(rows);
     bag_next.pool = model.mode;
-    bag_next.order = OrderArrival;
+    bag_next.order = model.ordered ? OrderDeterministic : OrderArrival;
     bag_next.fmt = model.fmt;
     bag_next.dim = dim_t'(model.dim);
     bags_opened++;
@@ -333,9 +384,22 @@ module tb_mrb_pool;
         if (run.kind == RetireZero) begin
           model.zero_rows += int'(run.count);
           model.counted += int'(run.count);
+          for (int row = 0; row < int'(run.count); row++) begin
+            for (int e = 0; e < model.dim; e++) add_in_order(model, e, '0);
+            model.started = 1'b1;
+          end
         end
         if (run.kind == RetirePoison) model.error = 1'b1;
-        retire_queue.push_back(run);
+        if (model.ordered) begin
+          issue_item item;
+          item = new();
+          item.seq = seq;
+          item.is_row = 1'b0;
+          item.run = run;
+          model.items.push_back(item);
+        end else begin
+          retire_queue.push_back(run);
+        end
         seq += int'(run.count);
       end
     end
@@ -367,6 +431,8 @@ module tb_mrb_pool;
       if (e >= model.dim || model.error) continue;
       if (model.data_rows == 0) begin
         want = '0;
+      end else if (model.ordered && model.mode != PoolMax) begin
+        want = model.ordered_sum[e];
       end else if (model.mode == PoolMax) begin
         want = model.zero_rows != 0 ? fp32_max(model.maximum[e], '0) : model.maximum[e];
       end else if (model.data_rows == 1) begin
@@ -403,6 +469,44 @@ module tb_mrb_pool;
     draining = 1'b0;
     rows_sent = 0;
     delivered_count = 0;
+    row_credit = int'(Cfg.window_rows);
+    beat_credit = int'(Cfg.window_beats);
+    reserved_rows = 0;
+  endfunction
+
+  // The testbench issues ordered bags as mrb_fetch does. A row at the last
+  // reported head goes without window space and every other row or run first
+  // takes a row and its beats from the credits. A run gives its space back at
+  // once, a row when the pool releases it.
+  function automatic void issue_ordered();
+    int ready[$];
+    bag_model model;
+    issue_item item;
+    bit reserve;
+    foreach (bags[i]) begin
+      if (bags[i] != null && bags[i].items.size() != 0) begin
+        model = bags[i];
+        item  = model.items[0];
+        if (item.seq == model.fetch_head || (row_credit >= 1 && beat_credit >= model.beats)) begin
+          ready.push_back(i);
+        end
+      end
+    end
+    if (ready.size() == 0) return;
+    model = bags[ready[$urandom%ready.size()]];
+    item = model.items.pop_front();
+    reserve = item.seq != model.fetch_head;
+    if (item.is_row) begin
+      item.stream.start = cycle + longint'(random_range(latency_low, latency_high));
+      queue_stream(item.stream, item.on_hit);
+      if (reserve) begin
+        row_credit--;
+        beat_credit -= model.beats;
+        reserved_rows++;
+      end
+    end else begin
+      retire_queue.push_back(item.run);
+    end
   endfunction
 
   // drivers and monitors
@@ -441,6 +545,19 @@ module tb_mrb_pool;
       end
       if (retire_valid && retire_ready) retire_valid <= 1'b0;
       if (delivered_valid) delivered_count++;
+      if (head_valid) begin
+        if (bags[head.slot] == null || !bags[head.slot].ordered)
+          fail($sformatf("head update on slot %0d", head.slot));
+        bags[head.slot].fetch_head = int'(head.seq);
+      end
+      if (window_release_valid) begin
+        row_credit++;
+        beat_credit += int'(window_release_beats);
+        reserved_rows--;
+        if (reserved_rows < 0 || row_credit > int'(Cfg.window_rows) ||
+            beat_credit > int'(Cfg.window_beats))
+          fail("window released more than was reserved");
+      end
       if (done_valid) begin
         bag_model model;
         model = bags[done.slot];
@@ -485,7 +602,7 @@ module tb_mrb_pool;
           if (bags[i] == null) free.push_back(i);
           else open_count++;
         end
-        if (free.size() != 0 && open_count < (speed_mode ? 16 : 24) &&
+        if (free.size() != 0 && open_count < open_limit &&
             port_streams.size() + hit_streams.size() < (speed_mode ? 400 : 60)) begin
           open_bag(slot_t'(free[$urandom%free.size()]));
           opened = 1'b1;
@@ -494,6 +611,8 @@ module tb_mrb_pool;
         end
         force_open = 1'b0;
       end
+
+      issue_ordered();
 
       // next port and hit beats
       if ((!port_valid || port_ready) && $urandom % 100 < port_busy_percent) begin
@@ -527,11 +646,6 @@ module tb_mrb_pool;
     end
   end
 
-  // activity outside the arrival-order feature set
-  always @(posedge clk) begin
-    if (rst_n && (head_valid || window_release_valid)) fail("window output in arrival order");
-  end
-
   function automatic int open_bags();
     int count;
     count = 0;
@@ -546,6 +660,30 @@ module tb_mrb_pool;
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    if (row_credit != int'(Cfg.window_rows) || beat_credit != int'(Cfg.window_beats)) begin
+      fail($sformatf("window credits %0d rows and %0d beats at the end", row_credit, beat_credit));
+    end
+  endtask
+
+  // BF16 rows of dimension 128, many bags, no backpressure
+  task automatic measure_speed(input string label, input real target);
+    speed_beats = 0;
+    speed_mode = 1'b1;
+    port_busy_percent = 100;
+    hit_busy_percent = 0;
+    acc_ready_percent = 100;
+    generate_on = 1'b1;
+    repeat (1000) @(posedge clk);
+    speed_measure = 1'b1;
+    speed_start   = cycle;
+    repeat (SpeedCycles) @(posedge clk);
+    speed_measure = 1'b0;
+    generate_on   = 1'b0;
+    wait_idle();
+    $display("port beats per cycle, BF16 dim 128, %s: %0.3f", label,
+             real'(speed_beats) / real'(SpeedCycles));
+    if (real'(speed_beats) / real'(SpeedCycles) < target)
+      fail($sformatf("%s throughput below %0.2f beats per cycle", label, target));
   endtask
 
   initial begin
@@ -559,6 +697,11 @@ module tb_mrb_pool;
     port_busy_percent = 70;
     hit_busy_percent = 50;
     acc_ready_percent = 70;
+    ordered_percent = 50;
+    latency_low = 2;
+    latency_high = 60;
+    open_limit = 24;
+    clear_state();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -578,24 +721,18 @@ module tb_mrb_pool;
       fail($sformatf("delivered %0d rows of %0d", delivered_count, rows_sent));
     end
 
-    // throughput: BF16 rows of dimension 128, many bags, no backpressure
-    speed_mode = 1'b1;
-    port_busy_percent = 100;
-    hit_busy_percent = 0;
-    acc_ready_percent = 100;
-    generate_on = 1'b1;
-    repeat (1000) @(posedge clk);
-    speed_measure = 1'b1;
-    speed_start   = cycle;
-    repeat (SpeedCycles) @(posedge clk);
-    speed_measure = 1'b0;
-    generate_on   = 1'b0;
-    wait_idle();
-    $display("port beats per cycle, BF16 dim 128: %0.3f", real'(speed_beats) / real'(SpeedCycles));
+    // throughput in arrival order, then in index order with rows returning
+    // after a random latency and in random order
+    ordered_percent = 0;
+    open_limit = 16;
+    measure_speed("arrival order", 0.85);
+    ordered_percent = 100;
+    open_limit = 48;
+    latency_low = 20;
+    latency_high = 300;
+    measure_speed("index order", 0.75);
     $display("bags checked %0d, beats %0d", bags_checked, beats_sent);
     if (errors != 0) fail($sformatf("%0d element mismatches", errors));
-    if (real'(speed_beats) / real'(SpeedCycles) < 0.85)
-      fail("throughput below 0.85 beats per cycle");
     $display("PASS tb_mrb_pool");
     $finish;
   end
