@@ -145,7 +145,12 @@ Pipes
 
 ``mrb_pool`` takes port beats and cache beats through a round robin at its
 input. In deterministic order, rows that are not their bag's head wait in the
-reorder window. Beats go through ``mrb_dequant``, which returns up to 64
+reorder window. The window holds ``Cfg.window_rows`` rows and
+``Cfg.window_beats`` beats per pipe, linked per row in one RAM, and drains a
+row once it becomes the head. Because ``pipe_beat_t`` does not yet say whether
+a row was issued with window space, the pool sends no ``head`` updates, so
+``mrb_fetch`` reserves space for every row of a deterministic bag except its
+first, and ``window_release`` returns the space of every such row. Beats go through ``mrb_dequant``, which returns up to 64
 binary32 lanes with the index of the first element, and then to the
 accumulators. ``head`` reports the next position to be summed in a bag, and
 ``window_release`` returns window space that ``mrb_fetch`` had reserved.
