@@ -12,7 +12,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test mutants model synth clean
 
 all: lint test elab
 
@@ -43,6 +43,9 @@ elab:
 
 test:
 	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
+
+mutants:
+	@JOBS=$(JOBS) MUTANTS="$(MUTANTS)" bash dv/mutants/run.sh
 
 model:
 	@mkdir -p $(BUILD)/model

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to its own copy of the tree and runs the test named for it.
+set -u
+table=${TABLE:-dv/mutants/mutants.tsv}
+jobs=${JOBS:-4}
+only=${MUTANTS:-}
+root=$(pwd)
+work=$root/build/mutants
+mkdir -p "$work"
+rm -f "$work"/*.result
+
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[number - 1].strip() != old:
+    sys.exit(1)
+lines[number - 1] = lines[number - 1].replace(old, new, 1) if old in lines[number - 1] else new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo -e "$id\tline gone" >"$work/$id.result"
+    return
+  fi
+  (cd "$copy" && TEST=$test JOBS=1 BUILD=build bash dv/run_tests.sh >"$work/$id.log" 2>&1)
+  if grep -q "^FAIL $test.*no binary" "$work/$id.log"; then
+    echo -e "$id\tbuild error" >"$work/$id.result"
+  elif grep -q "^PASS $test" "$work/$id.log"; then
+    echo -e "$id\tsurvived" >"$work/$id.result"
+  elif grep -q "time-out" "$work/$id.log"; then
+    echo -e "$id\twall-clock time-out" >"$work/$id.result"
+  elif grep -qE "^(KNOWN )?FAIL $test" "$work/$id.log"; then
+    echo -e "$id\tkilled" >"$work/$id.result"
+  else
+    echo -e "$id\tno result" >"$work/$id.result"
+  fi
+}
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+  [ -z "$only" ] || echo " $only " | grep -q " $id " || continue
+  run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
+done
+wait
+
+killed=0 other=0
+for result in "$work"/*.result; do
+  [ -e "$result" ] || continue
+  cat "$result"
+  if grep -q "killed" "$result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
+done
+echo "$killed killed, $other not killed"
+[ "$other" -eq 0 ]
