@@ -59,9 +59,19 @@ module mrb_axim_resp
   fill_beat_t fill_q;
   logic aux_valid_q;
   aux_beat_t aux_q;
+  logic live_q;
+
+  // RREADY stays low in reset and until the cycle after the synchronized release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   // accept only what the skid buffer can hold, counting the beat in flight
-  assign r_ready = 32'(skid_count) + 32'(s1_valid_q) < SkidDepth;
+  assign r_ready = live_q && 32'(skid_count) + 32'(s1_valid_q) < SkidDepth;
   assign accept = r_valid && r_ready;
   assign ctx_read = accept;
   assign ctx_read_id = r.id;

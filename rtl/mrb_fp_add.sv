@@ -187,8 +187,19 @@ module mrb_fp_add
   assign sum = sum_q;
 
 `ifndef SYNTHESIS
+  // the datapath has no reset, so the check waits until every stage has been loaded once
+  int unsigned loaded_stages;
+
+  initial loaded_stages = 0;
+
+  always @(posedge clk) begin
+    if (enable && loaded_stages < FpAddStages) loaded_stages <= loaded_stages + 1;
+  end
+
   mrb_fp_add_nan_canonical :
-  assert property (@(posedge clk) enable && fp32_is_nan(sum_d) |-> sum_d == CanonicalNan);
+  assert property (@(posedge clk) loaded_stages == FpAddStages && fp32_is_nan(
+      sum
+  ) |-> sum == CanonicalNan);
 `endif
 
 endmodule

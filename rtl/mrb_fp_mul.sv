@@ -168,10 +168,17 @@ module mrb_fp_mul
   assign product = product_q;
 
 `ifndef SYNTHESIS
+  // the datapath has no reset, so the check waits until every stage has been loaded once
+  int unsigned loaded_stages;
+
+  initial loaded_stages = 0;
+
+  always @(posedge clk) begin
+    if (enable && loaded_stages < FpMulStages) loaded_stages <= loaded_stages + 1;
+  end
+
   mrb_fp_mul_nan_canonical :
-  assert property (@(posedge clk) !$isunknown(
-      product
-  ) && fp32_is_nan(
+  assert property (@(posedge clk) loaded_stages == FpMulStages && fp32_is_nan(
       product
   ) |-> product == CanonicalNan);
 `endif
