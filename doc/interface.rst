@@ -661,9 +661,10 @@ bad bag.
      - error response on an output write (``mrb_train``)
 
 When dispatch stops, bags dispatched before the stop complete. Those ahead
-of the bad bag are output normally, and those after it that were already
-dispatched are output in error. How many of them were dispatched depends on
-timing. A job with several errors reports the error found by the engine's
+of the bad bag are output normally. Each bag after it that was already
+dispatched is output either in error or, when all its rows had been issued
+before the stop, normally with its correct vector. How many such bags there
+are and which are in error depends on timing. A job with several errors reports the error found by the engine's
 descriptor, offset and index checks if any, otherwise ``ROW_READ``, and always
 the lowest bad bag.
 
