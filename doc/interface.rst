@@ -692,6 +692,24 @@ row that is not locked is acknowledged at once. The engine holds up to 128
 locks, shared with the optimizer of ``mrb_train``, and a lock command waits
 while all are in use.
 
+The row protocol was model-checked before its RTL was written (see the
+document Protocol models). The models settled these rules, which hold at the
+ports:
+
+* A lock is acknowledged only after every row read that passed the lock check
+  before the lock was inserted has delivered its last beat. A lock inserted
+  while an earlier lock is still draining is acknowledged after the next
+  drain.
+* A bag whose read of a locked row is held issues no further rows until that
+  read resumes, so the held reads of one bag never fill the hold queue and
+  other bags continue.
+* After the release, held reads resume in any order relative to new reads of
+  other rows.
+* A row read that is served from a fill in flight, or merged into one, sees
+  the data of that fill, which started before the lock acknowledge.
+* A cache line with reads pending is never evicted, and a line whose fill is
+  overtaken by an invalidation is never installed.
+
 Ordering
 --------
 
