@@ -24,7 +24,7 @@ Faults and fixes
      - high
      - The beat holding scale and bias is read first as a one-beat burst of
        its own under the row's ID. A cache hit reads that beat first too.
-     - ``tb_mrb_axim`` (scale beat order); no top-level INT8 test yet
+     - ``tb_mrb_axim`` (scale beat order); top-level ``quant``
    * - Four live versions of one table, the oldest held by a bag of 65,535
        rows. A fifth commit waits for it, then for a cache sweep that yields
        to lookups, so the commit can wait far past 64 cycles.
@@ -32,7 +32,8 @@ Faults and fixes
      - One pool of 192 count entries (64 current plus one per slot), so a
        commit never waits. Lines carry a 32-bit version, and lines below the
        retire watermark are invalid at lookup, so no sweep exists.
-     - ``tb_mrb_tblver`` (commit every cycle, 128 superseded versions held)
+     - ``tb_mrb_tblver`` (commit every cycle, 128 superseded versions held);
+       top-level ``commit_running``
    * - Abort policy, bag 5 has a bad third index. Dispatch stops, row 2 is
        never summed, the bag keeps its slot and the queue's output stalls.
        The first bad bag reported depends on timing.
@@ -52,7 +53,7 @@ Faults and fixes
      - medium
      - ``rst_n`` is also ARESETn of both ports and the stream, and the
        memory is reset with the block.
-     - top-level ``reset_mid_traffic``
+     - top-level ``reset_mid`` and ``reset_first``
    * - BF16 dimension 128 at 90% needs 0.9 line lookups per cycle plus 0.16
        tag writes for allocations on one single-port tag RAM, which caps
        lookups at 84%.
@@ -103,7 +104,8 @@ Faults and fixes
      - Each line counts reads pending from the hit until the last beat is
        read, and a line with pending reads is never a victim. With no way
        available the row is fetched without allocation.
-     - ``tb_mrb_cache`` (pending reads block eviction); protocol model
+     - ``tb_mrb_cache_race`` (held hits against allocations); cache pipeline
+       model
    * - Row 7 is used by 100,000 bags of a batch. A segment is a bag and holds
        at most 65,535 entries, so the row is listed twice and updated twice,
        and Adagrad then takes 1.71 lr instead of lr.
@@ -118,7 +120,8 @@ Faults and fixes
      - When a request is parked, its bag issues no more rows until it
        re-enters. The hold queue holds one request per slot plus those
        between issue and the lock check.
-     - ``tb_mrb_rowlock`` (parking); protocol model
+     - ``tb_mrb_rowlock`` (parking, hold occupancy bound), ``tb_mrb_fetch``
+       (no issue from a parked slot); row protocol model
 
 Drain guarantee
 ---------------
