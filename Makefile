@@ -12,7 +12,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test perf mutants model synth clean
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ elab:
 
 test:
 	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
+
+perf:
+	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=perf_arrival_bf16 JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
+	@grep -h "util=" $(BUILD)/test/logs/perf_arrival_bf16_*.log
 
 mutants:
 	@JOBS=$(JOBS) MUTANTS="$(MUTANTS)" bash dv/mutants/run.sh

@@ -2,6 +2,7 @@
 # Applies each mutant of the table to its own copy of the tree and runs the test named for it.
 set -u
 table=${TABLE:-dv/mutants/mutants.tsv}
+waivers=dv/mutants/waivers.tsv
 jobs=${JOBS:-4}
 only=${MUTANTS:-}
 root=$(pwd)
@@ -21,7 +22,7 @@ path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 if lines[number - 1].strip() != old:
     sys.exit(1)
-lines[number - 1] = lines[number - 1].replace(old, new, 1) if old in lines[number - 1] else new
+lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
   then
@@ -42,18 +43,38 @@ PY
   fi
 }
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+prove_mutant() {
+  local id=$1
+  if MUTANTS=$id JOBS=2 bash dv/mutants/eqy/run.sh >"$work/$id.log" 2>&1; then
+    echo -e "$id\tproved equivalent" >"$work/$id.result"
+  else
+    echo -e "$id\tnot proved" >"$work/$id.result"
+  fi
+}
+
+while IFS=$'\t' read -r id file line kind old new test; do
   [ -z "$only" ] || echo " $only " | grep -q " $id " || continue
-  run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+  if grep -q "^$id"$'\t' "$waivers"; then
+    echo -e "$id\twaived" >"$work/$id.result"
+  elif [ -f "dv/mutants/eqy/$id.eqy" ]; then
+    prove_mutant "$id" &
+  else
+    run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
-done
+done < <(tail -n +2 "$table")
 wait
 
-killed=0 other=0
+killed=0 proved=0 waived=0 other=0
 for result in "$work"/*.result; do
   [ -e "$result" ] || continue
   cat "$result"
-  if grep -q "killed" "$result"; then killed=$((killed + 1)); else other=$((other + 1)); fi
+  case "$(cut -f2 "$result")" in
+    killed) killed=$((killed + 1)) ;;
+    "proved equivalent") proved=$((proved + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
 done
-echo "$killed killed, $other not killed"
-[ "$other" -eq 0 ]
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $other not killed"
+[ $((killed + proved + waived)) -gt 0 ] && [ "$other" -eq 0 ] && [ "$waived" -le 2 ]

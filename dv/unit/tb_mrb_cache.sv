@@ -1,5 +1,6 @@
 module tb_mrb_cache;
   import mrb_pkg::*;
+  import mrb_cache_pkg::base_set;
 
   // a small cache so that hot rows collide, evict and merge
   localparam mrb_cfg_t Cfg = '{
@@ -33,6 +34,8 @@ module tb_mrb_cache;
   localparam int unsigned CycleLimit = 1_500_000;
   localparam int unsigned HangLimit = 20_000;
   localparam version_t FirstVersion = 32'hffff_fff0;
+  localparam int unsigned SetWidth = $clog2(Cfg.cache_sets);
+  localparam int unsigned DirectedLimit = 5000;
 
   typedef struct {
     int       id;
@@ -165,6 +168,8 @@ module tb_mrb_cache;
   longint last_progress;
   int completed;
   int resets_done;
+  int accepted_misses;
+  bit inject_errors;
 
   // invalidation driver
   typedef enum {
@@ -274,18 +279,11 @@ module tb_mrb_cache;
     patch_state = PatchIdle;
   endtask
 
-  // a new request for pipe p, biased to a few hot rows per table
-  function automatic request_t make_request(int p);
+  function automatic request_t build_request(int p, table_t table_id, row_t row);
     request_t q;
-    int tries;
     q.pipe = p;
-    tries  = 0;
-    do begin
-      q.table_id = table_t'($urandom_range(0, Tables - 1));
-      q.row = $urandom_range(0, 99) < 60 ? row_t'($urandom_range(0, HotRows - 1)) :
-          row_t'($urandom_range(0, Rows - 1));
-      tries++;
-    end while (locked[q.table_id][q.row] && tries < 100);
+    q.table_id = table_id;
+    q.row = row;
     q.version = current[q.table_id];
     q.fmt = desc_fmt[q.table_id][vindex(q.table_id, q.version)];
     q.dim = desc_dim[q.table_id][vindex(q.table_id, q.version)];
@@ -307,6 +305,21 @@ module tb_mrb_cache;
     q.req.reserved = 1'b0;
     q.req.epoch = 1'($urandom_range(0, 1));
     return q;
+  endfunction
+
+  // a new request for pipe p, biased to a few hot rows per table
+  function automatic request_t make_request(int p);
+    table_t table_id;
+    row_t row;
+    int tries;
+    tries = 0;
+    do begin
+      table_id = table_t'($urandom_range(0, Tables - 1));
+      row = $urandom_range(0, 99) < 60 ? row_t'($urandom_range(0, HotRows - 1)) :
+          row_t'($urandom_range(0, Rows - 1));
+      tries++;
+    end while (locked[table_id][row] && tries < 100);
+    return build_request(p, table_id, row);
   endfunction
 
   task automatic check_beat(int p, pipe_beat_t beat, bit cached);
@@ -390,7 +403,7 @@ module tb_mrb_cache;
     r.dim = m.dim;
     r.sent = 0;
     r.due = cycle + longint'($urandom_range(4, 80));
-    r.error_at = $urandom_range(0, 99) < 3 ? $urandom_range(0, int'(m.beats) - 1) : -1;
+    r.error_at = inject_errors && $urandom_range(0, 99) < 3 ? $urandom_range(0, int'(m.beats) - 1) : -1;
     r.order.delete();
     if (fmt_is_quant(m.fmt)) begin
       sb = int'(row_data_bytes(m.fmt, m.dim)) / 64;
@@ -398,6 +411,7 @@ module tb_mrb_cache;
     end
     for (int b = 0; b < int'(m.beats); b++) r.order.push_back(b);
     responses[p].push_back(r);
+    accepted_misses++;
     if (m.fill) count_fills++;
   endtask
 
@@ -568,6 +582,83 @@ module tb_mrb_cache;
     end
   endtask
 
+  // directed requests, one at a time with memory always ready
+  task automatic directed_cycle();
+    @(posedge clk);
+    cycle++;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (hit_valid[p] && hit_ready[p]) check_beat(p, hit[p], 1'b1);
+      if (miss_valid[p] && miss_ready[p]) accept_miss(p, miss[p]);
+      if (req_valid[p] && req_ready[p]) req_valid[p] <= 1'b0;
+    end
+    memory_cycle();
+  endtask
+
+  task automatic directed_request(int p, table_t table_id, row_t row, output bit hit);
+    request_t q;
+    int misses_before;
+    longint start;
+    q = build_request(p, table_id, row);
+    pending[q.id] = q;
+    next_seq[p] = (next_seq[p] + 1) % 65536;
+    outstanding[p]++;
+    live[q.table_id][vindex(q.table_id, q.version)]++;
+    busy[q.table_id][q.row]++;
+    req_valid[p] <= 1'b1;
+    req[p] <= q.req;
+    misses_before = accepted_misses;
+    start = cycle;
+    do directed_cycle(); while (pending.exists(q.id) && cycle - start < DirectedLimit);
+    if (pending.exists(q.id)) fail($sformatf("directed t%0d r%0d on pipe %0d never completed", table_id, row, p));
+    hit = accepted_misses == misses_before;
+
+    // the allocating fill must reach the tags before the next request
+    repeat (64) directed_cycle();
+  endtask
+
+  // Two rows of one set allocate through the same port. The second must take
+  // a free way of the port's half, so the first row still hits afterwards.
+  task automatic directed_victims();
+    bit hit;
+    inject_errors = 1'b0;
+    hit_ready <= '1;
+    miss_ready <= '1;
+    for (int p = 0; p < NumPorts; p++) begin
+      table_t table_id;
+      row_t first;
+      row_t second;
+      table_id = table_t'(p);
+      first = '0;
+      second = '0;
+      for (int r = 1; r < Rows && second == '0; r++) begin
+        if (SetWidth'(base_set(table_id, row_t'(r), SetWidth)) ==
+            SetWidth'(base_set(table_id, first, SetWidth))) begin
+          second = row_t'(r);
+        end
+      end
+      if (second == '0) fail("no two directed rows share a set");
+      desc_fmt[table_id][vindex(table_id, current[table_id])] = FmtFp32;
+      desc_dim[table_id][vindex(table_id, current[table_id])] = dim_t'(64);
+
+      directed_request(p, table_id, first, hit);
+      if (hit) fail($sformatf("pipe %0d cold row hit", p));
+      directed_request(p, table_id, first, hit);
+      directed_request(p, table_id, first, hit);
+      if (!hit) fail($sformatf("pipe %0d row %0d did not allocate on its second touch", p, first));
+
+      directed_request(p, table_id, second, hit);
+      directed_request(p, table_id, second, hit);
+      directed_request(p, table_id, second, hit);
+      if (!hit) fail($sformatf("pipe %0d row %0d did not allocate on its second touch", p, second));
+      directed_request(p, table_id, first, hit);
+      if (!hit) begin
+        fail($sformatf("pipe %0d row %0d was evicted by row %0d while its set had free ways", p, first,
+                       second));
+      end
+    end
+    inject_errors = 1'b1;
+  endtask
+
   // directed start, then random traffic with one reset in the middle
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -576,6 +667,8 @@ module tb_mrb_cache;
     last_progress = 0;
     completed = 0;
     resets_done = 0;
+    accepted_misses = 0;
+    inject_errors = 1'b1;
     for (int t = 0; t < Tables; t++) begin
       current[t]   = FirstVersion + version_t'(t);
       watermark[t] = current[t];
@@ -598,6 +691,7 @@ module tb_mrb_cache;
     inval = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    directed_victims();
 
     forever begin
       @(posedge clk);
