@@ -1,0 +1,409 @@
+package mrb_mem_pkg;
+  import mrb_pkg::*;
+  import mrb_tb_pkg::*;
+
+  // table rows made up from a hash of the address, so large tables need no storage
+  class mrb_gen_region;
+    longint unsigned base;
+    longint unsigned rows;
+    int stride;
+    int dim;
+    int fmt;
+    int kind;
+    bit [63:0] seed;
+
+    function bit [15:0] gen_half(bit [63:0] h, bit is_bf16);
+      bit [15:0] v;
+      int exp;
+      if (is_bf16) begin
+        exp = 127 + int'(h[11:8]) - 8;
+        v = {h[15], 8'(exp), h[6:0]};
+      end else begin
+        exp = 15 + int'(h[11:8] % 4'd10) - 6;
+        v = {h[15], 5'(exp), h[9:0]};
+      end
+      if (kind == 1) begin
+        case (h[23:20])
+          4'd0: v = {h[15], 15'h0};
+          4'd1: v = is_bf16 ? {h[15], 8'h00, h[6:0]} : {h[15], 5'h00, h[9:0]};
+          4'd2: v = is_bf16 ? {h[15], 8'hfe, h[6:0]} : {h[15], 5'h1e, h[9:0]};
+          default: ;
+        endcase
+      end
+      return v;
+    endfunction
+
+    function bit [31:0] gen_fp32(bit [63:0] h);
+      bit [31:0] v;
+      v = {h[31], 8'(127 + int'(h[43:40]) - 8), h[22:0]};
+      if (kind == 1) begin
+        case (h[51:48])
+          4'd0: v = {h[31], 31'h0};
+          4'd1: v = {h[31], 8'h00, h[22:0]};
+          4'd2: v = {h[31], 8'h01, h[22:0]};
+          4'd3: v = {h[31], 8'hfd, h[22:0]};
+          default: ;
+        endcase
+      end
+      return v;
+    endfunction
+
+    // scale around 2^-6 and bias around 1 keep quantized sums well inside binary32
+    function bit [15:0] gen_scale(bit [63:0] h);
+      return {h[40], 5'(15 - 6 + int'(h[34:32])), h[49:40]};
+    endfunction
+
+    function bit [15:0] gen_bias(bit [63:0] h);
+      return {h[41], 5'(15 - 2 + int'(h[37:35])), h[59:50]};
+    endfunction
+
+    function bit [7:0] row_byte(longint unsigned row, int offset);
+      bit [63:0] h;
+      int elem;
+      case (fmt)
+        TbFmtFp32: begin
+          elem = offset / 4;
+          if (elem >= dim) return 8'h00;
+          h = hash3(seed, row, elem);
+          return 8'(gen_fp32(h) >> (8 * (offset % 4)));
+        end
+        TbFmtBf16, TbFmtFp16: begin
+          elem = offset / 2;
+          if (elem >= dim) return 8'h00;
+          h = hash3(seed, row, elem);
+          return 8'(gen_half(h, fmt == TbFmtBf16) >> (8 * (offset % 2)));
+        end
+        default: begin
+          int data_bytes = (fmt == TbFmtInt8) ? dim : dim / 2;
+          if (offset < data_bytes) return 8'(hash3(seed, row, offset));
+          if (offset >= data_bytes + 4) return 8'h00;
+          h = hash3(seed, row, 64'hffff_ffff);
+          if (offset < data_bytes + 2) return 8'(gen_scale(h) >> (8 * (offset - data_bytes)));
+          return 8'(gen_bias(h) >> (8 * (offset - data_bytes - 2)));
+        end
+      endcase
+    endfunction
+
+    function bit contains(longint unsigned addr);
+      return addr >= base && addr < base + rows * longint'(stride);
+    endfunction
+
+    function bit [7:0] byte_at(longint unsigned addr);
+      longint unsigned rel = addr - base;
+      return row_byte(rel / stride, int'(rel % stride));
+    endfunction
+  endclass
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit [1:0] resp;
+  } err_range_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int port;
+    string what;
+  } watch_t;
+
+  class mrb_mem_store;
+    bit [511:0] lines[longint unsigned];
+    mrb_gen_region regions[$];
+    err_range_t errors[$];
+    watch_t watches[$];
+
+    static mrb_mem_store inst;
+
+    static function mrb_mem_store get();
+      if (inst == null) inst = new();
+      return inst;
+    endfunction
+
+    function void clear();
+      lines.delete();
+      regions.delete();
+      errors.delete();
+      watches.delete();
+    endfunction
+
+    function mrb_gen_region add_region(longint unsigned base, longint unsigned rows, int stride,
+                                       int dim, int fmt, int kind, bit [63:0] seed);
+      mrb_gen_region region = new();
+      region.base = base;
+      region.rows = rows;
+      region.stride = stride;
+      region.dim = dim;
+      region.fmt = fmt;
+      region.kind = kind;
+      region.seed = seed;
+      regions.push_front(region);
+      return region;
+    endfunction
+
+    function bit [511:0] read_line(longint unsigned addr);
+      longint unsigned key = addr >> 6;
+      bit [511:0] line = '0;
+      if (lines.exists(key)) return lines[key];
+      foreach (regions[i]) begin
+        if (regions[i].contains(key << 6) || regions[i].contains((key << 6) + 63)) begin
+          for (int b = 0; b < 64; b++) begin
+            longint unsigned a = (key << 6) + b;
+            if (regions[i].contains(a)) line[8*b+:8] = regions[i].byte_at(a);
+          end
+          return line;
+        end
+      end
+      return line;
+    endfunction
+
+    function bit [7:0] read_byte(longint unsigned addr);
+      bit [511:0] line = read_line(addr);
+      return line[8*(addr%64)+:8];
+    endfunction
+
+    function void write_byte(longint unsigned addr, bit [7:0] data);
+      bit [511:0] line = read_line(addr);
+      line[8*(addr%64)+:8] = data;
+      lines[addr >> 6] = line;
+    endfunction
+
+    function void write32(longint unsigned addr, bit [31:0] data);
+      for (int i = 0; i < 4; i++) write_byte(addr + i, data[8*i+:8]);
+    endfunction
+
+    function void write64(longint unsigned addr, bit [63:0] data);
+      for (int i = 0; i < 8; i++) write_byte(addr + i, data[8*i+:8]);
+    endfunction
+
+    function bit [31:0] read32(longint unsigned addr);
+      bit [31:0] v;
+      for (int i = 0; i < 4; i++) v[8*i+:8] = read_byte(addr + i);
+      return v;
+    endfunction
+
+    function void add_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp);
+      err_range_t range;
+      range.lo = lo;
+      range.hi = lo + bytes;
+      range.resp = resp;
+      errors.push_back(range);
+    endfunction
+
+    function bit [1:0] resp_of(longint unsigned addr);
+      foreach (errors[i]) if (addr >= errors[i].lo && addr < errors[i].hi) return errors[i].resp;
+      return AxiRespOkay;
+    endfunction
+
+    function bit range_in_error(longint unsigned lo, longint unsigned bytes);
+      for (longint unsigned a = lo & ~64'h3f; a < lo + bytes; a += 64) if (resp_of(a) != AxiRespOkay) return 1;
+      return 0;
+    endfunction
+
+    // reads of a watched range are a failure, for rows under a patch lock
+    function int add_watch(longint unsigned lo, longint unsigned bytes, string what);
+      watch_t watch;
+      watch.lo = lo;
+      watch.hi = lo + bytes;
+      watch.what = what;
+      watches.push_back(watch);
+      return watches.size() - 1;
+    endfunction
+
+    function void drop_watches();
+      watches.delete();
+    endfunction
+
+    function void check_read(int port, longint unsigned addr, int bytes);
+      foreach (watches[i])
+        if (addr < watches[i].hi && addr + bytes > watches[i].lo)
+          tb_error($sformatf("port %0d read 0x%0h (%0d bytes) inside %s", port, addr, bytes, watches[i].what));
+    endfunction
+  endclass
+
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int next_beat;
+    longint unsigned ready_at;
+  } rd_txn_t;
+
+  class mrb_axi_mem;
+    int port;
+    mrb_mem_store store;
+
+    // knobs
+    int latency = 400;
+    int jitter = 32;
+    int arready_pct = 80;
+    int rgap_pct = 10;
+    int interleave_pct = 30;
+    int max_outstanding = 256;
+    int rready_limit = 20000;
+    bit unique_ids = 0;
+
+    // state
+    rd_txn_t per_id[256][$];
+    int outstanding;
+    axi_rd_rsp_t rsp;
+    int burst_id = -1;
+    int rready_low;
+    int reset_cycles;
+    bit reset_reported;
+    bit prev_ar_wait;
+    axi_ax_t prev_ar;
+    bit measuring;
+    longint unsigned beats_total;
+    longint unsigned beats_window;
+    longint unsigned cycles_window;
+    longint unsigned ar_total;
+    longint unsigned now;
+
+    function new(int port);
+      this.port = port;
+      store = mrb_mem_store::get();
+      drop_all();
+    endfunction
+
+    function void drop_all();
+      foreach (per_id[i]) per_id[i].delete();
+      outstanding = 0;
+      rsp = '0;
+      burst_id = -1;
+      rready_low = 0;
+      prev_ar_wait = 0;
+    endfunction
+
+    function void fail(string msg);
+      tb_error($sformatf("mem%0d: %s", port, msg));
+    endfunction
+
+    function void check_ar(axi_ax_t ar);
+      longint unsigned addr = longint'(ar.addr);
+      if (ar.len > 3) fail($sformatf("ARLEN %0d above 3 at 0x%0h", ar.len, addr));
+      if (ar.size != 3'd6) fail($sformatf("ARSIZE %0d at 0x%0h", ar.size, addr));
+      if (ar.burst != AxiBurstIncr) fail($sformatf("ARBURST %0d at 0x%0h", ar.burst, addr));
+      if (addr[5:0] != 0) fail($sformatf("unaligned ARADDR 0x%0h", addr));
+      if ((addr & 64'hfff) + (longint'(ar.len) + 1) * 64 > 4096)
+        fail($sformatf("burst at 0x%0h len %0d crosses 4 KiB", addr, ar.len));
+      if (ar.cache != 4'b0011) fail($sformatf("ARCACHE %b at 0x%0h", ar.cache, addr));
+      if (ar.prot != 0 || ar.qos != 0 || ar.lock != 0) fail($sformatf("ARPROT/ARQOS/ARLOCK not zero at 0x%0h", addr));
+      if (unique_ids && per_id[ar.id].size() != 0) fail($sformatf("ARID %0d reused while outstanding", ar.id));
+      if (outstanding >= 256) fail("more than 256 reads outstanding");
+    endfunction
+
+    function int pick_id();
+      int ready_ids[$];
+      if (burst_id >= 0 && per_id[burst_id].size() != 0 && !chance(interleave_pct)) return burst_id;
+      for (int i = 0; i < 256; i++)
+        if (per_id[i].size() != 0 && per_id[i][0].ready_at <= now) ready_ids.push_back(i);
+      if (ready_ids.size() == 0) return -1;
+      return ready_ids[$urandom % ready_ids.size()];
+    endfunction
+
+    // called at every rising edge with the values just before it, returns the next outputs
+    function axi_rd_rsp_t tick(axi_rd_req_t req, bit rst_n);
+      now++;
+      // one report per reset is enough
+      if (!rst_n) begin
+        if ((req.ar_valid === 1'b1 || req.r_ready === 1'b1) && !reset_reported && !power_up) begin
+          fail($sformatf("%s high during reset", req.ar_valid === 1'b1 ? "ARVALID" : "RREADY"));
+          reset_reported = 1;
+        end
+        drop_all();
+        reset_cycles = 0;
+        return rsp;
+      end
+      if (reset_cycles == 0) reset_reported = 0;
+      reset_cycles++;
+      if (reset_cycles <= 2 && (req.ar_valid === 1'b1 || req.r_ready === 1'b1) && !reset_reported) begin
+        fail("ARVALID or RREADY high within two cycles of reset release");
+        reset_reported = 1;
+      end
+      if ($isunknown(req.ar_valid) || $isunknown(req.r_ready)) fail("ARVALID or RREADY unknown");
+
+      if (prev_ar_wait) begin
+        if (req.ar_valid !== 1'b1) fail("ARVALID dropped before ARREADY");
+        else if (req.ar !== prev_ar) fail("AR payload changed before ARREADY");
+      end
+
+      if (measuring) begin
+        cycles_window++;
+        if (rsp.r_valid && req.r_ready) beats_window++;
+      end
+
+      // read data
+      if (rsp.r_valid) begin
+        if (req.r_ready) begin
+          rd_txn_t txn = per_id[rsp.r.id][0];
+          beats_total++;
+          rready_low = 0;
+          txn.next_beat++;
+          if (txn.next_beat == txn.beats) begin
+            void'(per_id[rsp.r.id].pop_front());
+            outstanding--;
+            burst_id = -1;
+          end else begin
+            per_id[rsp.r.id][0] = txn;
+            burst_id = rsp.r.id;
+          end
+          rsp.r_valid = 0;
+        end else if (++rready_low > rready_limit) begin
+          fail($sformatf("RREADY low for %0d cycles with RVALID high", rready_low));
+          rready_low = 0;
+        end
+      end
+
+      // address
+      if (req.ar_valid && rsp.ar_ready) begin
+        rd_txn_t txn;
+        check_ar(req.ar);
+        txn.addr = longint'(req.ar.addr);
+        txn.beats = int'(req.ar.len) + 1;
+        txn.next_beat = 0;
+        txn.ready_at = now + latency + (jitter > 0 ? $urandom % (jitter + 1) : 0);
+        per_id[req.ar.id].push_back(txn);
+        outstanding++;
+        ar_total++;
+        store.check_read(port, txn.addr, 64 * txn.beats);
+      end
+      prev_ar_wait = req.ar_valid && !rsp.ar_ready;
+      prev_ar = req.ar;
+
+      if (!rsp.r_valid && !chance(rgap_pct)) begin
+        int id = pick_id();
+        if (id >= 0) begin
+          rd_txn_t txn = per_id[id][0];
+          longint unsigned addr = txn.addr + 64 * txn.next_beat;
+          rsp.r.id = 8'(id);
+          rsp.r.data = store.read_line(addr);
+          rsp.r.resp = store.resp_of(addr);
+          rsp.r.last = txn.next_beat == txn.beats - 1;
+          rsp.r_valid = 1;
+        end
+      end
+      rsp.ar_ready = outstanding < max_outstanding && chance(arready_pct);
+      return rsp;
+    endfunction
+
+    function string describe();
+      string text = $sformatf("mem%0d at %0d: RVALID %0d ID %0d", port, now, rsp.r_valid, rsp.r.id);
+      foreach (per_id[i])
+        if (per_id[i].size() != 0)
+          text = {text, $sformatf(", ID %0d: %0d reads, 0x%0h beat %0d of %0d ready at %0d", i, per_id[i].size(),
+                                  per_id[i][0].addr, per_id[i][0].next_beat, per_id[i][0].beats, per_id[i][0].ready_at)};
+      return text;
+    endfunction
+
+    function void start_window();
+      measuring = 1;
+      beats_window = 0;
+      cycles_window = 0;
+    endfunction
+
+    function real utilization();
+      return cycles_window == 0 ? 0.0 : real'(beats_window) / real'(cycles_window);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,323 @@
+module mrb_host
+  import mrb_pkg::*;
+  import mrb_tb_pkg::*;
+  import mrb_mem_pkg::*;
+  import mrb_ref_pkg::*;
+(
+    input  logic     clk,
+    input  logic     rst_n,
+    output apb_req_t apb_req,
+    input  apb_rsp_t apb_rsp,
+    input  logic     irq_done,
+    input  logic     irq_error,
+    input  logic     irq_event
+);
+
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegHwConfig = 16'h0004;
+  localparam logic [15:0] RegIrqStatus = 16'h0010;
+  localparam logic [15:0] RegIrqMask = 16'h0014;
+  localparam logic [15:0] RegEventStatus = 16'h0018;
+  localparam logic [15:0] RegDoneStatus = 16'h001c;
+  localparam logic [15:0] RegErrSummary = 16'h0020;
+  localparam logic [15:0] RegStageBaseLo = 16'h0100;
+  localparam logic [15:0] RegStageBaseHi = 16'h0104;
+  localparam logic [15:0] RegStageRows = 16'h0108;
+  localparam logic [15:0] RegStageShape = 16'h010c;
+  localparam logic [15:0] RegStageStride = 16'h0110;
+  localparam logic [15:0] RegStageWrite = 16'h0114;
+  localparam logic [15:0] RegCommit = 16'h0118;
+  localparam logic [15:0] RegCommitStatus = 16'h011c;
+  localparam logic [15:0] RegCommitVersion = 16'h0120;
+  localparam logic [15:0] RegLockRow = 16'h0140;
+  localparam logic [15:0] RegLockCmd = 16'h0144;
+  localparam logic [15:0] RegLockStatus = 16'h0148;
+  localparam logic [15:0] RegCounter = 16'h0200;
+  localparam logic [15:0] QueueBase = 16'h0400;
+  localparam logic [15:0] TableBase = 16'h1000;
+
+  localparam logic [15:0] QRingBaseLo = 16'h00;
+  localparam logic [15:0] QRingBaseHi = 16'h04;
+  localparam logic [15:0] QRingSize = 16'h08;
+  localparam logic [15:0] QDoorbell = 16'h0c;
+  localparam logic [15:0] QConsumer = 16'h10;
+  localparam logic [15:0] QConfig = 16'h14;
+  localparam logic [15:0] QCplCount = 16'h18;
+  localparam logic [15:0] QErrStatus = 16'h1c;
+  localparam logic [15:0] QErrBag = 16'h20;
+  localparam logic [15:0] QErrTag = 16'h24;
+
+  localparam logic [15:0] TVersion = 16'h00;
+  localparam logic [15:0] TRetired = 16'h04;
+  localparam logic [15:0] TBaseLo = 16'h08;
+  localparam logic [15:0] TRows = 16'h10;
+  localparam logic [15:0] TShape = 16'h14;
+
+  localparam int CommitLimit = 64;
+  localparam int PollLimit = 400000;
+
+  mrb_mem_store store;
+  mrb_ref_model model;
+  mrb_scoreboard sb;
+
+  bit apb_busy;
+  int wait_limit = 2000;
+  int apb_accesses;
+  longint unsigned last_apb_cycle;
+  longint unsigned heap = 64'h0010_0000_0000;
+  longint unsigned ring_base[16];
+  int ring_log2[16];
+  bit [15:0] producer[16];
+  int commit_worst;
+
+  function automatic logic [15:0] queue_reg(int q, logic [15:0] offset);
+    return QueueBase + 16'(q * 'h40) + offset;
+  endfunction
+
+  function automatic logic [15:0] table_reg(int t, logic [15:0] offset);
+    return TableBase + 16'(t * 'h20) + offset;
+  endfunction
+
+  function automatic void init(mrb_ref_model m, mrb_scoreboard s);
+    store = mrb_mem_store::get();
+    model = m;
+    sb = s;
+  endfunction
+
+  function automatic void reset_state();
+    apb_req <= '0;
+    apb_busy = 0;
+    foreach (producer[q]) producer[q] = 0;
+  endfunction
+
+  initial apb_req = '0;
+
+  // APB4 master
+  task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
+                            input bit start_now = 0);
+    apb_req_t req;
+    int waits = 0;
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1;
+    if (!start_now) @(posedge clk);
+    req = '0;
+    req.paddr = addr;
+    req.psel = 1;
+    req.pwrite = write;
+    req.pwdata = write ? wdata : 32'h0;
+    req.pstrb = write ? strb : 4'h0;
+    apb_req <= req;
+    @(posedge clk);
+    req.penable = 1;
+    apb_req <= req;
+    do begin
+      @(posedge clk);
+      if ($isunknown(apb_rsp.pready)) tb_error($sformatf("PREADY unknown at 0x%0h", addr));
+      if (++waits > wait_limit) begin
+        tb_fatal($sformatf("APB %s at 0x%0h waited %0d cycles", write ? "write" : "read", addr, waits));
+        break;
+      end
+    end while (apb_rsp.pready !== 1'b1);
+    rdata = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    if (!write && !slverr && $isunknown(rdata)) tb_error($sformatf("PRDATA unknown at 0x%0h", addr));
+    apb_req <= '0;
+    apb_accesses++;
+    last_apb_cycle = cycle;
+    apb_busy = 0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data, input bit start_now = 0);
+    logic [31:0] unused;
+    bit slverr;
+    apb_access(1, addr, data, 4'hf, unused, slverr, start_now);
+    if (slverr) tb_error($sformatf("PSLVERR on write of 0x%0h to 0x%0h", data, addr));
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data, input bit start_now = 0);
+    bit slverr;
+    apb_access(0, addr, 32'h0, 4'h0, data, slverr, start_now);
+    if (slverr) tb_error($sformatf("PSLVERR on read of 0x%0h", addr));
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value, input logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (value & mask))
+      tb_error($sformatf("register 0x%0h reads 0x%0h, expected 0x%0h (mask 0x%0h)", addr, data, value, mask));
+  endtask
+
+  // memory placement
+  function automatic longint unsigned alloc(longint unsigned bytes, int align);
+    longint unsigned addr = (heap + 63) & ~64'h3f;
+    addr += (align < 64) ? align * ($urandom % (64 / align)) : 0;
+    heap = addr + bytes + 64;
+    return addr;
+  endfunction
+
+  // tables
+  task automatic tbl_stage(input int t, input mrb_tbl_desc d);
+    reg_write(RegStageBaseLo, d.base[31:0]);
+    reg_write(RegStageBaseHi, {16'h0, d.base[47:32]});
+    reg_write(RegStageRows, d.rows[31:0]);
+    reg_write(RegStageShape, (32'(d.fmt) << 16) | 32'(d.dim));
+    reg_write(RegStageStride, 32'(d.stride));
+    reg_write(RegStageWrite, 32'(t));
+    model.stage(t, d);
+  endtask
+
+  task automatic tbl_commit(input int t, output longint version);
+    logic [31:0] data;
+    longint unsigned start;
+    longint expected;
+    int elapsed;
+    reg_write(RegEventStatus, 32'h2);
+    expected = model.commit_written(t);
+    reg_write(RegCommit, 32'(t));
+    start = cycle;
+    do begin
+      reg_read(RegEventStatus, data);
+    end while (!data[1] && cycle - start < PollLimit);
+    elapsed = int'(cycle - start);
+    if (elapsed > commit_worst) commit_worst = elapsed;
+    // the poll read itself takes up to three cycles after the acknowledge
+    if (elapsed > CommitLimit + 3) tb_error($sformatf("table %0d commit acknowledged after %0d cycles", t, elapsed));
+    reg_read(RegCommitStatus, data);
+    if (!data[0] || data[13:8] != 6'(t)) tb_error($sformatf("COMMIT_STATUS 0x%0h after commit of table %0d", data, t));
+    reg_read(RegCommitVersion, data);
+    version = longint'(data);
+    model.commit_acked(t, version);
+    if (version != expected) tb_error($sformatf("commit of table %0d gave version %0d, expected %0d", t, version, expected));
+    expect_reg(table_reg(t, TVersion), 32'(version));
+  endtask
+
+  task automatic tbl_load(input int t, input mrb_tbl_desc d, output longint version);
+    tbl_stage(t, d);
+    tbl_commit(t, version);
+  endtask
+
+  // row patch under a row lock
+  task automatic row_patch(input int t, input longint unsigned row, input bit [7:0] data[]);
+    mrb_patch patch = new();
+    mrb_tbl_desc d = model.active(t);
+    logic [31:0] status;
+    longint unsigned start;
+    patch.addr = d.row_addr(row);
+    patch.new_data = data;
+    patch.old_data = new[data.size()];
+    foreach (data[i]) patch.old_data[i] = store.read_byte(patch.addr + i);
+    patch.lock_cycle = cycle;
+    model.patches.push_back(patch);
+
+    reg_write(RegEventStatus, 32'hc);
+    reg_write(RegLockRow, row[31:0]);
+    reg_write(RegLockCmd, 32'h100 | 32'(t));
+    start = cycle;
+    do reg_read(RegEventStatus, status); while (!status[2] && cycle - start < PollLimit);
+    if (!status[2]) tb_error($sformatf("no lock acknowledge for table %0d row %0d", t, row));
+    expect_reg(RegLockStatus, 32'h1, 32'h1);
+
+    for (longint v = 0; v <= model.latest(t); v++)
+      if (model.versions[t][v].valid())
+        void'(store.add_watch(model.versions[t][v].row_addr(row), row_beat_count(d.fmt, d.dim) * 64,
+                              $sformatf("locked row %0d of table %0d", row, t)));
+    foreach (data[i]) store.write_byte(patch.addr + i, data[i]);
+    repeat (urand_range(0, 50)) @(posedge clk);
+    store.drop_watches();
+
+    reg_write(RegLockRow, row[31:0]);
+    reg_write(RegLockCmd, 32'h200 | 32'(t));
+    start = cycle;
+    do reg_read(RegEventStatus, status); while (!status[3] && cycle - start < PollLimit);
+    if (!status[3]) tb_error($sformatf("no release acknowledge for table %0d row %0d", t, row));
+    expect_reg(RegLockStatus, 32'h2, 32'h2);
+    patch.release_cycle = cycle;
+    patch.released = 1;
+  endtask
+
+  // queues
+  task automatic queue_setup(input int q, input int log2_entries, input int level = 0, input int weight = 1,
+                             input int cap = 0);
+    ring_log2[q] = log2_entries;
+    ring_base[q] = alloc(128 << log2_entries, 128);
+    ring_base[q] = (ring_base[q] + 127) & ~64'h7f;
+    heap = ring_base[q] + (128 << log2_entries) + 64;
+    reg_write(queue_reg(q, QRingBaseLo), ring_base[q][31:0]);
+    reg_write(queue_reg(q, QRingBaseHi), {16'h0, ring_base[q][47:32]});
+    reg_write(queue_reg(q, QRingSize), 32'(log2_entries));
+    reg_write(queue_reg(q, QConfig), 32'h1 | (32'(level) << 2) | (32'(weight) << 8) | (32'(cap) << 16));
+  endtask
+
+  task automatic queue_pause(input int q, input bit pause, input int level = 0, input int weight = 1);
+    reg_write(queue_reg(q, QConfig), 32'h1 | (32'(pause) << 1) | (32'(level) << 2) | (32'(weight) << 8));
+  endtask
+
+  // job arrays, descriptor and doorbell
+  task automatic job_place(input mrb_job j, input bit check_space = 1);
+    int q = j.queue;
+    int off_size = j.off64 ? 8 : 4;
+    int idx_size = j.idx64 ? 8 : 4;
+    longint unsigned slot;
+    logic [31:0] consumer;
+
+    j.off_addr = alloc(j.offsets.size() * off_size, off_size);
+    foreach (j.offsets[i])
+      if (j.off64) store.write64(j.off_addr + 8 * i, j.offsets[i]);
+      else store.write32(j.off_addr + 4 * i, j.offsets[i][31:0]);
+    j.idx_addr = alloc(j.indices.size() * idx_size + 8, idx_size);
+    foreach (j.indices[i])
+      if (j.idx64) store.write64(j.idx_addr + 8 * i, j.indices[i]);
+      else store.write32(j.idx_addr + 4 * i, j.indices[i][31:0]);
+    j.wgt_addr = alloc(j.weights.size() * 4 + 8, 4);
+    foreach (j.weights[i]) store.write32(j.wgt_addr + 4 * i, j.weights[i]);
+
+    // ring space
+    while (check_space) begin
+      reg_read(queue_reg(q, QConsumer), consumer);
+      if (16'(producer[q] - consumer[15:0]) < 16'(1 << ring_log2[q])) break;
+      repeat (50) @(posedge clk);
+    end
+    j.ring_index = producer[q];
+    slot = ring_base[q] + longint'(producer[q] % (1 << ring_log2[q])) * 128;
+    j.desc_addr = slot;
+    for (int i = 0; i < 128; i += 4) store.write32(slot + i, 32'h0);
+    store.write32(slot + 0, j.ctrl());
+    store.write32(slot + 4, 32'(j.num_bags()));
+    store.write32(slot + 8, j.tag);
+    store.write64(slot + 16, j.off_addr);
+    store.write64(slot + 24, j.idx_addr);
+    store.write64(slot + 32, j.wgt_addr);
+  endtask
+
+  task automatic job(input mrb_job j, input bit start_now = 0);
+    job_place(j);
+    j.min_version = model.acked[j.table_id];
+    j.doorbell_cycle = cycle;
+    sb.expect_job(j);
+    producer[j.queue]++;
+    reg_write(queue_reg(j.queue, QDoorbell), 32'(producer[j.queue]), start_now);
+  endtask
+
+  // status
+  task automatic read_counter(input int i, output logic [31:0] value);
+    reg_read(RegCounter + 16'(4 * i), value);
+  endtask
+
+  task automatic read_error(input int q, output logic [31:0] code, output logic [31:0] bag, output logic [31:0] tag);
+    reg_read(queue_reg(q, QErrStatus), code);
+    reg_read(queue_reg(q, QErrBag), bag);
+    reg_read(queue_reg(q, QErrTag), tag);
+  endtask
+
+  task automatic clear_error(input int q);
+    reg_write(queue_reg(q, QErrStatus), 32'h0);
+  endtask
+
+  task automatic wait_jobs(input longint unsigned limit);
+    longint unsigned start = cycle;
+    while (sb.outstanding() != 0 && cycle - start < limit) @(posedge clk);
+    if (sb.outstanding() != 0) tb_error($sformatf("%0d jobs still pending after %0d cycles", sb.outstanding(), limit));
+  endtask
+
+endmodule

@@ -1,0 +1,815 @@
+package mrb_ref_pkg;
+  import mrb_tb_pkg::*;
+  import mrb_mem_pkg::*;
+  import mrb_sink_pkg::*;
+
+  localparam bit [31:0] TbFp32QNaN = 32'h7fc0_0000;
+  localparam bit [15:0] TbBf16QNaN = 16'h7fc0;
+  localparam bit [15:0] TbFp16QNaN = 16'h7e00;
+  localparam int unsigned NoBag = 32'hffff_ffff;
+
+  typedef enum int {
+    ClsZero,
+    ClsFinite,
+    ClsInf,
+    ClsNaN
+  } fp_class_e;
+
+  typedef struct {
+    bit sign;
+    fp_class_e cls;
+    bit [127:0] mag;
+    int exp2;
+  } fp_parts_t;
+
+  // value = mag * 2^exp2
+  function automatic fp_parts_t fp_unpack(bit [63:0] x, int ebits, int mbits);
+    fp_parts_t p;
+    longint unsigned emask = (64'd1 << ebits) - 1;
+    longint unsigned ef = (x >> mbits) & emask;
+    longint unsigned f = x & ((64'd1 << mbits) - 1);
+    int bias = (1 << (ebits - 1)) - 1;
+    p.sign = x[ebits+mbits];
+    p.mag = 0;
+    p.exp2 = 0;
+    if (ef == emask) p.cls = (f != 0) ? ClsNaN : ClsInf;
+    else if (ef == 0) begin
+      p.cls = (f != 0) ? ClsFinite : ClsZero;
+      p.mag = 128'(f);
+      p.exp2 = 1 - bias - mbits;
+    end else begin
+      p.cls = ClsFinite;
+      p.mag = 128'(f | (64'd1 << mbits));
+      p.exp2 = int'(ef) - bias - mbits;
+    end
+    return p;
+  endfunction
+
+  // round to nearest even into a format of ebits and mbits, with gradual underflow
+  function automatic bit [63:0] fp_pack(bit sign, bit [127:0] mag, int exp2, int ebits, int mbits);
+    int bias = (1 << (ebits - 1)) - 1;
+    int emin = 1 - bias - mbits;
+    int top;
+    int shift;
+    int e;
+    bit [127:0] mant;
+    bit [127:0] rem;
+    bit [127:0] half;
+    longint unsigned field;
+    bit [63:0] sbit = sign ? (64'd1 << (ebits + mbits)) : 64'd0;
+    if (mag == 0) return sbit;
+    top = 127;
+    while (!mag[top]) top--;
+    shift = top - mbits;
+    if (exp2 + shift < emin) shift = emin - exp2;
+    if (shift <= 0) mant = mag << (-shift);
+    else if (shift >= 128) mant = 0;
+    else begin
+      mant = mag >> shift;
+      rem = mag & ((128'd1 << shift) - 1);
+      half = 128'd1 << (shift - 1);
+      if (rem > half || (rem == half && mant[0])) mant = mant + 1;
+    end
+    e = exp2 + shift;
+    if (mant[mbits+1]) begin
+      mant = mant >> 1;
+      e++;
+    end
+    field = mant[mbits] ? longint'(e + mbits + bias) : 0;
+    if (field >= (64'd1 << ebits) - 1) return sbit | (((64'd1 << ebits) - 1) << mbits);
+    return sbit | (field << mbits) | (mant[63:0] & ((64'd1 << mbits) - 1));
+  endfunction
+
+  function automatic bit [31:0] f32_add(bit [31:0] a, bit [31:0] b);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    fp_parts_t y = fp_unpack(64'(b), 8, 23);
+    fp_parts_t t;
+    bit [127:0] mx;
+    bit [127:0] my;
+    int e;
+    int d;
+    if (x.cls == ClsNaN || y.cls == ClsNaN) return TbFp32QNaN;
+    if (x.cls == ClsInf && y.cls == ClsInf) return (x.sign == y.sign) ? a : TbFp32QNaN;
+    if (x.cls == ClsInf) return a;
+    if (y.cls == ClsInf) return b;
+    if (x.cls == ClsZero && y.cls == ClsZero) return {x.sign & y.sign, 31'h0};
+    if (x.cls == ClsZero) return b;
+    if (y.cls == ClsZero) return a;
+    if (y.exp2 > x.exp2) begin
+      t = x;
+      x = y;
+      y = t;
+    end
+    d = x.exp2 - y.exp2;
+    // past 100 bits the smaller operand only matters as a sticky bit
+    if (d <= 100) begin
+      mx = x.mag << d;
+      my = y.mag;
+      e = y.exp2;
+    end else begin
+      mx = x.mag << 3;
+      my = 1;
+      e = x.exp2 - 3;
+    end
+    if (x.sign == y.sign) return 32'(fp_pack(x.sign, mx + my, e, 8, 23));
+    if (mx > my) return 32'(fp_pack(x.sign, mx - my, e, 8, 23));
+    if (my > mx) return 32'(fp_pack(y.sign, my - mx, e, 8, 23));
+    return 32'h0;
+  endfunction
+
+  function automatic bit [31:0] f32_mul(bit [31:0] a, bit [31:0] b);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    fp_parts_t y = fp_unpack(64'(b), 8, 23);
+    bit s = x.sign ^ y.sign;
+    if (x.cls == ClsNaN || y.cls == ClsNaN) return TbFp32QNaN;
+    if ((x.cls == ClsInf && y.cls == ClsZero) || (x.cls == ClsZero && y.cls == ClsInf)) return TbFp32QNaN;
+    if (x.cls == ClsInf || y.cls == ClsInf) return {s, 8'hff, 23'h0};
+    if (x.cls == ClsZero || y.cls == ClsZero) return {s, 31'h0};
+    return 32'(fp_pack(s, x.mag * y.mag, x.exp2 + y.exp2, 8, 23));
+  endfunction
+
+  function automatic real f2r(bit [31:0] a);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    case (x.cls)
+      ClsZero: return $bitstoreal({x.sign, 63'h0});
+      ClsInf: return $bitstoreal({x.sign, 11'h7ff, 52'h0});
+      ClsNaN: return $bitstoreal({1'b0, 11'h7ff, 52'h8_0000_0000_0000});
+      default: return $bitstoreal(fp_pack(x.sign, x.mag, x.exp2, 11, 52));
+    endcase
+  endfunction
+
+  function automatic bit [31:0] r2f(real r);
+    fp_parts_t x = fp_unpack($realtobits(r), 11, 52);
+    case (x.cls)
+      ClsZero: return {x.sign, 31'h0};
+      ClsInf: return {x.sign, 8'hff, 23'h0};
+      ClsNaN: return TbFp32QNaN;
+      default: return 32'(fp_pack(x.sign, x.mag, x.exp2, 8, 23));
+    endcase
+  endfunction
+
+  function automatic bit [31:0] f32_next_up(bit [31:0] a);
+    if (a[30:0] == 0) return 32'h0000_0001;
+    return a[31] ? a - 1 : a + 1;
+  endfunction
+
+  function automatic bit [31:0] f32_next_down(bit [31:0] a);
+    if (a[30:0] == 0) return 32'h8000_0001;
+    return a[31] ? a + 1 : a - 1;
+  endfunction
+
+  function automatic bit [31:0] r2f_up(real r);
+    bit [31:0] f = r2f(r);
+    if (f2r(f) < r) f = f32_next_up(f);
+    return f;
+  endfunction
+
+  function automatic bit [31:0] r2f_down(real r);
+    bit [31:0] f = r2f(r);
+    if (f2r(f) > r) f = f32_next_down(f);
+    return f;
+  endfunction
+
+  function automatic bit [31:0] f32_max(bit [31:0] a, bit [31:0] b);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    fp_parts_t y = fp_unpack(64'(b), 8, 23);
+    if (x.cls == ClsNaN || y.cls == ClsNaN) return TbFp32QNaN;
+    if (x.cls == ClsZero && y.cls == ClsZero) return {x.sign & y.sign, 31'h0};
+    return (f2r(a) >= f2r(b)) ? a : b;
+  endfunction
+
+  function automatic bit [31:0] h2f(bit [15:0] h);
+    fp_parts_t x = fp_unpack(64'(h), 5, 10);
+    case (x.cls)
+      ClsZero: return {x.sign, 31'h0};
+      ClsInf: return {x.sign, 8'hff, 23'h0};
+      ClsNaN: return {x.sign, 8'hff, h[9:0], 13'h0};
+      default: return 32'(fp_pack(x.sign, x.mag, x.exp2, 8, 23));
+    endcase
+  endfunction
+
+  function automatic bit [31:0] b2f(bit [15:0] h);
+    return {h, 16'h0};
+  endfunction
+
+  function automatic bit [15:0] f2b(bit [31:0] a);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    case (x.cls)
+      ClsZero: return {x.sign, 15'h0};
+      ClsInf: return {x.sign, 8'hff, 7'h0};
+      ClsNaN: return TbBf16QNaN;
+      default: return 16'(fp_pack(x.sign, x.mag, x.exp2, 8, 7));
+    endcase
+  endfunction
+
+  function automatic bit [15:0] f2h(bit [31:0] a);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    case (x.cls)
+      ClsZero: return {x.sign, 15'h0};
+      ClsInf: return {x.sign, 5'h1f, 10'h0};
+      ClsNaN: return TbFp16QNaN;
+      default: return 16'(fp_pack(x.sign, x.mag, x.exp2, 5, 10));
+    endcase
+  endfunction
+
+  function automatic bit [31:0] i2f(int q);
+    if (q == 0) return 32'h0;
+    return 32'(fp_pack(q < 0, 128'(q < 0 ? -q : q), 0, 8, 23));
+  endfunction
+
+  function automatic bit [31:0] f32_recip(int n);
+    bit [127:0] num = 128'd1 << 100;
+    bit [127:0] quo = num / 128'(n);
+    bit [127:0] rem = num % 128'(n);
+    return 32'(fp_pack(0, (quo << 1) | 128'(rem != 0), -101, 8, 23));
+  endfunction
+
+  function automatic bit [31:0] dequant(int q, bit [15:0] scale, bit [15:0] bias);
+    return f32_add(f32_mul(i2f(q), h2f(scale)), h2f(bias));
+  endfunction
+
+  function automatic bit [31:0] out_convert(bit [31:0] a, int out_fmt);
+    case (out_fmt)
+      TbOutBf16: return 32'(f2b(a));
+      TbOutFp16: return 32'(f2h(a));
+      default: return a;
+    endcase
+  endfunction
+
+  function automatic real out_to_real(bit [31:0] v, int out_fmt);
+    case (out_fmt)
+      TbOutBf16: return f2r(b2f(v[15:0]));
+      TbOutFp16: return f2r(h2f(v[15:0]));
+      default: return f2r(v);
+    endcase
+  endfunction
+
+  function automatic int out_bytes(int out_fmt);
+    return out_fmt == TbOutFp32 ? 4 : 2;
+  endfunction
+
+  // row bytes to binary32 elements
+  function automatic void decode_row(int fmt, int dim, bit [7:0] bytes[], output bit [31:0] vals[]);
+    vals = new[dim];
+    case (fmt)
+      TbFmtFp32:
+      for (int i = 0; i < dim; i++) vals[i] = {bytes[4*i+3], bytes[4*i+2], bytes[4*i+1], bytes[4*i]};
+      TbFmtBf16: for (int i = 0; i < dim; i++) vals[i] = b2f({bytes[2*i+1], bytes[2*i]});
+      TbFmtFp16: for (int i = 0; i < dim; i++) vals[i] = h2f({bytes[2*i+1], bytes[2*i]});
+      TbFmtInt8: begin
+        bit [15:0] scale = {bytes[dim+1], bytes[dim]};
+        bit [15:0] bias = {bytes[dim+3], bytes[dim+2]};
+        for (int i = 0; i < dim; i++) vals[i] = dequant(int'($signed(bytes[i])), scale, bias);
+      end
+      default: begin
+        int half_dim = dim / 2;
+        bit [15:0] scale = {bytes[half_dim+1], bytes[half_dim]};
+        bit [15:0] bias = {bytes[half_dim+3], bytes[half_dim+2]};
+        for (int i = 0; i < dim; i++) begin
+          bit [3:0] nibble = (i % 2 == 0) ? bytes[i/2][3:0] : bytes[i/2][7:4];
+          vals[i] = dequant(int'($signed(nibble)), scale, bias);
+        end
+      end
+    endcase
+  endfunction
+
+  class mrb_tbl_desc;
+    longint unsigned base;
+    longint unsigned rows;
+    int dim;
+    int fmt;
+    int stride;
+
+    function mrb_tbl_desc copy();
+      mrb_tbl_desc d = new();
+      d.base = base;
+      d.rows = rows;
+      d.dim = dim;
+      d.fmt = fmt;
+      d.stride = stride;
+      return d;
+    endfunction
+
+    function bit valid();
+      if (dim < 8 || dim > 512 || dim % 8 != 0 || fmt > TbFmtInt4) return 0;
+      return stride % 64 == 0 && stride >= row_size(fmt, dim);
+    endfunction
+
+    function longint unsigned row_addr(longint unsigned row);
+      return (base & 64'hffff_ffff_ffc0) + row * longint'(stride);
+    endfunction
+
+    function bit same(mrb_tbl_desc other);
+      return base == other.base && rows == other.rows && dim == other.dim && fmt == other.fmt && stride == other.stride;
+    endfunction
+  endclass
+
+  class mrb_job;
+    int queue;
+    int table_id;
+    int op = 1;
+    int pool = TbPoolSum;
+    int order = TbOrderArrival;
+    int oor = TbOorZero;
+    int out_fmt = TbOutFp32;
+    bit idx64;
+    bit off64;
+    bit [31:0] tag;
+    longint unsigned offsets[$];
+    longint indices[$];
+    bit [31:0] weights[$];
+    int num_bags_field = -1;
+    bit [31:0] ctrl_override;
+    bit use_ctrl_override;
+
+    // placed by the host
+    longint unsigned desc_addr;
+    longint unsigned off_addr;
+    longint unsigned idx_addr;
+    longint unsigned wgt_addr;
+    int ring_index;
+    longint unsigned doorbell_cycle;
+    int min_version;
+
+    // checker state
+    bit planned;
+    bit rejected;
+    bit desc_error;
+    int aux_code;
+    int aux_lo;
+    int aux_hi;
+    int stop_lo;
+    int actual_stop;
+    int stop_bag;
+    int stop_code;
+    bit stop_dispatched;
+    int next_bag;
+    int lowest_row_error;
+    longint first_version;
+    longint first_versions[$];
+    bit done;
+
+    function new();
+      offsets.push_back(0);
+      lowest_row_error = -1;
+      first_version = -1;
+      stop_bag = -1;
+      actual_stop = -1;
+    endfunction
+
+    function void add_bag(longint rows[$], bit [31:0] wts[$] = {});
+      foreach (rows[i]) begin
+        indices.push_back(rows[i]);
+        weights.push_back(i < wts.size() ? wts[i] : 32'h3f80_0000);
+      end
+      offsets.push_back(offsets[$] + rows.size());
+    endfunction
+
+    function int num_bags();
+      return num_bags_field >= 0 ? num_bags_field : offsets.size() - 1;
+    endfunction
+
+    function bit [31:0] ctrl();
+      if (use_ctrl_override) return ctrl_override;
+      return 32'(op) | (32'(pool) << 4) | (32'(order) << 6) | (32'(oor) << 8) | (32'(idx64) << 10) |
+             (32'(off64) << 11) | (32'(out_fmt) << 12) | (32'(table_id) << 16);
+    endfunction
+
+    function bit fields_valid();
+      bit [31:0] c = ctrl();
+      return c[3:0] == 1 && c[9:8] != 3 && c[13:12] != 3 && num_bags() <= (1 << 20);
+    endfunction
+
+    function int bag_rows(int b);
+      return int'(offsets[b+1] - offsets[b]);
+    endfunction
+  endclass
+
+  class mrb_bag_result;
+    bit abort;
+    bit row_error;
+    int count;
+    int rows;
+    bit [31:0] acc[];
+    real sum[];
+    real abs_sum[];
+    bit special[];
+  endclass
+
+  class mrb_patch;
+    longint unsigned addr;
+    bit [7:0] old_data[];
+    bit [7:0] new_data[];
+    longint unsigned lock_cycle;
+    longint unsigned release_cycle;
+    bit released;
+  endclass
+
+  class mrb_ref_model;
+    mrb_mem_store store;
+    mrb_tbl_desc shadow[64];
+    mrb_tbl_desc versions[64][$];
+    longint acked[64];
+    mrb_patch patches[$];
+
+    function new();
+      store = mrb_mem_store::get();
+      reset();
+    endfunction
+
+    function void reset();
+      mrb_tbl_desc zero = new();
+      for (int t = 0; t < 64; t++) begin
+        shadow[t] = zero.copy();
+        versions[t].delete();
+        versions[t].push_back(zero.copy());
+        acked[t] = 0;
+      end
+      patches.delete();
+    endfunction
+
+    function longint latest(int t);
+      return versions[t].size() - 1;
+    endfunction
+
+    function mrb_tbl_desc active(int t);
+      return versions[t][$];
+    endfunction
+
+    function void stage(int t, mrb_tbl_desc d);
+      shadow[t] = d.copy();
+    endfunction
+
+    function longint commit_written(int t);
+      versions[t].push_back(shadow[t].copy());
+      return latest(t);
+    endfunction
+
+    function void commit_acked(int t, longint version);
+      if (version != latest(t)) tb_error($sformatf("table %0d commit acknowledged version %0d, expected %0d", t, version, latest(t)));
+      acked[t] = version;
+    endfunction
+
+    function void row_bytes_of(mrb_tbl_desc d, longint unsigned row, int use_old, output bit [7:0] bytes[]);
+      longint unsigned addr = d.row_addr(row);
+      int n = row_size(d.fmt, d.dim);
+      bit [511:0] line;
+      foreach (patches[i]) if (patches[i].addr == addr) begin
+        bytes = use_old ? patches[i].old_data : patches[i].new_data;
+        return;
+      end
+      bytes = new[n];
+      for (int i = 0; i < n; i++) begin
+        if (i % 64 == 0) line = store.read_line(addr + i);
+        bytes[i] = line[8*(i%64)+:8];
+      end
+    endfunction
+
+    function bit bag_has_patch(mrb_job j, int b, mrb_tbl_desc d);
+      for (longint unsigned k = j.offsets[b]; k < j.offsets[b+1]; k++) begin
+        longint idx = j.indices[k];
+        if (idx < 0 || longint'(idx) >= longint'(d.rows)) continue;
+        foreach (patches[i]) if (patches[i].addr == d.row_addr(idx)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function mrb_patch bag_patch(mrb_job j, int b, mrb_tbl_desc d);
+      for (longint unsigned k = j.offsets[b]; k < j.offsets[b+1]; k++) begin
+        longint idx = j.indices[k];
+        if (idx < 0 || longint'(idx) >= longint'(d.rows)) continue;
+        foreach (patches[i]) if (patches[i].addr == d.row_addr(idx)) return patches[i];
+      end
+      return null;
+    endfunction
+
+    // first stop of dispatch in bag order; a read error injected by a test stops somewhere in [aux_lo, aux_hi]
+    function void plan_job(mrb_job j, mrb_tbl_desc d);
+      j.planned = 1;
+      plan_fixed_stop(j, d);
+      if (!j.rejected && j.aux_code != 0 && (j.stop_bag < 0 || j.aux_hi < j.stop_bag)) begin
+        j.stop_code = j.aux_code;
+        j.stop_bag = j.aux_hi;
+        j.stop_dispatched = j.aux_code != CodeOffsetRead;
+        j.stop_lo = j.aux_lo;
+      end else j.stop_lo = j.stop_bag;
+    endfunction
+
+    function void plan_fixed_stop(mrb_job j, mrb_tbl_desc d);
+      j.stop_bag = -1;
+      j.rejected = j.desc_error || !j.fields_valid();
+      if (j.rejected) begin
+        j.stop_code = j.desc_error ? CodeDescRead : CodeBadDesc;
+        return;
+      end
+      if (j.num_bags() > 0 && !d.valid()) begin
+        j.stop_bag = 0;
+        j.stop_code = CodeBadDesc;
+        j.stop_dispatched = 1;
+        return;
+      end
+      for (int b = 0; b < j.num_bags(); b++) begin
+        if (j.offsets[b+1] < j.offsets[b] || j.offsets[b+1] - j.offsets[b] > 65535) begin
+          j.stop_bag = b;
+          j.stop_code = CodeBadOffsets;
+          j.stop_dispatched = 0;
+          return;
+        end
+        if (j.oor == TbOorAbort)
+          for (longint unsigned k = j.offsets[b]; k < j.offsets[b+1]; k++)
+            if (j.indices[k] < 0 || longint'(j.indices[k]) >= longint'(d.rows)) begin
+              j.stop_bag = b;
+              j.stop_code = CodeIndexRange;
+              j.stop_dispatched = 1;
+              return;
+            end
+      end
+    endfunction
+
+    function mrb_bag_result eval_bag(mrb_job j, int b, mrb_tbl_desc d, int use_old, bit need_acc);
+      mrb_bag_result r = new();
+      bit [31:0] cache[longint unsigned][];
+      bit [31:0] zero_row[] = new[d.dim];
+      bit first = 1;
+      r.rows = j.bag_rows(b);
+      r.acc = new[d.dim];
+      r.sum = new[d.dim];
+      r.abs_sum = new[d.dim];
+      r.special = new[d.dim];
+      foreach (zero_row[i]) zero_row[i] = 0;
+      foreach (r.acc[i]) begin
+        r.acc[i] = 0;
+        r.sum[i] = 0.0;
+        r.abs_sum[i] = 0.0;
+        r.special[i] = 0;
+      end
+      for (longint unsigned k = j.offsets[b]; k < j.offsets[b+1]; k++) begin
+        longint idx = j.indices[k];
+        bit [31:0] vals[];
+        bit is_zero = 0;
+        if (idx < 0 || longint'(idx) >= longint'(d.rows)) begin
+          if (j.oor == TbOorSkip) continue;
+          if (j.oor == TbOorAbort) begin
+            r.abort = 1;
+            continue;
+          end
+          is_zero = 1;
+          vals = zero_row;
+        end else begin
+          longint unsigned addr = d.row_addr(idx);
+          if (!cache.exists(addr)) begin
+            bit [7:0] bytes[];
+            row_bytes_of(d, idx, use_old, bytes);
+            decode_row(d.fmt, d.dim, bytes, cache[addr]);
+          end
+          vals = cache[addr];
+          if (store.range_in_error(addr, 64 * row_beat_count(d.fmt, d.dim))) r.row_error = 1;
+        end
+        r.count++;
+        for (int i = 0; i < d.dim; i++) begin
+          bit [31:0] term = vals[i];
+          if (j.pool == TbPoolWsum) term = is_zero ? 32'h0 : f32_mul(j.weights[k], vals[i]);
+          if (term[30:23] == 8'hff) r.special[i] = 1;
+          r.sum[i] += f2r(term);
+          r.abs_sum[i] += (f2r(term) < 0) ? -f2r(term) : f2r(term);
+          if (need_acc || r.special[i]) begin
+            if (first) r.acc[i] = term;
+            else if (j.pool == TbPoolMax) r.acc[i] = f32_max(r.acc[i], term);
+            else r.acc[i] = f32_add(r.acc[i], term);
+          end
+        end
+        first = 0;
+      end
+      if (j.pool == TbPoolMean && r.count > 0) begin
+        bit [31:0] rc = f32_recip(r.count);
+        foreach (r.acc[i]) r.acc[i] = f32_mul(r.acc[i], rc);
+      end
+      return r;
+    endfunction
+
+    // empty string when the packet holds an allowed result
+    function string compare(mrb_job j, mrb_bag_result r, mrb_packet p, int dim);
+      int w = out_bytes(j.out_fmt);
+      bit exact_mode = j.order == TbOrderDeterministic || j.pool == TbPoolMax;
+      bit [31:0] rc = (r.count > 0) ? f32_recip(r.count) : 32'h0;
+      for (int i = 0; i < dim; i++) begin
+        bit [31:0] seen = (w == 4) ? p.word_at(4 * i) : 32'(p.half_at(2 * i));
+        bit [31:0] expect_bits;
+        if (r.count == 0) expect_bits = 0;
+        else if (exact_mode || r.special[i]) expect_bits = out_convert(r.acc[i], j.out_fmt);
+        else begin
+          real bound = real'(r.rows + 1) * (2.0 ** -24) * r.abs_sum[i];
+          bit [31:0] lo = r2f_up(r.sum[i] - bound);
+          bit [31:0] hi = r2f_down(r.sum[i] + bound);
+          real seen_real = out_to_real(seen, j.out_fmt);
+          real lo_real;
+          real hi_real;
+          if (j.pool == TbPoolMean) begin
+            lo = f32_mul(lo, rc);
+            hi = f32_mul(hi, rc);
+          end
+          lo_real = out_to_real(out_convert(lo, j.out_fmt), j.out_fmt);
+          hi_real = out_to_real(out_convert(hi, j.out_fmt), j.out_fmt);
+          if (seen_real != seen_real || seen_real < lo_real || seen_real > hi_real)
+            return $sformatf("element %0d: 0x%0h is outside [%g, %g] (float64 sum %g)", i, seen, lo_real, hi_real, r.sum[i]);
+          continue;
+        end
+        if (seen != expect_bits) return $sformatf("element %0d: expected 0x%0h, seen 0x%0h", i, expect_bits, seen);
+      end
+      return "";
+    endfunction
+  endclass
+
+  class mrb_scoreboard;
+    mrb_ref_model model;
+    mrb_job pending[16][$];
+    longint last_version[16][64];
+    int vectors_checked;
+    int records_checked;
+    int jobs_expected[16];
+    int jobs_done[16];
+    mrb_packet dump_packets[$];
+    mrb_job dump_jobs[$];
+    bit dumping;
+
+    function new(mrb_ref_model model);
+      this.model = model;
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (pending[q]) pending[q].delete();
+      jobs_expected = '{default: 0};
+      jobs_done = '{default: 0};
+      foreach (last_version[q, t]) last_version[q][t] = 0;
+    endfunction
+
+    function void expect_job(mrb_job j);
+      pending[j.queue].push_back(j);
+      jobs_expected[j.queue]++;
+    endfunction
+
+    function int outstanding();
+      int n = 0;
+      foreach (pending[q]) n += pending[q].size();
+      return n;
+    endfunction
+
+    function void fail(mrb_job j, string msg);
+      tb_error($sformatf("queue %0d job tag 0x%0h: %s", j.queue, j.tag, msg));
+    endfunction
+
+    function void packet(mrb_packet p);
+      mrb_job j;
+      if (pending[p.tid].size() == 0) begin
+        tb_error($sformatf("queue %0d: packet with no job pending (user 0x%0h)", p.tid, p.user));
+        return;
+      end
+      j = pending[p.tid][0];
+      if (!j.planned) model.plan_job(j, model.versions[j.table_id][j.min_version]);
+      if (p.is_record()) begin
+        check_record(j, p);
+        void'(pending[p.tid].pop_front());
+        jobs_done[p.tid]++;
+      end else begin
+        check_vector(j, p);
+      end
+    endfunction
+
+    function bit model_row_error(mrb_job j, int b);
+      mrb_bag_result r = model.eval_bag(j, b, model.versions[j.table_id][j.min_version], 0, 0);
+      return r.row_error;
+    endfunction
+
+    function void check_vector(mrb_job j, mrb_packet p);
+      int b = j.next_bag;
+      mrb_tbl_desc d = model.versions[j.table_id][j.min_version];
+      int beats = (d.dim * out_bytes(j.out_fmt) + 63) / 64;
+      int tail = (d.dim * out_bytes(j.out_fmt)) % 64;
+      bit [63:0] last_keep = tail == 0 ? '1 : (64'd1 << tail) - 1;
+      j.next_bag++;
+      if (j.rejected) begin
+        fail(j, $sformatf("vector for bag %0d of a rejected job", p.bag()));
+        return;
+      end
+      if (p.bag() != b) fail(j, $sformatf("vector for bag %0d, expected bag %0d", p.bag(), b));
+      if (b >= j.num_bags()) begin
+        fail(j, $sformatf("vector for bag %0d beyond %0d bags", b, j.num_bags()));
+        return;
+      end
+      if (j.stop_bag >= 0 && !j.stop_dispatched && b >= j.stop_bag) begin
+        fail(j, $sformatf("bag %0d output after dispatch stopped by bag %0d", b, j.stop_bag));
+        return;
+      end
+      if (p.data.size() != beats || p.keep[$] != last_keep)
+        fail(j, $sformatf("bag %0d: %0d beats with last TKEEP 0x%0h, expected %0d and 0x%0h", b, p.data.size(),
+                          p.keep[$], beats, last_keep));
+
+      // after the stop a bag is in error, or normal with its correct vector when its rows were all issued
+      if (j.actual_stop >= 0 && b > j.actual_stop) begin
+        if (p.error()) return;
+      end else if (j.stop_dispatched && b >= j.stop_lo && b <= j.stop_bag && p.error() && !model_row_error(j, b)) begin
+        j.actual_stop = b;
+        return;
+      end else if (b == j.stop_bag && j.stop_dispatched) begin
+        if (!p.error()) fail(j, $sformatf("bag %0d not marked in error (code 0x%0h)", b, j.stop_code));
+        j.actual_stop = b;
+        return;
+      end
+      match_candidates(j, b, p);
+      vectors_checked++;
+      if (dumping) begin
+        dump_packets.push_back(p);
+        dump_jobs.push_back(j);
+      end
+    endfunction
+
+    function void match_candidates(mrb_job j, int b, mrb_packet p);
+      longint lo_version = j.min_version;
+      longint hi_version = model.latest(j.table_id);
+      string first_diff = "";
+      bit matched = 0;
+      if (last_version[j.queue][j.table_id] > lo_version) lo_version = last_version[j.queue][j.table_id];
+      for (longint v = lo_version; v <= hi_version; v++) begin
+        mrb_tbl_desc d = model.versions[j.table_id][v];
+        mrb_patch patch = model.bag_patch(j, b, d);
+        for (int use_old = 0; use_old < 2; use_old++) begin
+          mrb_bag_result r;
+          string diff;
+          if (use_old && patch == null) continue;
+          if (patch != null) begin
+            if (!use_old && p.done_cycle < patch.lock_cycle) continue;
+            if (use_old && patch.released && j.doorbell_cycle > patch.release_cycle) continue;
+          end
+          r = model.eval_bag(j, b, d, use_old, j.order == TbOrderDeterministic || j.pool == TbPoolMax);
+          if (r.row_error) begin
+            if (!p.error()) diff = "not marked in error after a row read error";
+            else diff = "";
+            if (diff == "" && (j.lowest_row_error < 0 || b < j.lowest_row_error)) j.lowest_row_error = b;
+          end else if (p.error()) diff = "marked in error";
+          else diff = model.compare(j, r, p, d.dim);
+          if (diff == "") begin
+            if (!matched) begin
+              last_version[j.queue][j.table_id] = v;
+              if (b == 0) j.first_version = v;
+            end
+            matched = 1;
+            if (b != 0) return;
+            j.first_versions.push_back(v);
+            break;
+          end
+          if (first_diff == "") first_diff = $sformatf("version %0d%s: %s", v, use_old ? " old row" : "", diff);
+        end
+      end
+      if (matched) return;
+      fail(j, $sformatf("bag %0d (%0d rows) %s", b, j.bag_rows(b), first_diff == "" ? "matches no allowed version" : first_diff));
+    endfunction
+
+    function void check_record(mrb_job j, mrb_packet p);
+      int code;
+      int first_bad;
+      int done = j.next_bag;
+      bit [31:0] field[16];
+      records_checked++;
+      for (int i = 0; i < 16; i++) field[i] = p.word_at(4 * i);
+      if (p.data.size() != 1 || p.keep[0] != '1) fail(j, "record is not one full beat");
+      if (p.bag() != 0) fail(j, "record TUSER bag field not zero");
+      if (j.rejected) begin
+        code = j.stop_code;
+        first_bad = -2;
+      end else if (j.stop_bag >= 0) begin
+        int stop = j.stop_dispatched ? (j.actual_stop >= 0 ? j.actual_stop : j.stop_bag) : done;
+        code = j.stop_code;
+        first_bad = stop;
+        if (j.lowest_row_error >= 0 && j.lowest_row_error < first_bad) first_bad = j.lowest_row_error;
+        if (stop < j.stop_lo || stop > j.stop_bag || (j.stop_dispatched ? done <= stop : done != stop))
+          fail(j, $sformatf("%0d vectors before the record, dispatch stop expected in bags %0d to %0d", done,
+                            j.stop_lo, j.stop_bag));
+      end else begin
+        code = j.lowest_row_error >= 0 ? CodeRowRead : CodeNone;
+        first_bad = j.lowest_row_error;
+        if (done != j.num_bags()) fail(j, $sformatf("record after %0d of %0d vectors", done, j.num_bags()));
+      end
+      if (field[0] != j.tag && !j.desc_error) fail(j, $sformatf("record tag 0x%0h", field[0]));
+      if (field[1][7:0] != 8'(code)) fail(j, $sformatf("record error 0x%0h, expected 0x%0h", field[1][7:0], code));
+      if (p.error() != (code != 0)) fail(j, $sformatf("record TUSER error %0d with code 0x%0h", p.error(), code));
+      if (field[1][15:8] != {4'(j.queue), 4'h0}) fail(j, $sformatf("record byte 5 is 0x%0h, queue in [7:4] expected", field[1][15:8]));
+      if (field[1][23:16] != 8'(j.op) && !j.desc_error) fail(j, $sformatf("record op byte 0x%0h", field[1][23:16]));
+      if (field[1][31:24] != 0) fail(j, "record byte 7 not zero");
+      if (field[2] != 32'(j.ring_index & 16'hffff)) fail(j, $sformatf("record ring index %0d, expected %0d", field[2], j.ring_index));
+      if (first_bad == -2) begin
+        if (field[3] != 0 && field[3] != NoBag) fail(j, $sformatf("rejected job first bad bag 0x%0h", field[3]));
+      end else if (field[3] != (first_bad < 0 ? NoBag : 32'(first_bad)))
+        fail(j, $sformatf("record first bad bag 0x%0h, expected 0x%0h", field[3], first_bad < 0 ? NoBag : first_bad));
+      if (field[4] != 32'(done)) fail(j, $sformatf("record bags_done %0d, %0d vectors seen", field[4], done));
+      if (done > 0 && j.first_versions.size() != 0) begin
+        bit known = 0;
+        foreach (j.first_versions[i]) if (field[5] == 32'(j.first_versions[i])) known = 1;
+        if (!known) fail(j, $sformatf("record version %0d, first bag matches versions %p", field[5], j.first_versions));
+      end
+      for (int i = 6; i < 16; i++) if (field[i] != 0) fail(j, $sformatf("record word %0d not zero", i));
+      j.done = 1;
+    endfunction
+  endclass
+
+endpackage
