@@ -622,7 +622,7 @@ bad bag.
    * - 0x01
      - ``DESC_READ``
      - error response reading the job descriptor; no bag is dispatched, and
-       the record's tag and op are undefined
+       the record's tag, op and first bad bag are undefined
    * - 0x02
      - ``OFFSET_READ``
      - error response reading offsets; dispatch stops, the first bag not
@@ -643,8 +643,9 @@ bad bag.
    * - 0x07
      - ``BAD_DESC``
      - job descriptor field out of range (op, table, bag count, policy,
-       output format; no bag is dispatched), or the table descriptor is not
-       valid (the first bag is output in error)
+       output format; no bag is dispatched and the first bad bag is
+       undefined), or the table descriptor is not valid (the first bag is
+       output in error)
    * - 0x08
      - ``SHAPE_CHANGE``
      - a commit changed the table's dimension during the job; the first bag
