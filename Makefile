@@ -45,8 +45,10 @@ test:
 	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
 
 perf:
-	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=perf_arrival_bf16 JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
-	@grep -h "util=" $(BUILD)/test/logs/perf_arrival_bf16_*.log
+	@for test in perf_arrival_bf16 perf_determ_bf16; do \
+	  VARIANT=$(VARIANT) SEED=$(SEED) TEST=$$test JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh || exit 1; \
+	  grep -h "util=" $(BUILD)/test/logs/$${test}_*.log || exit 1; \
+	done
 
 mutants:
 	@JOBS=$(JOBS) MUTANTS="$(MUTANTS)" bash dv/mutants/run.sh

@@ -765,8 +765,9 @@
     endfunction
 
     // read-beat slots used per port, BF16 dim 128, P = 32, 4M rows, 16 queues
-    task test_perf_arrival_bf16();
+    task test_perf_bf16(input int order);
       mrb_tbl_desc d;
+      real target = order == TbOrderArrival ? 0.90 : 0.75;
       int bags = 150;
       longint unsigned warm;
       void'($value$plusargs("PERF_BAGS=%d", bags));
@@ -786,7 +787,7 @@
         j.queue = q;
         j.table_id = 20;
         j.pool = TbPoolSum;
-        j.order = TbOrderArrival;
+        j.order = order;
         j.out_fmt = TbOutBf16;
         j.tag = q;
         for (int b = 0; b < bags; b++) begin
@@ -801,8 +802,8 @@
       for (int p = 0; p < 2; p++) mem[p].start_window();
       while (sb.vectors_checked < 16 * bags * 3 / 4 && cycle - warm < 2_000_000) @(posedge clk);
       for (int p = 0; p < 2; p++) mem[p].measuring = 0;
-      $display("port0_util=%0.2f port1_util=%0.2f (target 0.90, window %0d cycles)", mem[0].utilization(),
-               mem[1].utilization(), mem[0].cycles_window);
+      $display("port0_util=%0.2f port1_util=%0.2f (target %0.2f, window %0d cycles)", mem[0].utilization(),
+               mem[1].utilization(), target, mem[0].cycles_window);
       drain(3_000_000);
       check_completion_counts();
     endtask
@@ -888,7 +889,8 @@
         "index_error": test_aux_error(CodeIndexRead);
         "weight_error": test_aux_error(CodeWeightRead);
         "model_dump": test_model_dump();
-        "perf_arrival_bf16": test_perf_arrival_bf16();
+        "perf_arrival_bf16": test_perf_bf16(TbOrderArrival);
+        "perf_determ_bf16": test_perf_bf16(TbOrderDeterministic);
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask
