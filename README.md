@@ -157,3 +157,6 @@ a commit, full-design timing and layout have no measurement yet.
   not finish unit synthesis in the time given.
 - No SymbiYosys proofs, no coverage measurement and no gate-level reset check
   yet.
+- `.ci/run` takes about 28 minutes on 8 cores, over the ten-minute aim. Most
+  of it is Verilator's C++ compile of the top-level testbench and of the
+  mutant copies, and the two throughput tests.
