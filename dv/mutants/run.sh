@@ -16,16 +16,7 @@ run_mutant() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$copy/"
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(1)
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$copy/$file" "$line" "$old" "$new"; then
     echo -e "$id\tline gone" >"$work/$id.result"
     return
   fi

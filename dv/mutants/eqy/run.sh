@@ -26,16 +26,7 @@ for id in $only; do
   rm -rf "$dir"
   mkdir -p "$dir/mutant"
   ln -s "$root/rtl" "$dir/rtl"
-  if ! python3 - "$root/$file" "$dir/mutant/$(basename "$file")" "$line" "$old" "$new" <<'PY'
-import sys
-source, target, number, old, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
-lines = open(source).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(1)
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
-open(target, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 "$root/dv/mutants/apply.py" "$root/$file" "$dir/mutant/$(basename "$file")" "$line" "$old" "$new"; then
     echo "$id: line gone"
     other=$((other + 1))
     continue
