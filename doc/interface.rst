@@ -85,8 +85,8 @@ an INCR burst of 64-byte beats (ARSIZE 6) of one to four beats that never
 crosses a 4 KiB boundary, with ARCACHE 4'b0011 and ARPROT, ARQOS and ARLOCK
 zero. Each port has up to 256 reads outstanding. Read data of different IDs
 may return in any order and may interleave. RREADY can be low for a bounded
-number of cycles only. Write channels of ``mrb_train`` follow the same rules
-for AW and use full strobes.
+number of cycles only. The write channels of ``mrb_train`` are specified in
+the section on the training variant.
 
 Clocking and reset
 ------------------
@@ -688,10 +688,12 @@ the old row or the new one, but every row read returns one of them whole. The
 lock applies to the row in every version of the table. Lookups of other rows
 continue, and only bags that need the locked row wait.
 
-A lock of a row that is already locked is acknowledged at once. A release of a
-row that is not locked is acknowledged at once. The engine holds up to 128
-locks, shared with the optimizer of ``mrb_train``, and a lock command waits
-while all are in use.
+A lock of a row that software has already locked is acknowledged at once. A
+release of a row that software has not locked is acknowledged at once. In
+``mrb_train`` a lock of a row that the optimizer is updating is acknowledged
+after that update has released it. The engine holds up to 128 locks, shared
+with the optimizer of ``mrb_train``, and a lock command waits while all are
+in use.
 
 The row protocol was model-checked before its RTL was written (see the
 document Protocol models). The models settled these rules, which hold at the
@@ -772,35 +774,258 @@ Limits
 Training variant
 ----------------
 
-``mrb_train`` accepts gradient jobs (op 2) and writes its results to memory.
+``mrb_train`` runs lookup jobs as ``mrb_infer`` does but writes their vectors
+and completion records to memory, and it runs gradient jobs (op 2) that update
+table rows in place. Everything in the sections above holds for it unless this
+section says otherwise.
 
-Lookup jobs write vector b to ``output + b * S``, where S is the vector size
-rounded up to 64 bytes. The completion record of a job is written to
-``CPL_BASE + (ring_index mod 2^RING_SIZE) * 64`` after every output write of
-the job has completed, and then ``CPL_COUNT`` increments.
+Write channels
+~~~~~~~~~~~~~~
 
-A gradient job updates the rows of its table. The driver groups the uses of
-each row of the forward batch into segments. The offsets array holds
-``num_bags + 1`` entries over the entry arrays, and segment s names row
-``rows[s]`` (signed, 32 or 64 bits as the index width). Entry k of a segment
-names a forward bag ``indices[k]`` and a weight ``weights[k]`` (1, the WSUM
-weight, or 1/n for MEAN). Gradient vector b is binary32 of the table's
-dimension at ``grads + b * 4 * dim``, rounded up to 64 bytes per vector. A
-segment may hold any number of entries up to 2^36, so every row of a batch is
-one segment and gets one update.
+Every write is an INCR burst of one to four 64-byte beats (AWSIZE 6) that
+never crosses a 4 KiB boundary, with AWCACHE 4'b0011 and AWPROT, AWQOS and
+AWLOCK zero. Each port has up to 64 writes outstanding, each with its own ID.
+The W beats of the bursts follow in AW order, WLAST marks the last beat of
+each burst, and WSTRB enables exactly the bytes that the engine writes. A
+burst's W beats are offered only once the whole burst is held inside the
+block, so WVALID does not wait on any read. BREADY is high whenever the port
+works. B responses of different IDs may return in any order.
 
-The accumulated gradient ``g`` of a segment is the WSUM of its entries in
-entry order, bit exact. A segment whose row is out of range of the version the
-segment uses is never locked or written. Under the skip and zero policies it
-is skipped, and under abort the job stops with ``INDEX_RANGE``. Gradient jobs
-reject MAX pooling and INT8_RW or INT4_RW tables with ``BAD_DESC``.
+The engine writes four kinds of data, and each port arbitrates round robin
+between them: pooled vectors, completion records, optimizer rows and
+optimizer state. A vector and a row update go out on the port of the pipe
+that pooled them, and a record on port 0.
 
-SGD computes ``w = w - lr * g``. Row-wise Adagrad keeps one binary32 state
-word per row at ``state + 4 * row`` and computes ``G = G + mean(g^2)`` and
-``w = w - lr * g / (sqrt(G) + eps)``, with ``mean(g^2)`` summed in element
-order and multiplied by the rounded reciprocal of the dimension, one correctly
-rounded square root and one correctly rounded divide per row. FP16 rows round
-to nearest even. BF16 rows round stochastically with a 32-bit LFSR seeded from
-the job seed, the row and the element index, so the result does not depend on
-timing. Each update locks its row as a row patch does, and the job's record
-is written after its last row is unlocked.
+Output arrays
+~~~~~~~~~~~~~
+
+A lookup job writes vector b to ``output + b * S``. S is the vector size
+(dimension times 4 bytes for FP32 output, times 2 for BF16 and FP16) rounded
+up to 64 bytes, and ``output`` must be 64-byte aligned (bits [5:0] are
+ignored). The bytes from the end of a vector to the end of its S bytes are
+not written. Vectors of one job are written in any order. The memory of a
+vector in error is undefined after the job.
+
+Completion rings
+~~~~~~~~~~~~~~~~
+
+Each queue has a completion ring with as many 64-byte entries as its job ring
+(``2^RING_SIZE``), at ``CPL_BASE``. The record of the job read at ring index i
+is written to ``CPL_BASE + (i mod 2^RING_SIZE) * 64``, in the layout of the
+completion record, after every output write of the job has its B response
+(for a gradient job, after its last row update has completed). Records of
+one queue are written in job order. When the record's own B response
+arrives, ``CPL_PRODUCER`` and ``CPL_COUNT`` increment and ``DONE_STATUS``
+bit q is set.
+
+.. list-table:: Completion ring registers, in the queue register block
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x30
+     - ``CPL_PRODUCER``
+     - RO
+     - [15:0] records written, free-running
+   * - 0x34
+     - ``CPL_CONSUMER``
+     - RW
+     - [15:0] records consumed by software, free-running
+
+Software advances ``CPL_CONSUMER`` after it has read records. The engine
+reads a job from the job ring only while ``CONSUMER - CPL_CONSUMER`` (modulo
+2^16) is below ``2^RING_SIZE``, so every job taken has a free completion
+entry. A full completion ring therefore stops the queue's job intake, never a
+write, and no record is dropped. Other queues are not affected. In
+``mrb_infer`` these two registers read as 0 and writes are ignored.
+
+Write errors
+~~~~~~~~~~~~
+
+An SLVERR or DECERR response on an output write puts the job in error with
+``OUT_WRITE`` and the lowest bag whose write failed. The other vectors of the
+job are written normally and the record follows as usual. An error response
+on a record write sets the queue's ``ERR_STATUS`` to ``OUT_WRITE`` with the
+job's tag and ``ERR_BAG`` 0xFFFFFFFF (unless an earlier error is held), and
+still advances ``CPL_PRODUCER`` and ``CPL_COUNT``. The entry's memory is then
+undefined. When a job has several errors, the code is chosen in this order:
+the descriptor, offset and index checks, then ``ROW_READ``, then
+``OPTIM_MEM``, then ``OUT_WRITE``. The bad bag reported is always the lowest
+bag in error.
+
+Gradient jobs
+~~~~~~~~~~~~~
+
+The driver groups the uses of each row of a forward batch into segments, in
+CSR form. A gradient job uses the descriptor fields as follows.
+
+.. list-table:: Gradient job fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``num_bags``
+     - number of segments
+   * - ``offsets``
+     - ``num_bags + 1`` entries over the entry arrays (32 or 64 bits by
+       ctrl bit 11)
+   * - ``indices``
+     - entry k names the forward bag whose gradient vector it uses (32 or
+       64 bits by ctrl bit 10)
+   * - ``weights``
+     - entry k's binary32 weight (1, the WSUM weight, or 1/n for MEAN)
+   * - ``rows``
+     - segment s updates row ``rows[s]`` of the table (signed, the width
+       of the indices)
+   * - ``grads``
+     - gradient vector b is ``dim`` binary32 values at ``grads + b * S``,
+       with S = 4 dim rounded up to 64 bytes
+   * - ``state``
+     - row-wise Adagrad keeps one binary32 word per row at
+       ``state + 4 * row``
+   * - ``lr``, ``eps``, ``seed``
+     - learning rate, epsilon and rounding seed
+   * - ctrl
+     - optimizer (bit 14), index range policy and the index and offset
+       widths are used; order and output format are ignored, and pool must
+       not be MAX
+
+A segment may hold up to 2^36 - 1 entries, so every row of a batch is one
+segment and gets exactly one update. The gradient ``g`` of segment s is the
+WSUM of its entries in entry order, bit for bit as a deterministic-order WSUM
+bag gives it before output conversion. Gradient vectors are read straight from
+memory on every use, never from the cache. Segment s counts as bag s for
+error reports, and ``bags_done`` in the record is the number of segments.
+
+Row ``rows[s]`` is checked against the row count of the version that segment
+s uses. A row that is out of range is never locked, read or written. Under
+the skip and zero policies the segment is skipped, and under abort the job
+stops with ``INDEX_RANGE`` and segment s is its bad bag. A gradient job with
+pool MAX, or whose first segment sees an INT8_RW or INT4_RW table, completes
+with ``BAD_DESC`` and updates no row. A commit that changes the dimension or
+the format of the table during the job stops it with ``SHAPE_CHANGE``, and
+the first segment on the new descriptor is its bad bag. An error response on
+a gradient vector read puts the segment in error with ``ROW_READ``. Its row is
+not updated and the job goes on.
+
+Row updates
+~~~~~~~~~~~
+
+Each segment's row is updated in these steps:
+
+1. The row is locked as a row patch locks it, and the lock waits until every
+   row read issued before it has delivered its data.
+2. The row's data bytes at ``base + row * stride`` are read and, for
+   Adagrad, the state word.
+3. The new row and state are computed as below.
+4. The row's data bytes (never its padding) and the state word are written.
+5. Once both writes have their B responses, the row's cache lines of every
+   version are dropped and the lock is released.
+
+A host row lock and an optimizer update of one row exclude each other. The
+one that locks second is granted after the first releases, and it sees the
+first one's whole write. Two updates of one row are applied one after the
+other, and the second reads the first one's result. Within one queue they
+follow segment order; between queues the order is free. Every gather that
+starts after a gradient job's record has been written sees each updated row
+whole. A gather that overlaps an update sees the old row or the new one, never
+a mix. The version of a gradient job does not retire while one of its rows is
+between lock and write.
+
+.. list-table:: Errors in row updates
+   :header-rows: 1
+
+   * - Event
+     - Effect on memory
+     - Report
+   * - error response on the row read or the state read
+     - nothing of the row or state is written
+     - ``OPTIM_MEM``, the segment is the bad bag
+   * - error response on the row write or the state write
+     - each byte of the row and of the state word holds its old or its new
+       value
+     - ``OPTIM_MEM``, the segment is the bad bag
+
+In every case the row is unlocked and the job goes on.
+
+Optimizer arithmetic
+~~~~~~~~~~~~~~~~~~~~
+
+Every operation is binary32 with round to nearest even and gradual underflow,
+and a NaN result is the canonical quiet NaN 0x7FC00000. Here ``⊕``, ``⊖``,
+``⊗`` and ``⊘`` are the rounded operations, ``g_i`` is element i of the
+segment's gradient and ``w_i`` is element i of the row converted to binary32
+(exactly, as for gathers). The learning rate ``lr`` and epsilon ``eps`` come
+from the descriptor.
+
+SGD computes, for every element, ``u_i = lr ⊗ g_i`` and ``w'_i = w_i ⊖ u_i``.
+
+Row-wise Adagrad computes, with ``G`` the row's state word:
+
+1. ``q_i = g_i ⊗ g_i`` for every element.
+2. The elements are taken in blocks of 16 (elements 16k to 16k+15; a last
+   block of 8 is padded with +0). Each block is summed as a balanced tree:
+   neighbours first (``q0 ⊕ q1``, ``q2 ⊕ q3`` and so on), then neighbouring
+   pairs, down to one block sum ``b_k``.
+3. ``S = b_0``, then ``S = S ⊕ b_k`` for k = 1, 2 and so on in order.
+4. ``m = S ⊗ R``, where R is 1/dim rounded to binary32.
+5. ``G' = G ⊕ m``, ``d = sqrt(G')`` correctly rounded, ``e = d ⊕ eps`` and
+   ``f = lr ⊘ e`` correctly rounded.
+6. ``u_i = f ⊗ g_i`` and ``w'_i = w_i ⊖ u_i`` for every element.
+
+``G'`` is written as the new state word. The new row element is ``w'_i`` as
+it is for FP32 rows, rounded to nearest even for FP16 rows (overflow gives
+infinity, a NaN gives 0x7E00), and rounded stochastically for BF16 rows. For
+the stochastic rounding, a NaN gives 0x7FC0. Otherwise, with x the 32 bits of
+``w'_i`` and r a 16-bit random number, the sum ``x[30:0] + r`` is formed and
+the result is the sign ``x[31]`` followed by bits [30:16] of that sum. The
+expected value of the result is then ``w'_i``, so updates smaller than the
+last place of a BF16 row still move it on average.
+
+The random number of element i of row ``row`` is made from the job seed by a
+32-bit Galois LFSR, so that it does not depend on timing:
+
+1. ``h = seed ^ (row * 0x9E3779B9) ^ (i * 0x85EBCA6B)``, the products taken
+   modulo 2^32 and ``row`` being the low 32 bits of the row number.
+2. If h is 0 it is replaced by 1.
+3. Sixteen steps of ``h = (h >> 1) ^ (h[0] ? 0x80200003 : 0)``.
+4. r is ``h[15:0]``.
+
+Ordering in the training variant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Requests that meet on one address (``mrb_train``)
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a record and the vectors it reports
+     - every vector write of the job has its B response before the record
+       is written
+   * - output writes of two jobs to overlapping memory
+     - free, unless the second job's doorbell is written after software has
+       seen the first job's record, in which case the second job's writes
+       land last
+   * - an output write and a later job that reads that memory
+     - the later job reads the written data if its doorbell is written after
+       software has seen the writing job's record; otherwise free
+   * - an optimizer update and gathers of that row
+     - as a row patch, with the gradient job's record in place of the
+       release acknowledge
+   * - a row patch and an optimizer update of one row
+     - one after the other, each seeing the other's whole write
+   * - two updates of one row
+     - one after the other, in segment order within a queue
+
+Reset in the training variant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` is ARESETn of the write channels too, so the memory must drop
+writes in flight with the block. A reset discards every row update in
+progress. The bytes of a row or state word whose write was cut by the reset
+hold their old or their new value, and the memory of output vectors and
+records in flight is undefined. No record of a job cut by the reset is
+written after the reset. Job intake resumes from the reset state of every
+register, as for ``mrb_infer``.

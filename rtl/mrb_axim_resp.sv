@@ -154,6 +154,7 @@ module mrb_axim_resp
     push_beat.scale = ctx.quant ? scale[15:0] : '0;
     push_beat.bias = ctx.quant ? scale[31:16] : '0;
     push_beat.epoch = ctx.epoch;
+    push_beat.reserved = 1'b0;
     push_beat.cached = 1'b0;
     push_beat.data = s1_q.data;
   end

@@ -367,6 +367,7 @@ module mrb_cache_pipe
     miss_push.seq = decide_entry.req.seq;
     miss_push.weight = decide_entry.req.weight;
     miss_push.epoch = decide_entry.req.epoch;
+    miss_push.reserved = decide_entry.req.reserved;
     miss_push.fill = decide_alloc;
     miss_push.fill_idx = decide_alloc ? record_idx : '0;
   end

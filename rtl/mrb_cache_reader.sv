@@ -124,6 +124,7 @@ module mrb_cache_reader
     push_beat.scale = s1_meta_q.quant ? scale_q : '0;
     push_beat.bias = s1_meta_q.quant ? bias_q : '0;
     push_beat.epoch = s1_meta_q.epoch;
+    push_beat.reserved = 1'b0;
     push_beat.cached = 1'b1;
     push_beat.data = read_data;
   end

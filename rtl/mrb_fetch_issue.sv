@@ -213,6 +213,7 @@ module mrb_fetch_issue
     w_stage.req.weight = weight_value;
     w_stage.req.reserved = w_pick_q.reserved;
     w_stage.req.epoch = 1'b0;
+    w_stage.req.direct = 1'b0;
     w_stage.base = ctx.base;
     w_stage.stride = ctx.stride;
   end

@@ -269,6 +269,7 @@ module mrb_fetch_job
   assign take_queue = grant_queue;
 
   always_comb begin
+    bag = '0;
     bag.queue_id = grant_queue;
     bag.pipe = grant.pipe;
     bag.slot = grant.slot;

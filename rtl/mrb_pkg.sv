@@ -23,8 +23,11 @@ package mrb_pkg;
   localparam int unsigned MaxTables = 64;
   localparam int unsigned MaxQueues = 16;
   localparam int unsigned MaxSlotsPerPipe = 64;
-  localparam int unsigned MaxCountEntries = 192;
+  localparam int unsigned MaxCountEntries = 320;
   localparam int unsigned MaxReadIds = 256;
+  localparam int unsigned MaxWriteIds = 64;
+  localparam int unsigned MaxOptimRows = 128;
+  localparam int unsigned CountReleaseLanes = NumPorts + 1;
 
   localparam int unsigned SlotWidth = $clog2(MaxSlotsPerPipe);
   localparam int unsigned TableWidth = $clog2(MaxTables);
@@ -60,6 +63,9 @@ package mrb_pkg;
     int unsigned count_entries;
     int unsigned index_chunks;
     int unsigned input_fifo_beats;
+    int unsigned write_ids;
+    int unsigned optim_rows;
+    int unsigned optim_beats;
   } mrb_cfg_t;
 
   localparam mrb_cfg_t MrbDefaultCfg = '{
@@ -81,7 +87,36 @@ package mrb_pkg;
       hold_entries: 160,
       count_entries: 192,
       index_chunks: 256,
-      input_fifo_beats: 16
+      input_fifo_beats: 16,
+      write_ids: 64,
+      optim_rows: 128,
+      optim_beats: 1024
+  };
+
+  // the training variant keeps a count entry per optimizer row in progress too
+  localparam mrb_cfg_t MrbTrainCfg = '{
+      num_tables: 64,
+      num_queues: 16,
+      read_ids: 256,
+      max_burst_beats: 4,
+      slots_per_pipe: 64,
+      queue_slot_cap: 128,
+      window_rows: 64,
+      window_beats: 256,
+      dedup_entries: 64,
+      cache_sets: 256,
+      cache_ways: 8,
+      cache_banks: 8,
+      mshrs: 64,
+      miss_filter: 16,
+      row_locks: 128,
+      hold_entries: 160,
+      count_entries: 320,
+      index_chunks: 256,
+      input_fifo_beats: 16,
+      write_ids: 64,
+      optim_rows: 128,
+      optim_beats: 1024
   };
 
   // scalar types
@@ -457,6 +492,8 @@ package mrb_pkg;
   localparam logic [7:0] QErrTag = 8'h24;
   localparam logic [7:0] QCplBaseLo = 8'h28;
   localparam logic [7:0] QCplBaseHi = 8'h2c;
+  localparam logic [7:0] QCplProducer = 8'h30;
+  localparam logic [7:0] QCplConsumer = 8'h34;
 
   localparam logic [ApbAddrWidth-1:0] RegTableBase = 16'h1000;
   localparam int unsigned TableStride = 'h20;
@@ -522,6 +559,15 @@ package mrb_pkg;
     logic              grad;
     count_idx_t        count_idx;
     version_t          version;
+    table_t            table_id;
+    addr_t             target_addr;
+    row_t              grad_row;
+    logic              grad_skip;
+    addr_t             state_addr;
+    optimizer_e        optimizer;
+    fp32_t             learning_rate;
+    fp32_t             epsilon;
+    logic [31:0]       seed;
   } bag_ctx_t;
 
   // fetch to out: the end of a job's dispatch
@@ -552,6 +598,7 @@ package mrb_pkg;
     fp32_t       weight;
     logic        reserved;
     logic        epoch;
+    logic        direct;
   } row_req_t;
 
   // rows retired without data (zero, skip, poison)
@@ -579,6 +626,7 @@ package mrb_pkg;
     seq_t        seq;
     fp32_t       weight;
     logic        epoch;
+    logic        reserved;
     logic        fill;
     fill_idx_t   fill_idx;
   } mem_req_t;
@@ -603,6 +651,7 @@ package mrb_pkg;
     fp16_t     scale;
     fp16_t     bias;
     logic      epoch;
+    logic      reserved;
     logic      cached;
     data_t     data;
   } pipe_beat_t;
@@ -722,5 +771,87 @@ package mrb_pkg;
     CntStreamBeats = 4'd10,
     CntCycles      = 4'd11
   } counter_e;
+
+  // training variant
+
+  // write clients of each memory port
+  localparam int unsigned NumWriteClients = 4;
+
+  typedef enum logic [1:0] {
+    WriteVector   = 2'd0,
+    WriteRecord   = 2'd1,
+    WriteOptRow   = 2'd2,
+    WriteOptState = 2'd3
+  } write_client_e;
+
+  localparam int unsigned WriteTagWidth = 8;
+  typedef logic [WriteTagWidth-1:0] write_tag_t;
+
+  // client to axim: a run of whole beats from a 64-byte aligned address
+  typedef struct packed {
+    addr_t       addr;
+    beat_count_t beats;
+    write_tag_t  tag;
+  } write_run_t;
+
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+    logic  last;
+  } write_beat_t;
+
+  // axim to client: every burst of a run has its B response
+  typedef struct packed {
+    write_tag_t tag;
+    logic       error;
+  } write_done_t;
+
+  // optimizer reads, always accepted into space reserved before issue
+  localparam int unsigned OptTagWidth = 8;
+  typedef logic [OptTagWidth-1:0] opt_tag_t;
+
+  typedef struct packed {
+    addr_t       addr;
+    beat_count_t beats;
+    opt_tag_t    tag;
+  } opt_read_t;
+
+  typedef struct packed {
+    opt_tag_t  tag;
+    beat_idx_t beat;
+    logic      last;
+    logic      error;
+    data_t     data;
+  } opt_beat_t;
+
+  // optimizer row locks, one ticket per row in progress
+  typedef logic [$clog2(MaxOptimRows)-1:0] opt_ticket_t;
+
+  typedef struct packed {
+    lock_op_e    op;
+    table_t      table_id;
+    row_t        row;
+    opt_ticket_t ticket;
+  } opt_lock_cmd_t;
+
+  typedef struct packed {
+    lock_op_e    op;
+    opt_ticket_t ticket;
+  } opt_lock_ack_t;
+
+  // out to optim: header of a gradient accumulator, whose beats follow on acc_beat_t
+  typedef struct packed {
+    logic  pipe;
+    slot_t slot;
+    logic  error;
+  } grad_vec_t;
+
+  // optim to out: one gradient row finished (written and unlocked, or skipped)
+  typedef struct packed {
+    queue_t   queue_id;
+    job_id_t  job;
+    bag_idx_t bag;
+    logic     error;
+  } grad_done_t;
 
 endpackage

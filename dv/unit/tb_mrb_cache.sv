@@ -22,7 +22,10 @@ module tb_mrb_cache;
       hold_entries: 160,
       count_entries: 192,
       index_chunks: 256,
-      input_fifo_beats: 16
+      input_fifo_beats: 16,
+      write_ids: 64,
+      optim_rows: 128,
+      optim_beats: 1024
   };
 
   localparam int unsigned Tables = 4;

@@ -21,7 +21,10 @@ module tb_mrb_fetch;
       hold_entries: 16,
       count_entries: 24,
       index_chunks: 32,
-      input_fifo_beats: 4
+      input_fifo_beats: 4,
+      write_ids: 64,
+      optim_rows: 128,
+      optim_beats: 1024
   };
   localparam int Slots = TbCfg.slots_per_pipe;
   localparam int RingLog2 = 3;
