@@ -76,10 +76,12 @@ def main():
     table = Path(args.table)
     drawn = set()
     rows = 0
+    last_id = 0
     if table.exists():
         for line in table.read_text().splitlines()[1:]:
             fields = line.split("\t")
             drawn.add((fields[1], fields[2]))
+            last_id = max(last_id, int(fields[0][1:]))
             rows += 1
 
     pools = {"control": [], "data": []}
@@ -110,8 +112,9 @@ def main():
             if not test:
                 sys.exit(f"no test named for {unit} in {args.tests}")
             rows += 1
+            last_id += 1
             mutated = re.sub(old, new, text, count=1)
-            out.write(f"m{rows:02d}\t{name}\t{number}\t{kind}\t{text.strip()}\t{mutated.strip()}\t{test}\n")
+            out.write(f"m{last_id:02d}\t{name}\t{number}\t{kind}\t{text.strip()}\t{mutated.strip()}\t{test}\n")
 
 
 if __name__ == "__main__":
