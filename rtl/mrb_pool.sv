@@ -72,6 +72,11 @@ module mrb_pool
   slot_t                       run_slot;
   logic                        window_release_valid_q;
   beat_count_t                 window_release_beats_q;
+  logic        [    Slots-1:0] head_pending_q;
+  logic                        head_send;
+  slot_t                       head_send_slot;
+  logic                        head_valid_q;
+  head_update_t                head_q_out;
 
   // row accounting
   rows_t                       accounted_q            [Slots];
@@ -195,7 +200,7 @@ module mrb_pool
   assign stage_hold = stage_ordered &&
       ((moved_q[RowEndPort] && moved_slot_q[RowEndPort] == stage_q.slot) ||
        (moved_q[RetirePort] && moved_slot_q[RetirePort] == stage_q.slot));
-  assign stage_direct = !stage_ordered ||
+  assign stage_direct = !stage_ordered || !stage_q.reserved ||
       (stage_q.seq == head_q[stage_q.slot] && !head_window_q[stage_q.slot]);
   assign window_write = stage_valid_q && !stage_hold && !stage_direct;
   assign stage_leave = (window_write && window_write_ready) || (take && pipe_grant[0]);
@@ -277,22 +282,53 @@ module mrb_pool
   assign delivered_valid = delivered_valid_q;
   assign delivered_epoch = delivered_epoch_q;
 
-  // A beat does not say whether its row was issued with window space. Head
-  // positions are therefore never reported, so every row after the first of a
-  // bag arrives reserved and its space is returned when its last beat enters
-  // the pipe.
-  assign head_valid = 1'b0;
-  assign head = '0;
-
+  // a reserved row returns its space when its last beat enters the pipe,
+  // whether it passed through the window or became the head first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_release_valid_q <= 1'b0;
       window_release_beats_q <= '0;
     end else begin
-      window_release_valid_q <= row_end && taken.seq != '0;
+      window_release_valid_q <= row_end && taken.reserved;
       if (row_end) window_release_beats_q <= row_beats_q[taken.slot];
     end
   end
+
+  // Head updates go out one a cycle with the slot's current head, so a late
+  // update never moves the fetch side's head backwards. A bag's done waits
+  // until its head has settled and been sent, so no update reaches a slot
+  // after it is reused.
+  always_comb begin
+    head_send = 1'b0;
+    head_send_slot = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (head_pending_q[slot]) begin
+        head_send = 1'b1;
+        head_send_slot = slot_t'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_pending_q <= '0;
+      head_valid_q   <= 1'b0;
+      head_q_out     <= '0;
+    end else begin
+      head_valid_q <= head_send;
+      if (head_send) begin
+        head_q_out.slot <= head_send_slot;
+        head_q_out.seq  <= head_q[head_send_slot];
+        head_pending_q[head_send_slot] <= 1'b0;
+      end
+      for (int port = 0; port < HeadPorts; port++) begin
+        if (moved_q[port]) head_pending_q[moved_slot_q[port]] <= 1'b1;
+      end
+    end
+  end
+
+  assign head_valid = head_valid_q;
+  assign head = head_q_out;
 
   assign window_release_valid = window_release_valid_q;
   assign window_release_beats = window_release_beats_q;
@@ -438,10 +474,15 @@ module mrb_pool
 
   // one done pulse a cycle, lowest slot first
   always_comb begin
-    done_pick_valid = done_pending_q != '0;
+    done_pick_valid = 1'b0;
     done_pick = '0;
     for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (done_pending_q[slot]) done_pick = slot_t'(slot);
+      if (done_pending_q[slot] && !head_pending_q[slot] && !run_valid_q[slot] &&
+          !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == slot_t'(slot)) &&
+          !(moved_q[RetirePort] && moved_slot_q[RetirePort] == slot_t'(slot))) begin
+        done_pick_valid = 1'b1;
+        done_pick = slot_t'(slot);
+      end
     end
   end
 
@@ -526,6 +567,13 @@ module mrb_pool
   assert property (@(posedge clk) disable iff (!rst_n)
       bag_valid |-> !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == bag.slot) &&
       !(moved_q[RetirePort] && moved_slot_q[RetirePort] == bag.slot));
+  mrb_pool_unreserved_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q && stage_ordered && !stage_q.reserved && !stage_hold |->
+      stage_q.seq == head_q[stage_q.slot] && !head_window_q[stage_q.slot]);
+  mrb_pool_head_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_send |-> ordered_q[head_send_slot] && open_q[head_send_slot]);
   mrb_pool_window_arrival :
   assert property (@(posedge clk) disable iff (!rst_n) window_write |-> stage_ordered);
   mrb_pool_stage_stable :

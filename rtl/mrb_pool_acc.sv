@@ -33,6 +33,7 @@ module mrb_pool_acc
   localparam int unsigned RamDepth = Slots * Groups;
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
   localparam int unsigned FrontStages = FpMulStages + 1;
+  localparam int unsigned HazardDistance = 4;
   localparam int unsigned DrainFifoDepth = 4;
   localparam fp32_t One = 32'h3f80_0000;
   localparam fp32_t NegZero = 32'h8000_0000;
@@ -57,6 +58,13 @@ module mrb_pool_acc
     bank_mask_t banks;
   } write_t;
 
+  typedef struct packed {
+    slot_t      slot;
+    pool_mode_e mode;
+    dim_t       dim;
+    logic       zero;
+  } drain_cmd_t;
+
   // verilator lint_off UNUSEDSIGNAL
   // mode and row end do not take part in the compare
   function automatic logic same_word(input op_t a, input op_t b);
@@ -73,11 +81,11 @@ module mrb_pool_acc
   word_t [Banks-1:0] front_value_q;
   fp32_t front_weight_q;
   word_t [Banks-1:0] product;
-  logic front_advance;
+  logic front_take;
   logic issue;
   op_t issue_op;
   logic hazard;
-  logic drain_block;
+  logic drain_bubble;
 
   // read-modify-write pipe
   op_t p1_q;
@@ -108,6 +116,10 @@ module mrb_pool_acc
 
   // drain
   logic draining_q;
+  logic drain_start;
+  logic drain_finish;
+  logic drain_cmd_valid;
+  drain_cmd_t drain_cmd;
   slot_t drain_slot_q;
   pool_mode_e drain_mode_q;
   dim_t drain_dim_q;
@@ -123,6 +135,8 @@ module mrb_pool_acc
   logic [1:0] d1_bank_q;
   logic d1_written_q;
   logic d1_last_q;
+  logic d1_zero_q;
+  pool_mode_e d1_mode_q;
   logic [4:0] d1_lanes_q;
   dim_t drain_left;
   word_t d1_value;
@@ -151,20 +165,40 @@ module mrb_pool_acc
     end
   end
 
-  assign front_advance = !front_q[FrontStages-1].valid || issue;
-  assign in_ready = front_advance;
+  // The front never stalls, so a beat issues exactly FrontStages cycles after
+  // it enters. The beats that will sit in p1, p2 and the first two adder
+  // stages at its issue are the ones in the front now, and a beat that shares
+  // a word with one of them waits at the input instead of at issue.
+  always_comb begin
+    hazard = 1'b0;
+    for (int stage = 0; stage < HazardDistance; stage++) begin
+      if (same_word(in_op, front_q[stage])) hazard = 1'b1;
+    end
+  end
+
+  // a drain read that has waited asks for a cycle its bank is free at issue
+  always_comb begin
+    drain_bubble = drain_urgent_q;
+    for (int stage = 0; stage < FrontStages; stage++) begin
+      if (!front_q[stage].valid || !front_q[stage].banks[drain_bank]) drain_bubble = 1'b0;
+    end
+  end
+
+  assign in_ready = !hazard && !drain_bubble;
+  assign front_take = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < FrontStages; stage++) front_q[stage] <= '0;
-    end else if (front_advance) begin
+    end else begin
       front_q[0] <= in_op;
+      front_q[0].valid <= front_take;
       for (int stage = 1; stage < FrontStages; stage++) front_q[stage] <= front_q[stage-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (front_advance && in_valid) begin
+    if (front_take) begin
       front_value_q  <= in_value;
       front_weight_q <= in_mode == PoolWsum ? in.weight : One;
     end
@@ -174,7 +208,7 @@ module mrb_pool_acc
     for (genvar lane = 0; lane < BankLanes; lane++) begin : g_mul_lane
       mrb_fp_mul u_mul (
           .clk    (clk),
-          .enable (front_advance),
+          .enable (1'b1),
           .a      (front_value_q[bank][lane]),
           .b      (front_weight_q),
           .product(product[bank][lane])
@@ -182,25 +216,15 @@ module mrb_pool_acc
     end
   end
 
-  // issue: one beat a cycle unless a word is still in the adder
+  // issue: every beat that reaches the end of the front
   assign issue_op = front_q[FrontStages-1];
-  assign hazard = same_word(
-      issue_op, p1_q
-  ) || same_word(
-      issue_op, p2_q
-  ) || same_word(
-      issue_op, add_q[0]
-  ) || same_word(
-      issue_op, add_q[1]
-  );
-  assign drain_block = drain_want && drain_urgent_q && issue_op.banks[drain_bank];
-  assign issue = issue_op.valid && !hazard && !drain_block;
+  assign issue = issue_op.valid;
 
-  // a drain read takes a bank the issuing beat leaves free, or any bank once it has waited
+  // a drain read takes a bank the issuing beat leaves free
   assign drain_bank = drain_beat_q[1:0];
   assign drain_group = group_t'(drain_beat_q[4:2]);
   assign drain_want = draining_q && 32'(drain_count) + 32'(d1_valid_q) < DrainFifoDepth;
-  assign drain_read = drain_want && (drain_urgent_q || !(issue && issue_op.banks[drain_bank]));
+  assign drain_read = drain_want && !(issue && issue_op.banks[drain_bank]);
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
@@ -332,9 +356,26 @@ module mrb_pool_acc
     );
   end
 
-  // drain
-  assign drain_ready = !draining_q;
-  assign drain_left  = drain_dim_q - {drain_beat_q[4:0], 4'b0000};
+  // Drain commands queue ahead of the reader, so the next vector starts in the
+  // cycle after the last read of the one before.
+  mrb_fifo #(
+      .T    (drain_cmd_t),
+      .Depth(2)
+  ) u_drain_cmd_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data ('{slot: drain_slot, mode: drain_mode, dim: drain_dim, zero: drain_zero}),
+      .push_valid(drain_valid),
+      .push_ready(drain_ready),
+      .pop_data  (drain_cmd),
+      .pop_valid (drain_cmd_valid),
+      .pop_ready (drain_start),
+      .count     ()
+  );
+
+  assign drain_finish = drain_read && drain_beat_q + 1'b1 == drain_beats_q;
+  assign drain_start = drain_cmd_valid && (!draining_q || drain_finish);
+  assign drain_left = drain_dim_q - {drain_beat_q[4:0], 4'b0000};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,26 +391,30 @@ module mrb_pool_acc
       d1_bank_q      <= '0;
       d1_written_q   <= 1'b0;
       d1_last_q      <= 1'b0;
+      d1_zero_q      <= 1'b0;
+      d1_mode_q      <= PoolSum;
       d1_lanes_q     <= '0;
     end else begin
-      if (drain_valid && drain_ready) begin
+      if (drain_start) begin
         draining_q    <= 1'b1;
-        drain_slot_q  <= drain_slot;
-        drain_mode_q  <= drain_mode;
-        drain_dim_q   <= drain_dim;
-        drain_zero_q  <= drain_zero;
+        drain_slot_q  <= drain_cmd.slot;
+        drain_mode_q  <= drain_cmd.mode;
+        drain_dim_q   <= drain_cmd.dim;
+        drain_zero_q  <= drain_cmd.zero;
         drain_beat_q  <= '0;
-        drain_beats_q <= beat_count_t'((drain_dim + 10'(BankLanes - 1)) >> 4);
+        drain_beats_q <= beat_count_t'((drain_cmd.dim + 10'(BankLanes - 1)) >> 4);
       end else if (drain_read) begin
         drain_beat_q <= drain_beat_q + 1'b1;
-        if (drain_beat_q + 1'b1 == drain_beats_q) draining_q <= 1'b0;
+        if (drain_finish) draining_q <= 1'b0;
       end
       drain_urgent_q <= drain_want && !drain_read;
       d1_valid_q     <= drain_read;
       if (drain_read) begin
         d1_bank_q    <= drain_bank;
         d1_written_q <= written_q[drain_slot_q][drain_group][drain_bank];
-        d1_last_q    <= drain_beat_q + 1'b1 == drain_beats_q;
+        d1_last_q    <= drain_finish;
+        d1_zero_q    <= drain_zero_q;
+        d1_mode_q    <= drain_mode_q;
         d1_lanes_q   <= drain_left >= dim_t'(BankLanes) ? 5'(BankLanes) : 5'(drain_left);
       end
     end
@@ -380,8 +425,8 @@ module mrb_pool_acc
     for (int lane = 0; lane < BankLanes; lane++) begin
       fp32_t value;
       value = read_data[d1_bank_q][lane];
-      if (drain_zero_q) begin
-        if (drain_mode_q == PoolMax) begin
+      if (d1_zero_q) begin
+        if (d1_mode_q == PoolMax) begin
           value = mrb_fp_pkg::fp32_max(value, '0);
         end else if (value == NegZero) begin
           value = '0;
@@ -423,6 +468,8 @@ module mrb_pool_acc
   ) && !same_word(
       issue_op, add_q[1]
   ));
+  mrb_pool_acc_front_length :
+  assert property (@(posedge clk) disable iff (!rst_n) FrontStages >= HazardDistance);
   mrb_pool_acc_drain_room :
   assert property (@(posedge clk) disable iff (!rst_n) d1_valid_q |-> drain_push_ready);
   mrb_pool_acc_one_reader :
@@ -431,7 +478,8 @@ module mrb_pool_acc
   mrb_pool_acc_open_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       open_valid |-> !(issue && issue_op.slot == open_slot) &&
-      !(draining_q && drain_slot_q == open_slot));
+      !(draining_q && drain_slot_q == open_slot) &&
+      !(drain_cmd_valid && drain_cmd.slot == open_slot));
   mrb_pool_acc_drain_valid_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       acc_valid && !acc_ready |=> acc_valid && $stable(

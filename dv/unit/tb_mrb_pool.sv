@@ -7,6 +7,7 @@ module tb_mrb_pool;
   localparam int unsigned RandomBags = 1500;
   localparam int unsigned SpeedCycles = 6000;
   localparam int unsigned WatchdogCycles = 20000;
+  localparam real DrainTarget = 0.9;
 
   // beats of one row, in order
   class row_stream;
@@ -153,9 +154,14 @@ module tb_mrb_pool;
   int port_busy_percent;
   int hit_busy_percent;
   int acc_ready_percent;
-  bit draining;
-  slot_t drain_current;
+  slot_t draining[$];
   int drain_beat;
+  bit drain_hold;
+  bit drain_eager;
+  bit small_mode;
+  int drain_vectors;
+  longint unsigned drain_first;
+  longint unsigned drain_last;
   longint unsigned speed_start;
   int speed_beats;
   bit speed_measure;
@@ -332,7 +338,13 @@ module tb_mrb_pool;
     model = new();
     model.slot = slot;
     model.ordered = $urandom % 100 < ordered_percent;
-    if (speed_mode) begin
+    if (small_mode) begin
+      model.ordered = 1'b0;
+      model.mode = pool_mode_e'($urandom % 4);
+      model.fmt  = FmtFp32;
+      model.dim  = 8 * random_range(1, 2);
+      rows       = 1;
+    end else if (speed_mode) begin
       model.mode = PoolSum;
       model.fmt  = FmtBf16;
       model.dim  = 128;
@@ -369,7 +381,7 @@ module tb_mrb_pool;
     seq = 0;
     while (seq < rows) begin
       int kind;
-      kind = speed_mode ? 0 : int'($urandom % 10);
+      kind = speed_mode || small_mode ? 0 : int'($urandom % 10);
       if (kind < 7) begin
         make_row(model, slot, seq, speed_mode ? 1'b0 : 1'($urandom % 3 == 0),
                  !speed_mode && $urandom % 50 == 0);
@@ -466,7 +478,8 @@ module tb_mrb_pool;
     hit_streams.delete();
     retire_queue.delete();
     drain_queue.delete();
-    draining = 1'b0;
+    draining.delete();
+    drain_beat = 0;
     rows_sent = 0;
     delivered_count = 0;
     row_credit = int'(Cfg.window_rows);
@@ -497,6 +510,7 @@ module tb_mrb_pool;
     item = model.items.pop_front();
     reserve = item.seq != model.fetch_head;
     if (item.is_row) begin
+      foreach (item.stream.beats[b]) item.stream.beats[b].reserved = reserve;
       item.stream.start = cycle + longint'(random_range(latency_low, latency_high));
       queue_stream(item.stream, item.on_hit);
       if (reserve) begin
@@ -548,6 +562,9 @@ module tb_mrb_pool;
       if (head_valid) begin
         if (bags[head.slot] == null || !bags[head.slot].ordered)
           fail($sformatf("head update on slot %0d", head.slot));
+        if (int'(head.seq) < bags[head.slot].fetch_head || int'(head.seq) > bags[head.slot].rows)
+          fail($sformatf("slot %0d head moved from %0d to %0d", head.slot,
+                         bags[head.slot].fetch_head, head.seq));
         bags[head.slot].fetch_head = int'(head.seq);
       end
       if (window_release_valid) begin
@@ -573,22 +590,23 @@ module tb_mrb_pool;
       end
       if (drain_valid && drain_ready) begin
         drain_valid <= 1'b0;
-        draining      = 1'b1;
-        drain_current = drain_slot;
-        drain_beat    = 0;
+        draining.push_back(drain_slot);
       end
       if (acc_valid && acc_ready) begin
         bag_model model;
-        model = bags[drain_current];
-        if (!draining) fail("acc beat without a drain");
+        if (draining.size() == 0) fail("acc beat without a drain");
+        model = bags[draining[0]];
         check_vector(model, drain_beat, acc);
         drain_beat++;
         if (acc.last != (drain_beat == (model.dim + 15) / 16)) fail("acc last flag");
         if (acc.last) begin
-          draining = 1'b0;
-          bags[drain_current] = null;
+          bags[draining.pop_front()] = null;
+          drain_beat = 0;
           bags_checked++;
           last_progress = cycle;
+          if (drain_vectors == 0) drain_first = cycle;
+          drain_last = cycle;
+          drain_vectors++;
         end
       end
 
@@ -636,7 +654,8 @@ module tb_mrb_pool;
         retire_valid <= 1'b1;
         retire       <= retire_queue.pop_front();
       end
-      if (!drain_valid && !draining && drain_queue.size() != 0 && $urandom % 3 == 0) begin
+      if ((!drain_valid || drain_ready) && drain_queue.size() != 0 && !drain_hold &&
+          (drain_eager || (draining.size() == 0 && !drain_valid && $urandom % 3 == 0))) begin
         drain_valid <= 1'b1;
         drain_slot  <= drain_queue.pop_front();
       end
@@ -694,6 +713,10 @@ module tb_mrb_pool;
     last_progress = 0;
     generate_on = 1'b0;
     speed_mode = 1'b0;
+    small_mode = 1'b0;
+    drain_hold = 1'b0;
+    drain_eager = 1'b0;
+    drain_vectors = 0;
     port_busy_percent = 70;
     hit_busy_percent = 50;
     acc_ready_percent = 70;
@@ -731,6 +754,24 @@ module tb_mrb_pool;
     latency_low = 20;
     latency_high = 300;
     measure_speed("index order", 0.75);
+
+    // every slot done, then drained back to back
+    small_mode = 1'b1;
+    drain_hold = 1'b1;
+    open_limit = Slots;
+    port_busy_percent = 100;
+    generate_on = 1'b1;
+    while (drain_queue.size() != Slots) @(posedge clk);
+    generate_on = 1'b0;
+    drain_vectors = 0;
+    drain_eager = 1'b1;
+    drain_hold = 1'b0;
+    wait_idle();
+    $display("vectors per cycle, one-beat drains back to back: %0.3f",
+             real'(drain_vectors - 1) / real'(drain_last - drain_first));
+    if (drain_vectors != Slots) fail($sformatf("drained %0d vectors of %0d", drain_vectors, Slots));
+    if (real'(drain_vectors - 1) / real'(drain_last - drain_first) < DrainTarget)
+      fail("drains are not back to back");
     $display("bags checked %0d, beats %0d", bags_checked, beats_sent);
     if (errors != 0) fail($sformatf("%0d element mismatches", errors));
     $display("PASS tb_mrb_pool");
