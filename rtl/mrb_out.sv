@@ -38,6 +38,7 @@ module mrb_out
   localparam int unsigned Entries = NumPorts * MaxSlotsPerPipe;
   localparam int unsigned EntryWidth = $clog2(Entries);
   localparam int unsigned QueueCountWidth = $clog2(Entries + 1);
+  localparam int unsigned OrderDepth = 6;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [SeqWidth:0] rows_t;
@@ -105,19 +106,13 @@ module mrb_out
   logic         [ Queues-1:0] list_pop;
 
   // reciprocal for MEAN
+  logic         [Entries-1:0] entry_asked_q;
   logic         [Entries-1:0] recip_want;
-  logic                       recip_pick_valid;
-  entry_t                     recip_pick;
-  logic                       recip_busy_q;
-  entry_t                     recip_entry_q;
   logic                       recip_start;
-  logic                       recip_ready;
+  entry_t                     recip_pick;
   logic                       recip_done;
+  entry_t                     recip_entry;
   fp32_t                      recip_value;
-  logic                       memo_valid_q;
-  rows_t                      memo_rows_q;
-  fp32_t                      memo_value_q;
-  logic                       memo_hit;
 
   assign bag_entry = {bag.pipe, bag.slot};
 
@@ -143,9 +138,7 @@ module mrb_out
     for (int pipe = 0; pipe < NumPorts; pipe++) begin
       if (done_valid[pipe]) entry_rows_q[{1'(pipe), done[pipe].slot}] <= done[pipe].rows;
     end
-    if (recip_done) entry_scale_q[recip_entry_q] <= recip_value;
-    else if (recip_pick_valid && !recip_busy_q && memo_hit)
-      entry_scale_q[recip_pick] <= memo_value_q;
+    if (recip_done) entry_scale_q[recip_entry] <= recip_value;
     for (int queue = 0; queue < Queues; queue++) begin
       if (job_end_valid && job_end_ready && job_end.queue_id == queue_t'(queue)) begin
         job_end_q[queue] <= job_end;
@@ -160,6 +153,7 @@ module mrb_out
       entry_done_q   <= '0;
       entry_error_q  <= '0;
       entry_scaled_q <= '0;
+      entry_asked_q  <= '0;
       job_end_held_q <= '0;
       job_error_q    <= '0;
       for (int queue = 0; queue < Queues; queue++) begin
@@ -176,8 +170,8 @@ module mrb_out
           entry_error_q[{1'(pipe), done[pipe].slot}] <= done[pipe].error;
         end
       end
-      if (recip_done) entry_scaled_q[recip_entry_q] <= 1'b1;
-      else if (recip_pick_valid && !recip_busy_q && memo_hit) entry_scaled_q[recip_pick] <= 1'b1;
+      if (recip_start) entry_asked_q[recip_pick] <= 1'b1;
+      if (recip_done) entry_scaled_q[recip_entry] <= 1'b1;
       if (job_end_valid && job_end_ready) job_end_held_q[job_end.queue_id] <= 1'b1;
 
       // list update, a push and a pop may meet on one queue
@@ -202,6 +196,7 @@ module mrb_out
         end else begin
           entry_done_q[select_entry]   <= 1'b0;
           entry_scaled_q[select_entry] <= 1'b0;
+          entry_asked_q[select_entry]  <= 1'b0;
           job_sent_q[select_queue]     <= job_sent_q[select_queue] + 1'b1;
           if (select_packet.error) begin
             job_error_q[select_queue] <= 1'b1;
@@ -301,9 +296,11 @@ module mrb_out
   assign order_push = packet_valid && order_ready && (packet.record || drain_ready[packet.pipe]);
   assign packet_pop = order_push;
 
+  // orders wait here for their accumulator beats, deep enough to cover the
+  // drain latency of the pool at one vector a cycle
   mrb_fifo #(
       .T    (packet_t),
-      .Depth(2)
+      .Depth(OrderDepth)
   ) u_order_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -340,55 +337,33 @@ module mrb_out
       .stream_beat_event  (stream_beat_event)
   );
 
-  // reciprocals for MEAN bags, reusing the last one when the count repeats
+  // reciprocals for MEAN bags, one started a cycle into the pipelined divider
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      recip_want[entry] = entry_done_q[entry] && !entry_scaled_q[entry] &&
+      recip_want[entry] = entry_done_q[entry] && !entry_asked_q[entry] &&
           entry_mode_q[entry] == PoolMean;
     end
-    recip_pick_valid = 1'b0;
+    recip_start = 1'b0;
     recip_pick = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (recip_want[entry] && !(recip_busy_q && recip_entry_q == entry_t'(entry))) begin
-        recip_pick_valid = 1'b1;
+      if (recip_want[entry]) begin
+        recip_start = 1'b1;
         recip_pick = entry_t'(entry);
       end
     end
   end
 
-  assign memo_hit = memo_valid_q && memo_rows_q == entry_rows_q[recip_pick];
-  assign recip_start = recip_pick_valid && !recip_busy_q && !memo_hit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recip_busy_q  <= 1'b0;
-      recip_entry_q <= '0;
-      memo_valid_q  <= 1'b0;
-      memo_rows_q   <= '0;
-      memo_value_q  <= '0;
-    end else begin
-      if (recip_start && recip_ready) begin
-        recip_busy_q  <= 1'b1;
-        recip_entry_q <= recip_pick;
-        memo_rows_q   <= entry_rows_q[recip_pick];
-        memo_valid_q  <= 1'b0;
-      end
-      if (recip_done) begin
-        recip_busy_q <= 1'b0;
-        memo_valid_q <= 1'b1;
-        memo_value_q <= recip_value;
-      end
-    end
-  end
-
-  mrb_fp_recip u_recip (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start_valid (recip_start),
-      .count       (entry_rows_q[recip_pick]),
-      .start_ready (recip_ready),
-      .result_valid(recip_done),
-      .result      (recip_value)
+  mrb_fp_recip #(
+      .TagWidth(EntryWidth)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recip_start),
+      .count    (entry_rows_q[recip_pick]),
+      .in_tag   (recip_pick),
+      .out_valid(recip_done),
+      .result   (recip_value),
+      .out_tag  (recip_entry)
   );
 
 `ifndef SYNTHESIS
@@ -410,8 +385,9 @@ module mrb_out
       job_end_valid && !job_end_ready |=> job_end_valid && $stable(
       job_end
   ));
-  mrb_out_recip_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) recip_done |-> recip_busy_q);
+  mrb_out_recip_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recip_done |-> entry_asked_q[recip_entry] && !entry_scaled_q[recip_entry]);
 `endif
 
 endmodule

@@ -6,6 +6,9 @@ module tb_mrb_out;
   localparam int unsigned Queues = 4;
   localparam int unsigned TargetJobs = 400;
   localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned RateJobs = 8;
+  localparam int unsigned RateBags = 250;
+  localparam real RateTarget = 0.95;
 
   // one bag held by the testbench pool model
   class bag_item;
@@ -93,7 +96,7 @@ module tb_mrb_out;
 
   bag_item slots[NumPorts][MaxSlotsPerPipe];
   bag_item waiting[$];
-  bag_item draining[NumPorts];
+  bag_item draining[NumPorts][$];
   int drain_beat[NumPorts];
   beat_t expected[Queues][$];
   job_done_t expected_done[Queues][$];
@@ -108,6 +111,14 @@ module tb_mrb_out;
   bit generate_on;
   bit force_bag;
   int tready_percent;
+
+  // full-rate phase
+  bit rate_mode;
+  bit rate_single_row;
+  int rate_jobs;
+  int rate_vectors;
+  longint unsigned rate_first;
+  longint unsigned rate_last;
 
   // per queue job generator
   int job_left[Queues];
@@ -231,7 +242,10 @@ module tb_mrb_out;
   function automatic void clear_state();
     foreach (slots[p, s]) slots[p][s] = null;
     waiting.delete();
-    foreach (draining[p]) draining[p] = null;
+    foreach (draining[p]) begin
+      draining[p].delete();
+      drain_beat[p] = 0;
+    end
     foreach (expected[q]) begin
       expected[q].delete();
       expected_done[q].delete();
@@ -297,7 +311,14 @@ module tb_mrb_out;
             end
           end
         end
-        if (want.last && want.user.kind == KindVector) vectors++;
+        if (want.last && want.user.kind == KindVector) begin
+          vectors++;
+          if (rate_mode) begin
+            if (rate_vectors == 0) rate_first = cycle;
+            rate_last = cycle;
+            rate_vectors++;
+          end
+        end
         beats_seen++;
         last_progress = cycle;
       end
@@ -329,40 +350,54 @@ module tb_mrb_out;
       // pool model: done pulses, drains and accumulator beats
       for (int p = 0; p < NumPorts; p++) begin
         if (drain_valid[p] && drain_ready[p]) begin
-          draining[p] = slots[p][drain_slot[p]];
-          if (draining[p] == null || !draining[p].done_sent) fail("drain of a bag not done");
-          drain_beat[p] = 0;
+          bag_item item;
+          item = slots[p][drain_slot[p]];
+          if (item == null || !item.done_sent) fail("drain of a bag not done");
+          draining[p].push_back(item);
         end
         if (acc_valid[p] && acc_ready[p]) begin
           drain_beat[p]++;
           acc_valid[p] <= 1'b0;
-          if (acc[p].last) draining[p] = null;
+          if (acc[p].last) begin
+            void'(draining[p].pop_front());
+            drain_beat[p] = 0;
+          end
         end
-        if (draining[p] != null && (!acc_valid[p] || acc_ready[p]) && $urandom % 4 != 0 &&
-            drain_beat[p] < (draining[p].dim + 15) / 16) begin
+        if (draining[p].size() != 0 && (!acc_valid[p] || acc_ready[p]) &&
+            (rate_mode || $urandom % 4 != 0) && drain_beat[p] < (draining[p][0].dim + 15) / 16) begin
           acc_beat_t beat;
           for (int lane = 0; lane < 16; lane++) begin
             int e;
             e = 16 * drain_beat[p] + lane;
-            beat.data[32*lane+:32] = e < draining[p].dim ? draining[p].value[e] : '0;
+            beat.data[32*lane+:32] = e < draining[p][0].dim ? draining[p][0].value[e] : '0;
           end
-          beat.last = drain_beat[p] == (draining[p].dim + 15) / 16 - 1;
+          beat.last = drain_beat[p] == (draining[p][0].dim + 15) / 16 - 1;
           acc_valid[p] <= 1'b1;
           acc[p] <= beat;
         end
-        drain_ready[p] <= draining[p] == null && $urandom % 3 != 0;
+        drain_ready[p] <= rate_mode ? draining[p].size() < 4 :
+            draining[p].size() == 0 && $urandom % 3 != 0;
       end
-      foreach (waiting[i]) begin
-        bag_item item;
-        item = waiting[i];
-        if (cycle >= item.done_at && !done_valid[item.pipe]) begin
-          done_valid[item.pipe] <= 1'b1;
-          done[item.pipe].slot  <= item.slot;
-          done[item.pipe].rows  <= 17'(item.rows);
-          done[item.pipe].error <= item.error;
-          item.done_sent = 1'b1;
-          waiting.delete(i);
-          break;
+      begin
+        bit done_now[NumPorts];
+        int index;
+        foreach (done_now[p]) done_now[p] = 1'b0;
+        index = 0;
+        while (index < waiting.size()) begin
+          bag_item item;
+          item = waiting[index];
+          if (cycle >= item.done_at && !done_now[item.pipe] && (rate_mode || done_now[!item.pipe] == 0))
+          begin
+            done_now[item.pipe] = 1'b1;
+            done_valid[item.pipe] <= 1'b1;
+            done[item.pipe].slot  <= item.slot;
+            done[item.pipe].rows  <= 17'(item.rows);
+            done[item.pipe].error <= item.error;
+            item.done_sent = 1'b1;
+            waiting.delete(index);
+          end else begin
+            index++;
+          end
         end
       end
 
@@ -377,10 +412,24 @@ module tb_mrb_out;
       end
 
       // dispatch one bag a cycle
-      if (generate_on && ($urandom % 3 == 0 || force_bag)) begin
+      if (generate_on && ($urandom % 3 == 0 || force_bag || rate_mode)) begin
         queue_t queue_id;
-        queue_id = queue_t'($urandom % Queues);
-        if (!job_open[queue_id] && jobs_started < TargetJobs && ends_pending == 0) begin
+        queue_id = rate_mode ? '0 : queue_t'($urandom % Queues);
+        if (!job_open[queue_id] && rate_mode && rate_jobs < RateJobs && ends_pending == 0) begin
+          job_open[queue_id] = 1'b1;
+          job_left[queue_id] = RateBags;
+          job_bags[queue_id] = 0;
+          job_error[queue_id] = 1'b0;
+          job_first_bad[queue_id] = NoBadBag;
+          job_mode[queue_id] = PoolMean;
+          job_fmt[queue_id] = OutFp32;
+          job_dim[queue_id] = 8;
+          job_tag[queue_id] = $urandom;
+          job_fetch_error[queue_id] = ErrNone;
+          job_fetch_bad[queue_id] = NoBadBag;
+          rate_jobs++;
+        end else if (!job_open[queue_id] && !rate_mode && jobs_started < TargetJobs &&
+                     ends_pending == 0) begin
           job_open[queue_id] = 1'b1;
           job_left[queue_id] = $urandom % 4 == 0 ? 0 : random_range(1, 8);
           job_bags[queue_id] = 0;
@@ -416,6 +465,10 @@ module tb_mrb_out;
           pipe = 1'($urandom);
           free.delete();
           for (int s = 0; s < MaxSlotsPerPipe; s++) if (slots[pipe][s] == null) free.push_back(s);
+          if (free.size() == 0 && rate_mode) begin
+            pipe = !pipe;
+            for (int s = 0; s < MaxSlotsPerPipe; s++) if (slots[pipe][s] == null) free.push_back(s);
+          end
           if (free.size() != 0) begin
             bag_item item;
             item = new();
@@ -430,6 +483,11 @@ module tb_mrb_out;
             item.error = $urandom % 20 == 0;
             item.count_idx = count_idx_t'($urandom);
             item.done_at = cycle + 2 + $urandom % 60;
+            if (rate_mode) begin
+              item.rows = rate_single_row ? 1 : random_range(1, 65535);
+              item.error = 1'b0;
+              item.done_at = cycle + 2;
+            end
             for (int e = 0; e < MaxDim; e++) item.value[e] = random_value();
             slots[pipe][item.slot] = item;
             waiting.push_back(item);
@@ -476,6 +534,9 @@ module tb_mrb_out;
     last_progress = 0;
     generate_on = 1'b0;
     tready_percent = 70;
+    rate_mode = 1'b0;
+    rate_jobs = 0;
+    rate_vectors = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     generate_on = 1'b1;
@@ -496,6 +557,29 @@ module tb_mrb_out;
     end
     generate_on = 1'b0;
     repeat (50) @(posedge clk);
+    if (events_seen != beats_seen) fail("stream beat events");
+
+    // MEAN of dimension 8 at one vector a cycle, one row per bag, then distinct row counts
+    tready_percent = 100;
+    for (int phase = 0; phase < 2; phase++) begin
+      real   rate;
+      string rows_label;
+      rate_single_row = phase == 0;
+      rows_label = rate_single_row ? "one row per bag" : "distinct row counts";
+      rate_jobs = 0;
+      rate_vectors = 0;
+      rate_mode = 1'b1;
+      generate_on = 1'b1;
+      while (rate_jobs < RateJobs || pending() != 0) @(posedge clk);
+      generate_on = 1'b0;
+      repeat (50) @(posedge clk);
+      rate_mode = 1'b0;
+      rate = real'(rate_vectors - 1) / real'(rate_last - rate_first);
+      $display("MEAN dim 8, %0s: %0d vectors, %.3f vectors per cycle", rows_label, rate_vectors,
+               rate);
+      if (rate_vectors != RateJobs * RateBags) fail("full-rate phase lost vectors");
+      if (rate < RateTarget) fail($sformatf("MEAN output rate %.3f below %.2f", rate, RateTarget));
+    end
     if (events_seen != beats_seen) fail("stream beat events");
     $display("jobs %0d, vectors %0d, beats %0d", jobs_done, vectors, beats_seen);
     $display("PASS tb_mrb_out");
