@@ -25,6 +25,8 @@ uint32_t mrb_ref_add(uint32_t a, uint32_t b) { return to_bits(to_float(a) + to_f
 
 uint32_t mrb_ref_mul(uint32_t a, uint32_t b) { return to_bits(to_float(a) * to_float(b)); }
 
+uint32_t mrb_ref_div(uint32_t a, uint32_t b) { return to_bits(to_float(a) / to_float(b)); }
+
 uint32_t mrb_ref_max(uint32_t a, uint32_t b) {
   float x = to_float(a);
   float y = to_float(b);
@@ -81,6 +83,72 @@ uint32_t mrb_ref_dequant(int32_t q, uint32_t scale, uint32_t bias) {
   memcpy(&scale_value, &scale_half, sizeof scale_value);
   memcpy(&bias_value, &bias_half, sizeof bias_value);
   return to_bits((float)q * (float)scale_value + (float)bias_value);
+}
+
+uint32_t mrb_ref_sqrt(uint32_t a) { return to_bits(sqrtf(to_float(a))); }
+
+/* random number of element i of a row for BF16 stochastic rounding */
+uint32_t mrb_ref_optim_random(uint32_t seed, uint32_t row, uint32_t i) {
+  uint32_t h = seed ^ (row * 0x9e3779b9u) ^ (i * 0x85ebca6bu);
+  if (h == 0) h = 1;
+  for (int step = 0; step < 16; step++) h = (h >> 1) ^ ((h & 1u) ? 0x80200003u : 0u);
+  return h & 0xffffu;
+}
+
+uint32_t mrb_ref_round_bf16_stochastic(uint32_t x, uint32_t r) {
+  if (isnan(to_float(x))) return 0x7fc0u;
+  return ((x >> 31) << 15) | ((((x & 0x7fffffffu) + r) >> 16) & 0x7fffu);
+}
+
+/* one optimizer row update: the row's data bytes and the state word in, new ones out */
+void mrb_ref_optim_row(int adagrad, int fmt, int dim, uint32_t lr, uint32_t eps, uint32_t seed,
+                       uint32_t row, uint32_t state, const uint32_t *grad,
+                       const uint8_t *row_in, uint8_t *row_out, uint32_t *state_out) {
+  uint32_t f = lr;
+  *state_out = state;
+  if (adagrad) {
+    uint32_t sum = 0;
+    int blocks = (dim + 15) / 16;
+    for (int k = 0; k < blocks; k++) {
+      uint32_t level[16];
+      for (int j = 0; j < 16; j++) {
+        int i = 16 * k + j;
+        level[j] = i < dim ? mrb_ref_mul(grad[i], grad[i]) : 0u;
+      }
+      for (int width = 8; width >= 1; width /= 2) {
+        for (int j = 0; j < width; j++) level[j] = mrb_ref_add(level[2 * j], level[2 * j + 1]);
+      }
+      sum = k == 0 ? level[0] : mrb_ref_add(sum, level[0]);
+    }
+    uint32_t recip = to_bits(1.0f / (float)dim);
+    uint32_t mean = mrb_ref_mul(sum, recip);
+    uint32_t next = mrb_ref_add(state, mean);
+    uint32_t root = mrb_ref_sqrt(next);
+    uint32_t denom = mrb_ref_add(root, eps);
+    f = mrb_ref_div(lr, denom);
+    *state_out = next;
+  }
+  for (int i = 0; i < dim; i++) {
+    uint32_t w;
+    uint32_t u = mrb_ref_mul(f, grad[i]);
+    uint32_t result;
+    if (fmt == 0) {
+      memcpy(&w, row_in + 4 * i, 4);
+    } else {
+      uint16_t half;
+      memcpy(&half, row_in + 2 * i, 2);
+      w = fmt == 1 ? (uint32_t)half << 16 : mrb_ref_fp16_to_fp32(half);
+    }
+    result = to_bits(to_float(w) - to_float(u));
+    if (fmt == 0) {
+      memcpy(row_out + 4 * i, &result, 4);
+    } else {
+      uint16_t half = fmt == 1 ? (uint16_t)mrb_ref_round_bf16_stochastic(
+                                     result, mrb_ref_optim_random(seed, row, (uint32_t)i))
+                               : (uint16_t)mrb_ref_fp32_to_fp16(result);
+      memcpy(row_out + 2 * i, &half, 2);
+    }
+  }
 }
 
 #ifdef __cplusplus

@@ -1,0 +1,791 @@
+module mrb_optim
+  import mrb_pkg::*;
+  import mrb_optim_pkg::*;
+#(
+    parameter mrb_cfg_t Cfg = MrbTrainCfg
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          bag_valid,
+    input  bag_ctx_t                      bag,
+    input  logic                          grad_valid,
+    input  grad_vec_t                     grad,
+    output logic                          grad_ready,
+    input  logic                          grad_beat_valid,
+    input  acc_beat_t                     grad_beat,
+    output logic                          grad_beat_ready,
+    output logic                          lock_valid,
+    output opt_lock_cmd_t                 lock,
+    input  logic                          lock_ready,
+    input  logic                          lock_ack_valid,
+    input  opt_lock_ack_t                 lock_ack,
+    output logic          [NumPorts-1:0]  read_valid,
+    output opt_read_t     [NumPorts-1:0]  read,
+    input  logic          [NumPorts-1:0]  read_ready,
+    input  logic          [NumPorts-1:0]  beat_valid,
+    input  opt_beat_t     [NumPorts-1:0]  beat,
+    output logic          [NumPorts-1:0]  row_run_valid,
+    output write_run_t    [NumPorts-1:0]  row_run,
+    input  logic          [NumPorts-1:0]  row_run_ready,
+    output logic          [NumPorts-1:0]  row_beat_valid,
+    output write_beat_t   [NumPorts-1:0]  row_beat,
+    input  logic          [NumPorts-1:0]  row_beat_ready,
+    input  logic          [NumPorts-1:0]  row_done_valid,
+    input  write_done_t   [NumPorts-1:0]  row_done,
+    output logic          [NumPorts-1:0]  state_run_valid,
+    output write_run_t    [NumPorts-1:0]  state_run,
+    input  logic          [NumPorts-1:0]  state_run_ready,
+    output logic          [NumPorts-1:0]  state_beat_valid,
+    output write_beat_t   [NumPorts-1:0]  state_beat,
+    input  logic          [NumPorts-1:0]  state_beat_ready,
+    input  logic          [NumPorts-1:0]  state_done_valid,
+    input  write_done_t   [NumPorts-1:0]  state_done,
+    output logic                          grad_done_valid,
+    output grad_done_t                    grad_done,
+    output logic                          count_release_valid,
+    output count_idx_t                    count_release_idx
+);
+
+  localparam int unsigned NumTickets = Cfg.optim_rows;
+  localparam int unsigned TicketWidth = $clog2(NumTickets);
+  localparam int unsigned NumSlotCtx = NumPorts * MaxSlotsPerPipe;
+  localparam int unsigned GradRingBeats = Cfg.optim_beats / 2;
+  localparam int unsigned GradPtrWidth = $clog2(GradRingBeats);
+  localparam int unsigned RowRingBeats = Cfg.optim_beats / 4;
+  localparam int unsigned RowPtrWidth = $clog2(RowRingBeats);
+  localparam int unsigned OutCountWidth = $clog2(2 * MaxRowBeats + 1);
+  localparam int unsigned LockQueueDepth = 4;
+  localparam int unsigned SkipQueueDepth = 4;
+
+  typedef logic [TicketWidth:0] ticket_count_t;
+  typedef logic [NumTickets-1:0] ticket_mask_t;
+  typedef logic [GradPtrWidth-1:0] grad_ptr_t;
+  typedef logic [GradPtrWidth:0] grad_count_t;
+  typedef logic [RowPtrWidth-1:0] row_ptr_t;
+  typedef logic [RowPtrWidth:0] row_count_t;
+
+  typedef struct packed {
+    fp32_t rate;
+    fp32_t epsilon;
+  } rates_t;
+
+  typedef struct packed {
+    table_t table_id;
+    row_t   row;
+  } key_t;
+
+  typedef struct packed {
+    queue_t     queue_id;
+    job_id_t    job;
+    bag_idx_t   bag;
+    count_idx_t count_idx;
+  } report_t;
+
+  typedef struct packed {
+    report_t report;
+    logic    error;
+  } skip_t;
+
+  typedef struct packed {
+    opt_ticket_t ticket;
+    key_t        key;
+  } lock_req_t;
+
+  typedef enum logic [1:0] {
+    IntakeIdle,
+    IntakeDecide,
+    IntakeBeats,
+    IntakeDrain
+  } intake_state_e;
+
+  function automatic opt_ticket_t first_ticket(input ticket_mask_t mask);
+    opt_ticket_t index;
+    index = '0;
+    for (int t = NumTickets - 1; t >= 0; t--) begin
+      if (mask[t]) index = opt_ticket_t'(t);
+    end
+    return index;
+  endfunction
+
+  // gradient context of every slot, written at dispatch
+  optim_ctx_t slot_ctx;
+  logic slot_read;
+
+  mrb_ram_1r1w #(
+      .Width($bits(optim_ctx_t)),
+      .Depth(NumSlotCtx)
+  ) u_slot_ctx (
+      .clk         (clk),
+      .read_enable (slot_read),
+      .read_addr   ({grad.pipe, grad.slot}),
+      .rdata       (slot_ctx),
+      .write_enable(bag_valid && bag.grad),
+      .write_addr  ({bag.pipe, bag.slot}),
+      .wdata       (ctx_of_bag(bag))
+  );
+
+  // tickets are taken in order and retired in order; their ring space is
+  // freed earlier, in the same order, once the engine has read it
+  ticket_count_t alloc_q;
+  ticket_count_t retire_q;
+  ticket_count_t free_q;
+  opt_ticket_t alloc_ticket;
+  opt_ticket_t retire_ticket;
+  opt_ticket_t free_ticket;
+  logic retire;
+  logic free_space;
+  grad_ptr_t grad_alloc_q;
+  grad_count_t grad_used_q;
+  row_ptr_t [NumPorts-1:0] row_alloc_q;
+  row_count_t [NumPorts-1:0] row_used_q;
+  beat_count_t grad_size_q[NumTickets];
+  beat_count_t row_size_q[NumTickets];
+
+  ticket_mask_t busy_q;
+  ticket_mask_t pipe_q;
+  ticket_mask_t adagrad_q;
+  ticket_mask_t locked_q;
+  ticket_mask_t row_in_q;
+  ticket_mask_t state_in_q;
+  ticket_mask_t grad_in_q;
+  ticket_mask_t mean_in_q;
+  ticket_mask_t read_error_q;
+  ticket_mask_t picked_q;
+  ticket_mask_t row_written_q;
+  ticket_mask_t state_written_q;
+  ticket_mask_t write_error_q;
+  ticket_mask_t release_sent_q;
+  ticket_mask_t finished_q;
+  ticket_mask_t consumed_q;
+  fp32_t state_word_q[NumTickets];
+  fp32_t mean_q[NumTickets];
+
+  assign alloc_ticket = opt_ticket_t'(alloc_q);
+  assign retire_ticket = opt_ticket_t'(retire_q);
+  assign free_ticket = opt_ticket_t'(free_q);
+
+  // intake of gradient vectors
+  intake_state_e intake_state_q;
+  opt_ticket_t intake_ticket_q;
+  logic intake_adagrad_q;
+  dim_t intake_dim_q;
+  grad_ptr_t intake_base_q;
+  group_idx_t intake_group_q;
+  skip_t intake_skip_q;
+  logic intake_skip;
+  beat_count_t need_grad;
+  beat_count_t need_row;
+  logic room;
+  logic intake_alloc;
+  logic lane_free;
+  logic lock_queue_room;
+  logic skip_queue_room;
+  logic grad_beat_take;
+  lane_mask_t beat_lanes;
+  logic [9:0] beat_left;
+
+  assign intake_skip = slot_ctx.skip || grad.error;
+  assign need_grad = beat_count_t'(groups_of(slot_ctx.dim));
+  assign need_row = row_data_beats(slot_ctx.fmt, slot_ctx.dim);
+  assign room = ticket_count_t'(alloc_q - retire_q) < ticket_count_t'(NumTickets) &&
+      grad_used_q + grad_count_t'(need_grad) <= grad_count_t'(GradRingBeats) &&
+      row_used_q[grad.pipe] + row_count_t'(need_row) <= row_count_t'(RowRingBeats) &&
+      (lane_free || slot_ctx.optimizer != OptAdagrad) && lock_queue_room;
+  assign slot_read = intake_state_q == IntakeIdle && grad_valid;
+  assign grad_ready = intake_state_q == IntakeDecide && (intake_skip ? skip_queue_room : room);
+  assign intake_alloc = grad_ready && grad_valid && !intake_skip;
+  assign grad_beat_ready = intake_state_q == IntakeBeats || intake_state_q == IntakeDrain;
+  assign grad_beat_take = grad_beat_valid && grad_beat_ready;
+  assign beat_left = intake_dim_q - {intake_group_q, 4'h0};
+  assign beat_lanes = beat_left >= 10'd16 ? '1 : lane_mask_t'(16'h00ff);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_state_q   <= IntakeIdle;
+      intake_ticket_q  <= '0;
+      intake_adagrad_q <= 1'b0;
+      intake_dim_q     <= '0;
+      intake_base_q    <= '0;
+      intake_group_q   <= '0;
+      intake_skip_q    <= '0;
+    end else begin
+      case (intake_state_q)
+        IntakeIdle: begin
+          if (grad_valid) intake_state_q <= IntakeDecide;
+        end
+        IntakeDecide: begin
+          if (grad_ready) begin
+            intake_state_q   <= intake_skip ? IntakeDrain : IntakeBeats;
+            intake_ticket_q  <= alloc_ticket;
+            intake_adagrad_q <= slot_ctx.optimizer == OptAdagrad;
+            intake_dim_q     <= slot_ctx.dim;
+            intake_base_q    <= grad_alloc_q;
+            intake_group_q   <= '0;
+            intake_skip_q    <= '{
+                report: '{
+                    queue_id: slot_ctx.queue_id,
+                    job: slot_ctx.job,
+                    bag: slot_ctx.bag,
+                    count_idx: slot_ctx.count_idx
+                },
+                error: grad.error
+            };
+          end
+        end
+        default: begin
+          if (grad_beat_take) begin
+            intake_group_q <= intake_group_q + 1'b1;
+            if (grad_beat.last) intake_state_q <= IntakeIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // gradient buffer
+  logic grad_read_enable;
+  grad_ptr_t grad_read_addr;
+  data_t grad_rdata;
+
+  mrb_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(GradRingBeats)
+  ) u_grads (
+      .clk         (clk),
+      .read_enable (grad_read_enable),
+      .read_addr   (grad_read_addr),
+      .rdata       (grad_rdata),
+      .write_enable(grad_beat_take && intake_state_q == IntakeBeats),
+      .write_addr  (intake_base_q + grad_ptr_t'(intake_group_q)),
+      .wdata       (grad_beat.data)
+  );
+
+  // per-ticket context, one copy per reader
+  rates_t rates_rdata;
+  key_t key_rdata;
+  report_t report_rdata;
+  logic pick_fire;
+  opt_ticket_t pick_ticket;
+  logic release_pick;
+  opt_ticket_t release_ticket;
+  logic report_read;
+  opt_ticket_t report_ticket;
+
+  mrb_ram_1r1w #(
+      .Width($bits(rates_t)),
+      .Depth(NumTickets)
+  ) u_rates (
+      .clk         (clk),
+      .read_enable (pick_fire),
+      .read_addr   (pick_ticket),
+      .rdata       (rates_rdata),
+      .write_enable(intake_alloc),
+      .write_addr  (alloc_ticket),
+      .wdata       ({slot_ctx.learning_rate, slot_ctx.epsilon})
+  );
+
+  mrb_ram_1r1w #(
+      .Width($bits(key_t)),
+      .Depth(NumTickets)
+  ) u_keys (
+      .clk         (clk),
+      .read_enable (release_pick),
+      .read_addr   (release_ticket),
+      .rdata       (key_rdata),
+      .write_enable(intake_alloc),
+      .write_addr  (alloc_ticket),
+      .wdata       ({slot_ctx.table_id, slot_ctx.row})
+  );
+
+  mrb_ram_1r1w #(
+      .Width($bits(report_t)),
+      .Depth(NumTickets)
+  ) u_reports (
+      .clk         (clk),
+      .read_enable (report_read),
+      .read_addr   (report_ticket),
+      .rdata       (report_rdata),
+      .write_enable(intake_alloc),
+      .write_addr  (alloc_ticket),
+      .wdata       ({slot_ctx.queue_id, slot_ctx.job, slot_ctx.bag, slot_ctx.count_idx})
+  );
+
+  // sum of squares and the update factor
+  logic mean_valid;
+  opt_ticket_t mean_ticket;
+  fp32_t mean;
+  logic step_valid_q;
+  opt_ticket_t step_ticket_q;
+  logic step_adagrad_q;
+  fp32_t step_state_q;
+  fp32_t step_mean_q;
+  logic factor_valid;
+  opt_ticket_t factor_ticket;
+  fp32_t factor;
+  fp32_t new_state;
+
+  mrb_optim_scale u_scale (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (grad_beat_take && intake_state_q == IntakeBeats && intake_adagrad_q),
+      .beat_ticket  (intake_ticket_q),
+      .beat_data    (grad_beat.data),
+      .beat_lanes   (beat_lanes),
+      .beat_first   (intake_group_q == '0),
+      .beat_dim     (intake_dim_q),
+      .lane_free    (lane_free),
+      .mean_valid   (mean_valid),
+      .mean_ticket  (mean_ticket),
+      .mean         (mean),
+      .step_valid   (step_valid_q),
+      .step_ticket  (step_ticket_q),
+      .step_adagrad (step_adagrad_q),
+      .step_state   (step_state_q),
+      .step_mean    (step_mean_q),
+      .step_rate    (rates_rdata.rate),
+      .step_epsilon (rates_rdata.epsilon),
+      .factor_valid (factor_valid),
+      .factor_ticket(factor_ticket),
+      .factor       (factor),
+      .new_state    (new_state)
+  );
+
+  // ports and the elementwise engine
+  logic [NumPorts-1:0] port_alloc;
+  logic [NumPorts-1:0] read_push;
+  logic [NumPorts-1:0] row_in_valid;
+  opt_ticket_t [NumPorts-1:0] row_in_ticket;
+  logic [NumPorts-1:0] row_in_error;
+  logic [NumPorts-1:0] state_in_valid;
+  opt_ticket_t [NumPorts-1:0] state_in_ticket;
+  fp32_t [NumPorts-1:0] state_in_word;
+  logic [NumPorts-1:0] state_in_error;
+  logic [NumPorts-1:0] row_read_enable;
+  row_ptr_t [NumPorts-1:0] row_read_addr;
+  data_t [NumPorts-1:0] row_rdata;
+  logic [NumPorts-1:0][OutCountWidth-1:0] out_room;
+  logic [NumPorts-1:0] out_reserve_valid;
+  beat_count_t out_reserve_beats;
+  logic [NumPorts-1:0] out_push_valid;
+  write_beat_t out_push;
+  logic [NumPorts-1:0] job_push_valid;
+  opt_ticket_t job_ticket;
+  fp32_t job_state;
+  logic consumed_valid;
+  opt_ticket_t consumed_ticket;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    assign port_alloc[p] = intake_alloc && grad.pipe == 1'(p);
+    assign read_push[p] = lock_ack_valid && lock_ack.op == LockOpLock &&
+        pipe_q[lock_ack.ticket] == 1'(p);
+
+    mrb_optim_port #(
+        .Cfg(Cfg)
+    ) u_port (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .alloc_valid      (port_alloc[p]),
+        .alloc_ticket     (alloc_ticket),
+        .alloc_row_addr   (slot_ctx.row_addr),
+        .alloc_state_addr (slot_ctx.state_addr),
+        .alloc_row_base   (row_alloc_q[p]),
+        .alloc_row_beats  (need_row),
+        .alloc_adagrad    (slot_ctx.optimizer == OptAdagrad),
+        .read_push        (read_push[p]),
+        .read_ticket      (lock_ack.ticket),
+        .read_valid       (read_valid[p]),
+        .read             (read[p]),
+        .read_ready       (read_ready[p]),
+        .beat_valid       (beat_valid[p]),
+        .beat             (beat[p]),
+        .row_in_valid     (row_in_valid[p]),
+        .row_in_ticket    (row_in_ticket[p]),
+        .row_in_error     (row_in_error[p]),
+        .state_in_valid   (state_in_valid[p]),
+        .state_in_ticket  (state_in_ticket[p]),
+        .state_in_word    (state_in_word[p]),
+        .state_in_error   (state_in_error[p]),
+        .row_read_enable  (row_read_enable[p]),
+        .row_read_addr    (row_read_addr[p]),
+        .row_rdata        (row_rdata[p]),
+        .out_room         (out_room[p]),
+        .out_reserve_valid(out_reserve_valid[p]),
+        .out_reserve_beats(out_reserve_beats),
+        .out_push_valid   (out_push_valid[p]),
+        .out_push         (out_push),
+        .job_push_valid   (job_push_valid[p]),
+        .job_ticket       (job_ticket),
+        .job_state        (job_state),
+        .row_run_valid    (row_run_valid[p]),
+        .row_run          (row_run[p]),
+        .row_run_ready    (row_run_ready[p]),
+        .row_beat_valid   (row_beat_valid[p]),
+        .row_beat         (row_beat[p]),
+        .row_beat_ready   (row_beat_ready[p]),
+        .state_run_valid  (state_run_valid[p]),
+        .state_run        (state_run[p]),
+        .state_run_ready  (state_run_ready[p]),
+        .state_beat_valid (state_beat_valid[p]),
+        .state_beat       (state_beat[p]),
+        .state_beat_ready (state_beat_ready[p])
+    );
+  end
+
+  mrb_optim_engine #(
+      .Cfg(Cfg)
+  ) u_engine (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (intake_alloc),
+      .alloc_ticket     (alloc_ticket),
+      .alloc_pipe       (grad.pipe),
+      .alloc_fmt        (slot_ctx.fmt),
+      .alloc_dim        (slot_ctx.dim),
+      .alloc_grad_base  (grad_alloc_q),
+      .alloc_row_base   (row_alloc_q[grad.pipe]),
+      .alloc_seed       (slot_ctx.seed),
+      .alloc_row        (slot_ctx.row),
+      .factor_valid     (factor_valid),
+      .factor_ticket    (factor_ticket),
+      .factor           (factor),
+      .new_state        (new_state),
+      .grad_read_enable (grad_read_enable),
+      .grad_read_addr   (grad_read_addr),
+      .grad_rdata       (grad_rdata),
+      .row_read_enable  (row_read_enable),
+      .row_read_addr    (row_read_addr),
+      .row_rdata        (row_rdata),
+      .out_room         (out_room),
+      .out_reserve_valid(out_reserve_valid),
+      .out_reserve_beats(out_reserve_beats),
+      .out_push_valid   (out_push_valid),
+      .out_push         (out_push),
+      .job_push_valid   (job_push_valid),
+      .job_ticket       (job_ticket),
+      .job_state        (job_state),
+      .consumed_valid   (consumed_valid),
+      .consumed_ticket  (consumed_ticket)
+  );
+
+  // a row is computed once it is locked and its row, state and gradient are in
+  ticket_mask_t compute_ready;
+  ticket_mask_t release_ready;
+
+  assign compute_ready = busy_q & locked_q & row_in_q & state_in_q & grad_in_q & mean_in_q &
+      ~picked_q;
+  assign pick_fire = compute_ready != '0;
+  assign pick_ticket = first_ticket(compute_ready);
+
+  // locks in ticket order, releases once both writes are done
+  lock_req_t lock_head;
+  logic lock_head_valid;
+  logic lock_pop;
+  logic [$clog2(LockQueueDepth+1)-1:0] lock_count;
+  logic release_stage_q;
+  opt_ticket_t release_stage_ticket_q;
+  logic lock_load;
+  lock_req_t lock_in;
+
+  assign lock_in = '{ticket: alloc_ticket, key: '{table_id: slot_ctx.table_id, row: slot_ctx.row}};
+  assign lock_queue_room = lock_count < ($bits(lock_count))'(LockQueueDepth);
+
+  mrb_fifo #(
+      .T    (lock_req_t),
+      .Depth(LockQueueDepth)
+  ) u_lock_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (lock_in),
+      .push_valid(intake_alloc),
+      .push_ready(),
+      .pop_data  (lock_head),
+      .pop_valid (lock_head_valid),
+      .pop_ready (lock_pop),
+      .count     (lock_count)
+  );
+
+  assign release_ready = busy_q & row_written_q & state_written_q & ~release_sent_q;
+  assign release_pick = !release_stage_q && release_ready != '0;
+  assign release_ticket = first_ticket(release_ready);
+  assign lock_load = !lock_valid || lock_ready;
+  assign lock_pop = lock_load && !release_stage_q && lock_head_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_valid             <= 1'b0;
+      lock                   <= '0;
+      release_stage_q        <= 1'b0;
+      release_stage_ticket_q <= '0;
+    end else begin
+      if (release_pick) begin
+        release_stage_q        <= 1'b1;
+        release_stage_ticket_q <= release_ticket;
+      end
+      if (lock_load) begin
+        lock_valid <= release_stage_q || lock_head_valid;
+        if (release_stage_q) begin
+          release_stage_q <= 1'b0;
+          lock <= '{
+              op: LockOpRelease,
+              table_id: key_rdata.table_id,
+              row: key_rdata.row,
+              ticket: release_stage_ticket_q
+          };
+        end else begin
+          lock <= '{
+              op: LockOpLock,
+              table_id: lock_head.key.table_id,
+              row: lock_head.key.row,
+              ticket: lock_head.ticket
+          };
+        end
+      end
+    end
+  end
+
+  // completions: rows after their release, skipped bags after their beats
+  opt_ticket_t done_head;
+  logic done_valid;
+  skip_t skip_head;
+  logic skip_valid;
+  logic skip_pop;
+  logic [$clog2(SkipQueueDepth+1)-1:0] skip_count;
+  logic report_stage_q;
+  logic report_skip_q;
+  skip_t report_skip_data_q;
+  opt_ticket_t report_ticket_q;
+
+  mrb_fifo #(
+      .T    (opt_ticket_t),
+      .Depth(NumTickets)
+  ) u_done_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (lock_ack.ticket),
+      .push_valid(lock_ack_valid && lock_ack.op == LockOpRelease),
+      .push_ready(),
+      .pop_data  (done_head),
+      .pop_valid (done_valid),
+      .pop_ready (report_read),
+      .count     ()
+  );
+
+  mrb_fifo #(
+      .T    (skip_t),
+      .Depth(SkipQueueDepth)
+  ) u_skip_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (intake_skip_q),
+      .push_valid(grad_beat_take && intake_state_q == IntakeDrain && grad_beat.last),
+      .push_ready(),
+      .pop_data  (skip_head),
+      .pop_valid (skip_valid),
+      .pop_ready (skip_pop),
+      .count     (skip_count)
+  );
+
+  assign skip_queue_room = skip_count < ($bits(skip_count))'(SkipQueueDepth);
+  assign report_read = done_valid;
+  assign report_ticket = done_head;
+  assign skip_pop = !done_valid && skip_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_stage_q      <= 1'b0;
+      report_skip_q       <= 1'b0;
+      report_skip_data_q  <= '0;
+      report_ticket_q     <= '0;
+      grad_done_valid     <= 1'b0;
+      grad_done           <= '0;
+      count_release_valid <= 1'b0;
+      count_release_idx   <= '0;
+    end else begin
+      report_stage_q     <= report_read || skip_pop;
+      report_skip_q      <= skip_pop;
+      report_skip_data_q <= skip_head;
+      report_ticket_q    <= done_head;
+      grad_done_valid    <= report_stage_q;
+      count_release_valid <= report_stage_q;
+      if (report_skip_q) begin
+        grad_done <= '{
+            queue_id: report_skip_data_q.report.queue_id,
+            job: report_skip_data_q.report.job,
+            bag: report_skip_data_q.report.bag,
+            error: report_skip_data_q.error
+        };
+        count_release_idx <= report_skip_data_q.report.count_idx;
+      end else begin
+        grad_done <= '{
+            queue_id: report_rdata.queue_id,
+            job: report_rdata.job,
+            bag: report_rdata.bag,
+            error: read_error_q[report_ticket_q] || write_error_q[report_ticket_q]
+        };
+        count_release_idx <= report_rdata.count_idx;
+      end
+    end
+  end
+
+  assign retire = busy_q[retire_ticket] && finished_q[retire_ticket] && free_q != retire_q;
+  assign free_space = free_q != alloc_q && consumed_q[free_ticket];
+
+  // ticket state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q         <= '0;
+      retire_q        <= '0;
+      free_q          <= '0;
+      consumed_q      <= '0;
+      grad_alloc_q    <= '0;
+      grad_used_q     <= '0;
+      row_alloc_q     <= '0;
+      row_used_q      <= '0;
+      busy_q          <= '0;
+      pipe_q          <= '0;
+      adagrad_q       <= '0;
+      locked_q        <= '0;
+      row_in_q        <= '0;
+      state_in_q      <= '0;
+      grad_in_q       <= '0;
+      mean_in_q       <= '0;
+      read_error_q    <= '0;
+      picked_q        <= '0;
+      row_written_q   <= '0;
+      state_written_q <= '0;
+      write_error_q   <= '0;
+      release_sent_q  <= '0;
+      finished_q      <= '0;
+      step_valid_q    <= 1'b0;
+      step_ticket_q   <= '0;
+      step_adagrad_q  <= 1'b0;
+      step_state_q    <= '0;
+      step_mean_q     <= '0;
+      for (int t = 0; t < NumTickets; t++) begin
+        grad_size_q[t]  <= '0;
+        row_size_q[t]   <= '0;
+        state_word_q[t] <= '0;
+        mean_q[t]       <= '0;
+      end
+    end else begin
+      // allocation
+      if (intake_alloc) begin
+        alloc_q                       <= alloc_q + 1'b1;
+        grad_alloc_q                  <= grad_alloc_q + grad_ptr_t'(need_grad);
+        row_alloc_q[grad.pipe]        <= row_alloc_q[grad.pipe] + row_ptr_t'(need_row);
+        grad_size_q[alloc_ticket]     <= need_grad;
+        row_size_q[alloc_ticket]      <= need_row;
+        busy_q[alloc_ticket]          <= 1'b1;
+        pipe_q[alloc_ticket]          <= grad.pipe;
+        adagrad_q[alloc_ticket]       <= slot_ctx.optimizer == OptAdagrad;
+        locked_q[alloc_ticket]        <= 1'b0;
+        row_in_q[alloc_ticket]        <= 1'b0;
+        state_in_q[alloc_ticket]      <= slot_ctx.optimizer != OptAdagrad;
+        grad_in_q[alloc_ticket]       <= 1'b0;
+        mean_in_q[alloc_ticket]       <= slot_ctx.optimizer != OptAdagrad;
+        read_error_q[alloc_ticket]    <= 1'b0;
+        picked_q[alloc_ticket]        <= 1'b0;
+        row_written_q[alloc_ticket]   <= 1'b0;
+        state_written_q[alloc_ticket] <= 1'b0;
+        write_error_q[alloc_ticket]   <= 1'b0;
+        release_sent_q[alloc_ticket]  <= 1'b0;
+        finished_q[alloc_ticket]      <= 1'b0;
+        consumed_q[alloc_ticket]      <= 1'b0;
+      end
+      grad_used_q <= grad_used_q + (intake_alloc ? grad_count_t'(need_grad) : '0) -
+          (free_space ? grad_count_t'(grad_size_q[free_ticket]) : '0);
+      for (int p = 0; p < NumPorts; p++) begin
+        row_used_q[p] <= row_used_q[p] +
+            (intake_alloc && grad.pipe == 1'(p) ? row_count_t'(need_row) : '0) -
+            (free_space && pipe_q[free_ticket] == 1'(p) ? row_count_t'(row_size_q[free_ticket]) : '0);
+      end
+
+      // progress of each row
+      if (grad_beat_take && intake_state_q == IntakeBeats && grad_beat.last) begin
+        grad_in_q[intake_ticket_q] <= 1'b1;
+      end
+      if (mean_valid) begin
+        mean_in_q[mean_ticket] <= 1'b1;
+        mean_q[mean_ticket]    <= mean;
+      end
+      if (lock_ack_valid && lock_ack.op == LockOpLock) locked_q[lock_ack.ticket] <= 1'b1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (row_in_valid[p]) begin
+          row_in_q[row_in_ticket[p]] <= 1'b1;
+          if (row_in_error[p]) read_error_q[row_in_ticket[p]] <= 1'b1;
+        end
+        if (state_in_valid[p]) begin
+          state_in_q[state_in_ticket[p]]   <= 1'b1;
+          state_word_q[state_in_ticket[p]] <= state_in_word[p];
+          if (state_in_error[p]) read_error_q[state_in_ticket[p]] <= 1'b1;
+        end
+        if (row_done_valid[p]) begin
+          row_written_q[opt_ticket_t'(row_done[p].tag)] <= 1'b1;
+          if (row_done[p].error) write_error_q[opt_ticket_t'(row_done[p].tag)] <= 1'b1;
+        end
+        if (state_done_valid[p]) begin
+          state_written_q[opt_ticket_t'(state_done[p].tag)] <= 1'b1;
+          if (state_done[p].error) write_error_q[opt_ticket_t'(state_done[p].tag)] <= 1'b1;
+        end
+      end
+
+      // compute, or on a read error skip straight to the release
+      step_valid_q <= 1'b0;
+      if (pick_fire) begin
+        picked_q[pick_ticket] <= 1'b1;
+        if (read_error_q[pick_ticket]) begin
+          consumed_q[pick_ticket]      <= 1'b1;
+          row_written_q[pick_ticket]   <= 1'b1;
+          state_written_q[pick_ticket] <= 1'b1;
+        end else begin
+          step_valid_q   <= 1'b1;
+          step_ticket_q  <= pick_ticket;
+          step_adagrad_q <= adagrad_q[pick_ticket];
+          step_state_q   <= state_word_q[pick_ticket];
+          step_mean_q    <= mean_q[pick_ticket];
+          if (!adagrad_q[pick_ticket]) state_written_q[pick_ticket] <= 1'b1;
+        end
+      end
+
+      // release and retirement
+      if (consumed_valid) consumed_q[consumed_ticket] <= 1'b1;
+      if (free_space) free_q <= free_q + 1'b1;
+      if (release_pick) release_sent_q[release_ticket] <= 1'b1;
+      if (report_stage_q && !report_skip_q) finished_q[report_ticket_q] <= 1'b1;
+      if (retire) begin
+        retire_q              <= retire_q + 1'b1;
+        busy_q[retire_ticket] <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NumTickets == 1 << TicketWidth && NumTickets <= MaxOptimRows)
+    else $fatal(1, "mrb_optim: ticket count");
+  end
+
+  mrb_optim_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grad_used_q <= grad_count_t'(GradRingBeats) &&
+      row_used_q[0] <= row_count_t'(RowRingBeats) && row_used_q[1] <= row_count_t'(RowRingBeats));
+  mrb_optim_lock_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_valid && !lock_ready |=> lock_valid && $stable(
+      lock
+  ));
+  mrb_optim_ack_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_ack_valid |-> busy_q[lock_ack.ticket] &&
+      (lock_ack.op == LockOpLock ? !locked_q[lock_ack.ticket] : release_sent_q[lock_ack.ticket]));
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
+    mrb_optim_done_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_done_valid[p] |-> busy_q[opt_ticket_t'(row_done[p].tag)]);
+    mrb_optim_read_beat_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] |-> busy_q[opt_ticket_t'(beat[p].tag)] && locked_q[opt_ticket_t'(beat[p].tag)]);
+  end
+`endif
+
+endmodule
