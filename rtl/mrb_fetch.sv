@@ -2,7 +2,8 @@ module mrb_fetch
   import mrb_pkg::*;
   import mrb_fetch_pkg::*;
 #(
-    parameter mrb_cfg_t Cfg = MrbDefaultCfg
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter bit Train = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,6 +66,9 @@ module mrb_fetch
   logic start_off64;
   logic start_idx64;
   bag_count_t start_num_bags;
+  logic start_grad;
+  addr_t start_rows_addr;
+  addr_t start_state_addr;
   logic [MaxQueues-1:0] stopped;
   logic take_valid;
   queue_t take_queue;
@@ -73,6 +77,9 @@ module mrb_fetch
   bag_idx_t [MaxQueues-1:0] offer_bag;
   addr_t [MaxQueues-1:0] offer_index_addr;
   addr_t [MaxQueues-1:0] offer_weight_addr;
+  row_t [MaxQueues-1:0] offer_row;
+  logic [MaxQueues-1:0] offer_row_bad;
+  addr_t [MaxQueues-1:0] offer_state_addr;
   logic [MaxQueues-1:0] bags_busy;
   logic former_error_valid;
   queue_t former_error_queue;
@@ -97,13 +104,23 @@ module mrb_fetch
   logic [NumPorts-1:0] window_return_valid;
   beat_count_t [NumPorts-1:0] window_return_beats;
 
+  // gradient bag headers
+  logic job_bag_valid;
+  bag_ctx_t job_bag;
+  logic [NumPorts-1:0] header_valid;
+  bag_ctx_t [NumPorts-1:0] header;
+  logic [NumPorts-1:0] header_take;
+  logic header_turn_q;
+  logic header_pipe;
+
   // aux port registers
   logic [NumPorts-1:0] port_load;
   logic [NumPorts-1:0] aux_req_valid_q;
   aux_req_t [NumPorts-1:0] aux_req_q;
 
   mrb_fetch_job #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .Train(Train)
   ) u_job (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -120,8 +137,8 @@ module mrb_fetch
       .snap_table        (snap_table),
       .snap              (snap),
       .snap_take         (snap_take),
-      .bag_valid         (bag_valid),
-      .bag               (bag),
+      .bag_valid         (job_bag_valid),
+      .bag               (job_bag),
       .job_end_valid     (job_end_valid),
       .job_end           (job_end),
       .job_end_ready     (job_end_ready),
@@ -138,6 +155,9 @@ module mrb_fetch
       .start_off64       (start_off64),
       .start_idx64       (start_idx64),
       .start_num_bags    (start_num_bags),
+      .start_grad        (start_grad),
+      .start_rows_addr   (start_rows_addr),
+      .start_state_addr  (start_state_addr),
       .stopped           (stopped),
       .take_valid        (take_valid),
       .take_queue        (take_queue),
@@ -146,6 +166,9 @@ module mrb_fetch
       .offer_bag         (offer_bag),
       .offer_index_addr  (offer_index_addr),
       .offer_weight_addr (offer_weight_addr),
+      .offer_row         (offer_row),
+      .offer_row_bad     (offer_row_bad),
+      .offer_state_addr  (offer_state_addr),
       .bags_busy         (bags_busy),
       .former_error_valid(former_error_valid),
       .former_error_queue(former_error_queue),
@@ -156,7 +179,10 @@ module mrb_fetch
       .stop_valid        (stop_valid),
       .stop              (stop),
       .issued_valid      (issued_valid),
-      .issued_queue      (issued_queue)
+      .issued_queue      (issued_queue),
+      .header_busy       (|header_valid),
+      .header_sent_valid (|header_take),
+      .header_sent_queue (header[header_pipe].queue_id)
   );
 
   mrb_fetch_bags u_bags (
@@ -170,6 +196,9 @@ module mrb_fetch
       .start_off64       (start_off64),
       .start_idx64       (start_idx64),
       .start_num_bags    (start_num_bags),
+      .start_grad        (start_grad),
+      .start_rows_addr   (start_rows_addr),
+      .start_state_addr  (start_state_addr),
       .stopped           (stopped),
       .take_valid        (take_valid),
       .take_queue        (take_queue),
@@ -183,6 +212,9 @@ module mrb_fetch
       .offer_bag         (offer_bag),
       .offer_index_addr  (offer_index_addr),
       .offer_weight_addr (offer_weight_addr),
+      .offer_row         (offer_row),
+      .offer_row_bad     (offer_row_bad),
+      .offer_state_addr  (offer_state_addr),
       .busy              (bags_busy),
       .error_valid       (former_error_valid),
       .error_queue       (former_error_queue),
@@ -220,7 +252,9 @@ module mrb_fetch
         .pick_valid          (pick_valid[p]),
         .pick                (pick[p]),
         .output_free         (output_free[p]),
-        .parked              (parked[p])
+        .parked              (parked[p]),
+        .sent_valid          (header_take[p]),
+        .sent_slot           (header[p].slot)
     );
 
     mrb_fetch_issue #(
@@ -249,7 +283,10 @@ module mrb_fetch
         .stop_valid         (stop_valid[p]),
         .stop               (stop[p]),
         .issued_valid       (issued_valid[p]),
-        .issued_queue       (issued_queue[p])
+        .issued_queue       (issued_queue[p]),
+        .header_valid       (header_valid[p]),
+        .header             (header[p]),
+        .header_take        (header_take[p])
     );
 
     // beat routing by tag
@@ -284,6 +321,18 @@ module mrb_fetch
     assign aux_req[p] = aux_req_q[p];
   end
 
+  // one header a cycle, the pipes taking turns; grants wait while one is waiting
+  assign header_pipe = header_valid[1] && (!header_valid[0] || header_turn_q);
+  assign header_take = header_valid & (NumPorts'(1) << header_pipe);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) header_turn_q <= 1'b0;
+    else if (|header_take) header_turn_q <= !header_pipe;
+  end
+
+  assign bag_valid = job_bag_valid || |header_take;
+  assign bag = job_bag_valid ? job_bag : header[header_pipe];
+
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     mrb_fetch_aux_stable :
@@ -306,7 +355,12 @@ module mrb_fetch
     ));
   end
   mrb_fetch_bag_on_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) bag_valid == (grant_valid && grant_ready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_bag_valid |-> grant_valid && grant_ready);
+  mrb_fetch_one_bag :
+  assert property (@(posedge clk) disable iff (!rst_n) !(job_bag_valid && |header_take));
+  mrb_fetch_header_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) |header_take |-> bag.pipe == header_pipe);
   mrb_fetch_job_end_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_end_valid && !job_end_ready |=> job_end_valid && $stable(

@@ -31,13 +31,17 @@ module mrb_fetch_issue
     output logic                    stop_valid,
     output stop_event_t             stop,
     output logic                    issued_valid,
-    output queue_t                  issued_queue
+    output queue_t                  issued_queue,
+    output logic                    header_valid,
+    output bag_ctx_t                header,
+    input  logic                    header_take
 );
 
   localparam int unsigned SlotIndexWidth = $clog2(Slots);
   localparam int unsigned BankDepth = Slots * ChunkEntries / 2;
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
   localparam int unsigned OutIndexWidth = $clog2(OutEntries);
+  localparam int unsigned HeaderEntries = 8;
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
 
@@ -86,6 +90,21 @@ module mrb_fetch_issue
   logic        [    AddrWidth-1:0] m3_product_q;
   row_req_t                        m3_req;
 
+  // gradient bag headers: the row address of the segment takes the row path's multiplier
+  logic                            h1_valid_q;
+  row_stage_t                      h1_q;
+  logic                            h2_valid_q;
+  row_stage_t                      h2_q;
+  row_stage_t                      h_stage;
+  logic                            m1_header_q;
+  logic                            m2_header_q;
+  logic                            m3_header_q;
+  logic                            header_ctx_ready;
+  logic                            header_addr_ready;
+  logic                            header_ctx_valid;
+  bag_ctx_t                        header_ctx;
+  addr_t                           header_addr;
+
   // output pool, drained in any order so a parked slot does not block the pipe
   logic        [   OutEntries-1:0] pool_valid_q;
   row_req_t    [   OutEntries-1:0] pool_q;
@@ -110,6 +129,7 @@ module mrb_fetch_issue
     init_ctx.table_id = init.table_id;
     init_ctx.oor = init.oor;
     init_ctx.idx64 = init.idx64;
+    init_ctx.direct = init.grad;
     init_ctx.queue_id = init.queue_id;
     init_ctx.job = init.job;
     init_ctx.bag = init.bag;
@@ -164,8 +184,8 @@ module mrb_fetch_issue
       index_value = {{32{word[31]}}, word[31:0]};
     end
     weight_value = w_pick_q.wsum ? bank_rdata[1][w_pick_q.weight_word*32+:32] : WeightOne;
-    out_of_range = index_value[63] || index_value[62:32] != '0 ||
-        index_value[31:0] >= ctx.table_rows;
+    out_of_range = !ctx.direct && (index_value[63] || index_value[62:32] != '0 ||
+        index_value[31:0] >= ctx.table_rows);
   end
 
   // retire, stop or pass on
@@ -177,9 +197,10 @@ module mrb_fetch_issue
     w_retire_data.seq = w_pick_q.seq;
     w_retire_data.count = row_count_t'(1);
     w_retire_data.kind = RetirePoison;
-    if (w_pick_q.poison_run) begin
+    if (w_pick_q.poison_run || w_pick_q.skip_run) begin
       w_retire = 1'b1;
       w_retire_data.count = w_pick_q.run_count;
+      if (w_pick_q.skip_run) w_retire_data.kind = RetireSkip;
     end else if (w_pick_q.index_error) begin
       w_retire = 1'b1;
       w_stop   = 1'b1;
@@ -213,9 +234,52 @@ module mrb_fetch_issue
     w_stage.req.weight = weight_value;
     w_stage.req.reserved = w_pick_q.reserved;
     w_stage.req.epoch = 1'b0;
-    w_stage.req.direct = 1'b0;
+    w_stage.req.direct = ctx.direct;
     w_stage.base = ctx.base;
     w_stage.stride = ctx.stride;
+  end
+
+  always_comb begin
+    h_stage = '0;
+    h_stage.req.slot = init.slot;
+    h_stage.req.row = init.header.grad_row;
+    h_stage.base = init.row_base;
+    h_stage.stride = init.row_stride;
+  end
+
+  mrb_fifo #(
+      .T    (bag_ctx_t),
+      .Depth(HeaderEntries)
+  ) u_header_ctx (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (init.header),
+      .push_valid(init_valid && init.grad),
+      .push_ready(header_ctx_ready),
+      .pop_data  (header_ctx),
+      .pop_valid (header_ctx_valid),
+      .pop_ready (header_take),
+      .count     ()
+  );
+
+  mrb_fifo #(
+      .T    (addr_t),
+      .Depth(HeaderEntries)
+  ) u_header_addr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (m3_req.addr),
+      .push_valid(m3_valid_q && m3_header_q),
+      .push_ready(header_addr_ready),
+      .pop_data  (header_addr),
+      .pop_valid (header_valid),
+      .pop_ready (header_take),
+      .count     ()
+  );
+
+  always_comb begin
+    header = header_ctx;
+    header.target_addr = header_addr;
   end
 
   mrb_fifo #(
@@ -272,6 +336,13 @@ module mrb_fetch_issue
     if (!rst_n) begin
       w_valid_q <= 1'b0;
       w_pick_q <= '0;
+      h1_valid_q <= 1'b0;
+      h1_q <= '0;
+      h2_valid_q <= 1'b0;
+      h2_q <= '0;
+      m1_header_q <= 1'b0;
+      m2_header_q <= 1'b0;
+      m3_header_q <= 1'b0;
       m1_valid_q <= 1'b0;
       m1_q <= '0;
       m2_valid_q <= 1'b0;
@@ -308,10 +379,20 @@ module mrb_fetch_issue
       issued_valid <= w_valid_q && w_pick_q.last;
       issued_queue <= ctx.queue_id;
 
+      // header delay, to the cycle that the slot unit kept free
+      h1_valid_q <= init_valid && init.grad;
+      if (init_valid && init.grad) h1_q <= h_stage;
+      h2_valid_q <= h1_valid_q;
+      if (h1_valid_q) h2_q <= h1_q;
+
       // address
-      m1_valid_q <= w_row;
-      if (w_row) m1_q <= w_stage;
-      m2_valid_q <= m1_valid_q;
+      m1_valid_q  <= w_row || h2_valid_q;
+      m1_header_q <= h2_valid_q;
+      if (h2_valid_q) m1_q <= h2_q;
+      else if (w_row) m1_q <= w_stage;
+      m2_valid_q  <= m1_valid_q;
+      m2_header_q <= m1_header_q;
+      m3_header_q <= m2_header_q;
       if (m1_valid_q) begin
         m2_q <= m1_q.req;
         m2_base_q <= m1_q.base;
@@ -332,7 +413,7 @@ module mrb_fetch_issue
       end else if (issue_ready) begin
         issue_valid <= 1'b0;
       end
-      if (m3_valid_q) begin
+      if (m3_valid_q && !m3_header_q) begin
         pool_valid_q[free_index] <= 1'b1;
         pool_q[free_index] <= m3_req;
       end
@@ -346,7 +427,15 @@ module mrb_fetch_issue
       issue
   ));
   mrb_fetch_issue_pool_space :
-  assert property (@(posedge clk) disable iff (!rst_n) m3_valid_q |-> free_any);
+  assert property (@(posedge clk) disable iff (!rst_n) m3_valid_q && !m3_header_q |-> free_any);
+  mrb_fetch_issue_header_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) h2_valid_q |-> !w_row);
+  mrb_fetch_issue_header_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (init_valid && init.grad |-> header_ctx_ready) and
+      (m3_valid_q && m3_header_q |-> header_addr_ready));
+  mrb_fetch_issue_header_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) header_valid |-> header_ctx_valid);
   mrb_fetch_issue_retire_space :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid_q && w_retire |-> retire_push_ready);
   mrb_fetch_issue_retire_count :

@@ -2,7 +2,8 @@ module mrb_fetch_job
   import mrb_pkg::*;
   import mrb_fetch_pkg::*;
 #(
-    parameter mrb_cfg_t Cfg = MrbDefaultCfg
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter bit Train = 1'b0
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -37,6 +38,9 @@ module mrb_fetch_job
     output logic                            start_off64,
     output logic                            start_idx64,
     output bag_count_t                      start_num_bags,
+    output logic                            start_grad,
+    output addr_t                           start_rows_addr,
+    output addr_t                           start_state_addr,
     output logic            [MaxQueues-1:0] stopped,
     output logic                            take_valid,
     output queue_t                          take_queue,
@@ -45,6 +49,9 @@ module mrb_fetch_job
     input  bag_idx_t        [MaxQueues-1:0] offer_bag,
     input  addr_t           [MaxQueues-1:0] offer_index_addr,
     input  addr_t           [MaxQueues-1:0] offer_weight_addr,
+    input  row_t            [MaxQueues-1:0] offer_row,
+    input  logic            [MaxQueues-1:0] offer_row_bad,
+    input  addr_t           [MaxQueues-1:0] offer_state_addr,
     input  logic            [MaxQueues-1:0] bags_busy,
     input  logic                            former_error_valid,
     input  queue_t                          former_error_queue,
@@ -55,11 +62,15 @@ module mrb_fetch_job
     input  logic            [ NumPorts-1:0] stop_valid,
     input  stop_event_t     [ NumPorts-1:0] stop,
     input  logic            [ NumPorts-1:0] issued_valid,
-    input  queue_t          [ NumPorts-1:0] issued_queue
+    input  queue_t          [ NumPorts-1:0] issued_queue,
+    input  logic                            header_busy,
+    input  logic                            header_sent_valid,
+    input  queue_t                          header_sent_queue
 );
 
   localparam int unsigned InIssueWidth = 9;
   localparam int unsigned StopSources = NumPorts + 2;
+  localparam int unsigned HeaderCountWidth = 4;
 
   typedef enum logic [2:0] {
     JobIdle     = 3'd0,
@@ -71,6 +82,7 @@ module mrb_fetch_job
   } job_state_e;
 
   typedef logic [InIssueWidth-1:0] in_issue_t;
+  typedef logic [HeaderCountWidth-1:0] header_count_t;
 
   // per-queue job
   job_state_e      [  MaxQueues-1:0]                state_q;
@@ -93,6 +105,15 @@ module mrb_fetch_job
   logic            [  MaxQueues-1:0]                desc_error_q;
   logic            [  MaxQueues-1:0]                desc_bad_q;
 
+  // per-queue gradient job fields
+  optimizer_e      [  MaxQueues-1:0]                optimizer_q;
+  fp32_t           [  MaxQueues-1:0]                learning_rate_q;
+  fp32_t           [  MaxQueues-1:0]                epsilon_q;
+  logic            [  MaxQueues-1:0][         31:0] seed_q;
+  addr_t           [  MaxQueues-1:0]                grads_addr_q;
+  addr_t           [  MaxQueues-1:0]                rows_addr_q;
+  addr_t           [  MaxQueues-1:0]                state_addr_q;
+
   // per-queue dispatch progress
   bag_count_t      [  MaxQueues-1:0]                dispatched_q;
   in_issue_t       [  MaxQueues-1:0]                in_issue_q;
@@ -101,6 +122,10 @@ module mrb_fetch_job
   logic            [  MaxQueues-1:0][         31:0] first_bad_q;
   version_t        [  MaxQueues-1:0]                version_q;
   dim_t            [  MaxQueues-1:0]                dim_q;
+  row_fmt_e        [  MaxQueues-1:0]                fmt_q;
+  header_count_t   [  MaxQueues-1:0]                headers_q;
+  addr_t           [  MaxQueues-1:0]                target_q;
+  logic            [  MaxQueues-1:0][          5:0] units_q;
 
   // dispatch check stage
   logic                                             d1_valid_q;
@@ -113,13 +138,23 @@ module mrb_fetch_job
   addr_t                                            d1_index_addr_q;
   addr_t                                            d1_weight_addr_q;
   dim_t                                             d1_job_dim_q;
+  row_fmt_e                                         d1_job_fmt_q;
+  count_idx_t                                       d1_count_idx_q;
+  row_t                                             d1_row_q;
+  logic                                             d1_row_wide_bad_q;
+  addr_t                                            d1_state_addr_q;
+  logic                                             d1_grad;
   logic                                             d1_bad_desc;
   logic                                             d1_shape;
+  logic                                             d1_row_bad;
+  logic                                             d1_range_stop;
   logic                                             d1_poison;
+  logic            [                5:0]            d1_units;
 
   logic                                             ready_q;
   logic                                             grant_fire;
   queue_t                                           grant_queue;
+  logic                                             grant_grad;
 
   logic            [   NumPorts-1:0][MaxQueues-1:0] desc_request;
   queue_t          [   NumPorts-1:0]                desc_queue;
@@ -241,8 +276,12 @@ module mrb_fetch_job
   assign start_off64 = off64_q[check_queue];
   assign start_idx64 = idx64_q[check_queue];
   assign start_num_bags = num_bags_q[check_queue];
+  assign start_grad = op_q[check_queue] == OpGrad;
+  assign start_rows_addr = rows_addr_q[check_queue];
+  assign start_state_addr = state_addr_q[check_queue];
 
-  // a stop withdraws the queue's offer in the cycle it is seen, without a grant
+  // a stop withdraws the queue's offer in the cycle it is seen, without a grant; a queue with a
+  // gradient bag still in its pipe offers nothing, so its bags leave in bag order
   always_comb begin
     stop_now = '0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -251,20 +290,22 @@ module mrb_fetch_job
       end
     end
     for (int q = 0; q < MaxQueues; q++) begin
-      offer_valid[q] = state_q[q] == JobRun && offer_present[q] && !stopped_q[q] && !stop_now[q];
+      offer_valid[q] = state_q[q] == JobRun && offer_present[q] && !stopped_q[q] && !stop_now[q] &&
+          headers_q[q] == '0;
       offer[q].rows  = offer_rows[q];
     end
   end
 
   assign stopped = stopped_q;
 
-  // dispatch
-  assign grant_ready = ready_q;
+  // dispatch, gradient bags leave later through their pipe's address stage
+  assign grant_ready = ready_q && !header_busy;
   assign grant_fire = grant_valid && grant_ready;
   assign grant_queue = grant.queue_id;
+  assign grant_grad = op_q[grant_queue] == OpGrad;
   assign snap_table = table_q[grant_queue];
   assign snap_take = grant_fire;
-  assign bag_valid = grant_fire;
+  assign bag_valid = grant_fire && !grant_grad;
   assign take_valid = grant_fire;
   assign take_queue = grant_queue;
 
@@ -284,12 +325,22 @@ module mrb_fetch_job
     bag.grad = 1'b0;
     bag.count_idx = snap.count_idx;
     bag.version = snap.version;
+    bag.table_id = table_q[grant_queue];
+    if (Train) bag.target_addr = target_q[grant_queue];
   end
 
   // snapshot check, one cycle after the grant
-  assign d1_bad_desc = !desc_usable(d1_desc_q.fmt, d1_desc_q.dim, d1_desc_q.stride);
-  assign d1_shape = !d1_first_q && d1_desc_q.dim != d1_job_dim_q;
-  assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape);
+  assign d1_grad = op_q[d1_grant_q.queue_id] == OpGrad;
+  assign d1_bad_desc = !desc_usable(d1_desc_q.fmt, d1_desc_q.dim, d1_desc_q.stride) ||
+      (d1_grad && d1_first_q && fmt_is_quant(d1_desc_q.fmt));
+  assign d1_shape = !d1_first_q &&
+      (d1_desc_q.dim != d1_job_dim_q || (d1_grad && d1_desc_q.fmt != d1_job_fmt_q));
+  assign d1_row_bad = d1_grad && (d1_row_wide_bad_q || d1_row_q >= d1_desc_q.rows);
+  assign d1_range_stop = d1_row_bad && oor_q[d1_grant_q.queue_id] == OorAbort;
+  assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape || d1_range_stop);
+  assign d1_units = d1_first_q ?
+      vector_units(d1_grad || out_fmt_q[d1_grant_q.queue_id] == OutFp32, d1_desc_q.dim) :
+      units_q[d1_grant_q.queue_id];
 
   always_comb begin
     queue_t q;
@@ -307,10 +358,48 @@ module mrb_fetch_job
     init.wsum = pool_q[q] == PoolWsum;
     init.order = order_q[q];
     init.oor = oor_q[q];
-    init.poisoned = d1_bad_desc || d1_shape;
+    init.poisoned = d1_bad_desc || d1_shape || d1_range_stop;
     init.version = d1_version_q;
     init.table_id = table_q[q];
     init.desc = d1_desc_q;
+    init.grad = d1_grad;
+    init.skip = d1_row_bad;
+    init.row_base = d1_desc_q.base;
+    init.row_stride = d1_desc_q.stride;
+    init.header = '0;
+
+    // gradient entries read whole binary32 vectors, never the table
+    if (d1_grad) begin
+      init.wsum = 1'b1;
+      init.order = OrderDeterministic;
+      init.desc.base = grads_addr_q[q];
+      init.desc.rows = '1;
+      init.desc.fmt = FmtFp32;
+      init.desc.stride = {4'h0, d1_units, 6'h00};
+    end
+
+    init.header.queue_id = q;
+    init.header.pipe = d1_grant_q.pipe;
+    init.header.slot = d1_grant_q.slot;
+    init.header.job = job_id_q[q];
+    init.header.bag = d1_bag_q;
+    init.header.rows = d1_rows_q;
+    init.header.pool = PoolWsum;
+    init.header.order = OrderDeterministic;
+    init.header.fmt = FmtFp32;
+    init.header.dim = d1_desc_q.dim;
+    init.header.out_fmt = OutFp32;
+    init.header.grad = 1'b1;
+    init.header.count_idx = d1_count_idx_q;
+    init.header.version = d1_version_q;
+    init.header.table_id = table_q[q];
+    init.header.grad_row = d1_row_q;
+    init.header.grad_skip = d1_row_bad;
+    init.header.state_addr = d1_state_addr_q;
+    init.header.optimizer = optimizer_q[q];
+    init.header.learning_rate = learning_rate_q[q];
+    init.header.epsilon = epsilon_q[q];
+    init.header.seed = seed_q[q];
   end
 
   // stop sources: the snapshot check, the offset former and both pipes
@@ -319,7 +408,7 @@ module mrb_fetch_job
     source[0].queue_id = d1_grant_q.queue_id;
     source[0].job = job_id_q[d1_grant_q.queue_id];
     source[0].bag = d1_bag_q;
-    source[0].error = d1_bad_desc ? ErrBadDesc : ErrShapeChange;
+    source[0].error = d1_bad_desc ? ErrBadDesc : d1_shape ? ErrShapeChange : ErrIndexRange;
     source_valid[1] = former_error_valid;
     source[1].queue_id = former_error_queue;
     source[1].job = job_id_q[former_error_queue];
@@ -353,6 +442,13 @@ module mrb_fetch_job
       output_addr_q <= '0;
       desc_error_q <= '0;
       desc_bad_q <= '0;
+      optimizer_q <= '{default: OptSgd};
+      learning_rate_q <= '0;
+      epsilon_q <= '0;
+      seed_q <= '0;
+      grads_addr_q <= '0;
+      rows_addr_q <= '0;
+      state_addr_q <= '0;
       dispatched_q <= '0;
       in_issue_q <= '0;
       stopped_q <= '0;
@@ -360,6 +456,10 @@ module mrb_fetch_job
       first_bad_q <= '0;
       version_q <= '0;
       dim_q <= '0;
+      fmt_q <= '{default: FmtFp32};
+      headers_q <= '0;
+      target_q <= '0;
+      units_q <= '0;
       d1_valid_q <= 1'b0;
       d1_first_q <= 1'b0;
       d1_grant_q <= '0;
@@ -370,6 +470,11 @@ module mrb_fetch_job
       d1_index_addr_q <= '0;
       d1_weight_addr_q <= '0;
       d1_job_dim_q <= '0;
+      d1_job_fmt_q <= FmtFp32;
+      d1_count_idx_q <= '0;
+      d1_row_q <= '0;
+      d1_row_wide_bad_q <= 1'b0;
+      d1_state_addr_q <= '0;
       job_take_valid <= 1'b0;
       job_take_queue <= '0;
       job_end_valid <= 1'b0;
@@ -385,10 +490,13 @@ module mrb_fetch_job
         end
         if (beat_valid[p]) begin
           automatic queue_t q = beat[p].tag[QueueWidth-1:0];
-          // verilator lint_off UNUSEDSIGNAL
-          // the training fields of the descriptor are not used by lookups
-          automatic job_desc_t desc = job_desc_decode({{DataWidth{1'b0}}, beat[p].data});
-          // verilator lint_on UNUSEDSIGNAL
+          automatic job_desc_t desc = job_desc_decode({beat[p].data, beat[p].data});
+          automatic logic op_ok = desc.op == OpLookup || (Train && desc.op == OpGrad);
+          if (beat[p].beat == 2'd1) begin
+            grads_addr_q[q] <= desc.grads_addr;
+            rows_addr_q[q]  <= desc.rows_addr;
+            state_addr_q[q] <= desc.state_addr;
+          end
           if (beat[p].beat == 2'd0) begin
             op_q[q] <= desc.op;
             pool_q[q] <= desc.pool;
@@ -404,8 +512,14 @@ module mrb_fetch_job
             indices_addr_q[q] <= desc.indices_addr;
             weights_addr_q[q] <= desc.weights_addr;
             output_addr_q[q] <= desc.output_addr;
-            desc_bad_q[q] <= desc.op != OpLookup || 32'(desc.table_id) >= Cfg.num_tables ||
-                beat[p].data[63:32] > 32'(MaxBags) || desc.oor == 2'd3 || desc.out_fmt == 2'd3;
+            optimizer_q[q] <= desc.optimizer;
+            learning_rate_q[q] <= desc.learning_rate;
+            epsilon_q[q] <= desc.epsilon;
+            seed_q[q] <= desc.seed;
+            desc_bad_q[q] <= !op_ok || 32'(desc.table_id) >= Cfg.num_tables ||
+                beat[p].data[63:32] > 32'(MaxBags) || desc.oor == 2'd3 ||
+                (desc.op == OpLookup && desc.out_fmt == 2'd3) ||
+                (desc.op == OpGrad && desc.pool == PoolMax);
             desc_error_q[q] <= beat[p].error;
           end else begin
             desc_error_q[q] <= desc_error_q[q] || beat[p].error;
@@ -426,6 +540,7 @@ module mrb_fetch_job
         error_q[take_pick] <= ErrNone;
         first_bad_q[take_pick] <= NoBadBag;
         version_q[take_pick] <= '0;
+        target_q[take_pick] <= {output_addr_q[take_pick][AddrWidth-1:6], 6'h00};
       end
 
       if (check_valid) begin
@@ -454,11 +569,32 @@ module mrb_fetch_job
         d1_index_addr_q <= offer_index_addr[grant_queue];
         d1_weight_addr_q <= offer_weight_addr[grant_queue];
         d1_job_dim_q <= dim_q[grant_queue];
+        d1_job_fmt_q <= fmt_q[grant_queue];
+        d1_count_idx_q <= snap.count_idx;
+        d1_row_q <= offer_row[grant_queue];
+        d1_row_wide_bad_q <= offer_row_bad[grant_queue];
+        d1_state_addr_q <= offer_state_addr[grant_queue];
         dispatched_q[grant_queue] <= dispatched_q[grant_queue] + 1'b1;
       end
       if (d1_valid_q && d1_first_q) begin
         dim_q[d1_grant_q.queue_id] <= d1_desc_q.dim;
+        fmt_q[d1_grant_q.queue_id] <= d1_desc_q.fmt;
         version_q[d1_grant_q.queue_id] <= d1_version_q;
+      end
+
+      // output vector address of the queue's next lookup bag
+      if (d1_valid_q) begin
+        units_q[d1_grant_q.queue_id]  <= d1_units;
+        target_q[d1_grant_q.queue_id] <= target_q[d1_grant_q.queue_id] +
+            AddrWidth'({d1_units, 6'h00});
+      end
+
+      // gradient bags granted but not yet sent
+      for (int q = 0; q < MaxQueues; q++) begin
+        automatic header_count_t count = headers_q[q];
+        if (grant_fire && grant_grad && grant_queue == queue_t'(q)) count = count + 1'b1;
+        if (header_sent_valid && header_sent_queue == queue_t'(q)) count = count - 1'b1;
+        headers_q[q] <= count;
       end
 
       // bags still issuing rows, per queue
@@ -499,7 +635,8 @@ module mrb_fetch_job
       // still reaches it
       for (int q = 0; q < MaxQueues; q++) begin
         if (state_q[q] == JobRun && (stopped_q[q] || dispatched_q[q] == num_bags_q[q]) &&
-            in_issue_q[q] == '0 && !bags_busy[q] && !(d1_valid_q && d1_grant_q.queue_id == queue_t'(q))) begin
+            in_issue_q[q] == '0 && headers_q[q] == '0 && !bags_busy[q] &&
+            !(d1_valid_q && d1_grant_q.queue_id == queue_t'(q))) begin
           state_q[q] <= JobEnd;
         end
       end
@@ -535,6 +672,16 @@ module mrb_fetch_job
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> offer_valid[grant_queue]);
   mrb_fetch_job_one_check :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_vector));
+  // target_q and units_q of a queue are updated one cycle after its grant
+  mrb_fetch_job_grant_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire |-> !(d1_valid_q && d1_grant_q.queue_id == grant_queue));
+  mrb_fetch_job_header_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_sent_valid |-> headers_q[header_sent_queue] != '0);
+  mrb_fetch_job_header_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire && grant_grad |-> headers_q[grant_queue] != '1);
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     mrb_fetch_job_desc_beat_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)

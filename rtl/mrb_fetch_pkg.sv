@@ -26,6 +26,9 @@ package mrb_fetch_pkg;
     logic [7:0] payload;
   } aux_tag_t;
 
+  // offset tags carry the stream in this payload bit, the segment rows of a gradient job or offsets
+  localparam int unsigned RowsStreamBit = QueueWidth + 1;
+
   typedef enum logic [1:0] {
     EntryEmpty   = 2'd0,
     EntryPending = 2'd1,
@@ -49,6 +52,11 @@ package mrb_fetch_pkg;
     version_t    version;
     table_t      table_id;
     tbl_desc_t   desc;
+    logic        grad;
+    logic        skip;
+    addr_t       row_base;
+    stride_t     row_stride;
+    bag_ctx_t    header;
   } slot_init_t;
 
   // static slot context, kept in a ram per pipe
@@ -63,6 +71,7 @@ package mrb_fetch_pkg;
     table_t      table_id;
     oor_policy_e oor;
     logic        idx64;
+    logic        direct;
     queue_t      queue_id;
     job_id_t     job;
     bag_idx_t    bag;
@@ -83,6 +92,7 @@ package mrb_fetch_pkg;
     logic       last;
     logic       reserved;
     logic       poison_run;
+    logic       skip_run;
     row_count_t run_count;
     entry_t     index_entry;
     logic [3:0] index_word;
@@ -107,6 +117,18 @@ package mrb_fetch_pkg;
     tag.kind = kind;
     tag.payload = 8'({buffer, queue_id});
     return tag;
+  endfunction
+
+  function automatic logic [9:0] rows_tag(input logic buffer, input queue_t queue_id);
+    aux_tag_t tag;
+    tag.kind = TagOffset;
+    tag.payload = 8'({1'b1, buffer, queue_id});
+    return tag;
+  endfunction
+
+  // output vector or gradient vector size in 64-byte units
+  function automatic logic [5:0] vector_units(input logic wide, input dim_t dim);
+    return wide ? 6'((11'(dim) + 11'd15) >> 4) : 6'((11'(dim) + 11'd31) >> 5);
   endfunction
 
 endpackage

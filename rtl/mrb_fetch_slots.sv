@@ -34,7 +34,9 @@ module mrb_fetch_slots
     output logic                        pick_valid,
     output pick_t                       pick,
     input  logic         [         1:0] output_free,
-    output logic         [   Slots-1:0] parked
+    output logic         [   Slots-1:0] parked,
+    input  logic                        sent_valid,
+    input  slot_t                       sent_slot
 );
 
   localparam int unsigned LeftWidth = 14;
@@ -48,6 +50,8 @@ module mrb_fetch_slots
   // per-slot bag progress
   logic         [          Slots-1:0]                   poisoned_q;
   logic         [          Slots-1:0]                   parked_q;
+  logic         [          Slots-1:0]                   hold_q;
+  logic         [          Slots-1:0]                   skip_q;
   queue_t       [          Slots-1:0]                   queue_q;
   job_id_t      [          Slots-1:0]                   job_q;
   bag_idx_t     [          Slots-1:0]                   bag_q;
@@ -79,6 +83,8 @@ module mrb_fetch_slots
   logic         [          Slots-1:0]                   row_request;
   logic         [          Slots-1:0]                   first_request;
   logic         [          Slots-1:0]                   poison_request;
+  logic         [          Slots-1:0]                   skip_request;
+  logic         [          Slots-1:0]                   reserve;
   entry_t       [          Slots-1:0]                   index_entry;
   entry_t       [          Slots-1:0]                   weight_entry;
   logic         [          Slots-1:0]                   is_head;
@@ -125,10 +131,13 @@ module mrb_fetch_slots
       for (int e = 0; e < ChunkEntries; e++) begin
         if (entry_state_q[s][e] == EntryPending) pending = 1'b1;
       end
-      row_request[s] = live[s] && !poisoned_q[s] && !parked_q[s] && have_index && have_weight &&
-          window_ok;
-      poison_request[s] = live[s] && poisoned_q[s] && !pending;
-      first_request[s] = poison_request[s] || (row_request[s] && determ_q[s] && is_head[s]);
+      row_request[s] = live[s] && !hold_q[s] && !poisoned_q[s] && !skip_q[s] && !parked_q[s] &&
+          have_index && have_weight && window_ok;
+      poison_request[s] = live[s] && !hold_q[s] && poisoned_q[s] && !pending;
+      skip_request[s] = live[s] && !hold_q[s] && !poisoned_q[s] && skip_q[s] && !parked_q[s];
+      first_request[s] = poison_request[s] || skip_request[s] ||
+          (row_request[s] && determ_q[s] && is_head[s]);
+      reserve[s] = determ_q[s] && !is_head[s] && !poisoned_q[s] && !skip_q[s];
 
       fetch_request[s] = live[s] && !poisoned_q[s] && index_left_q[s] != '0 &&
           entry_state_q[s][index_entry_of(wsum_q[s], index_fetch_q[s])] == EntryEmpty;
@@ -155,14 +164,16 @@ module mrb_fetch_slots
   ) u_any_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ((row_request | poison_request) & {Slots{pick_enable && !first_any}}),
+      .request    ((row_request | poison_request | skip_request) &
+                   {Slots{pick_enable && !first_any}}),
       .advance    (1'b1),
       .grant      (),
       .grant_index(any_index),
       .grant_valid(any_any)
   );
 
-  assign pick_enable = out_credit_q != '0;
+  // a gradient bag's first cycle leaves the address stage free for its header
+  assign pick_enable = out_credit_q != '0 && !(init_valid && init.grad);
   assign pick_fire   = first_any || any_any;
   assign pick_index  = first_any ? first_index : any_index;
 
@@ -212,6 +223,8 @@ module mrb_fetch_slots
     if (!rst_n) begin
       poisoned_q <= '0;
       parked_q <= '0;
+      hold_q <= '0;
+      skip_q <= '0;
       queue_q <= '0;
       job_q <= '0;
       bag_q <= '0;
@@ -267,13 +280,13 @@ module mrb_fetch_slots
       pick_valid <= pick_fire;
       if (pick_fire) begin
         automatic int unsigned s = 32'(pick_index);
-        automatic logic reserve = determ_q[s] && !is_head[s] && !poisoned_q[s];
         automatic logic [7:0] next_index = index_pos_q[s] + (idx64_q[s] ? 8'd8 : 8'd4);
         automatic logic [6:0] next_weight = weight_pos_q[s] + 7'd4;
         pick.slot <= slot_t'(pick_index);
         pick.seq <= seq_q[s][SeqWidth-1:0];
-        pick.reserved <= reserve;
+        pick.reserved <= reserve[s];
         pick.poison_run <= poisoned_q[s];
+        pick.skip_run <= !poisoned_q[s] && skip_q[s];
         pick.run_count <= rows_q[s] - seq_q[s];
         pick.index_entry <= index_entry[s];
         pick.index_word <= index_pos_q[s][5:2];
@@ -282,7 +295,7 @@ module mrb_fetch_slots
         pick.index_error <= entry_error_q[s][index_entry[s]];
         pick.weight_error <= wsum_q[s] && entry_error_q[s][weight_entry[s]];
         pick.wsum <= wsum_q[s];
-        if (poisoned_q[s]) begin
+        if (poisoned_q[s] || skip_q[s]) begin
           pick.last <= 1'b1;
           seq_q[s]  <= rows_q[s];
         end else begin
@@ -302,19 +315,18 @@ module mrb_fetch_slots
       // window credits
       row_credit_q <= row_credit_q + RowCreditWidth'(window_release_valid) +
           RowCreditWidth'(window_return_valid) -
-          RowCreditWidth'(pick_fire && determ_q[pick_index] && !is_head[pick_index] &&
-                          !poisoned_q[pick_index]);
+          RowCreditWidth'(pick_fire && reserve[pick_index]);
       beat_credit_q <= beat_credit_q +
           (window_release_valid ? BeatCreditWidth'(window_release_beats) : '0) +
           (window_return_valid ? BeatCreditWidth'(window_return_beats) : '0) -
-          (pick_fire && determ_q[pick_index] && !is_head[pick_index] && !poisoned_q[pick_index] ?
-           BeatCreditWidth'(beats_q[pick_index]) : '0);
+          (pick_fire && reserve[pick_index] ? BeatCreditWidth'(beats_q[pick_index]) : '0);
       out_credit_q <= out_credit_q + OutCreditWidth'(output_free) - OutCreditWidth'(pick_fire);
 
       // park and head updates from the request path and the pool
       if (park_valid) parked_q[park_slot] <= 1'b1;
       if (unpark_valid) parked_q[unpark_slot] <= 1'b0;
       if (head_valid) head_q[head.slot] <= head.seq;
+      if (sent_valid) hold_q[sent_slot] <= 1'b0;
 
       // new bag
       if (init_valid) begin
@@ -326,6 +338,8 @@ module mrb_fetch_slots
           end
         end
         poisoned_q[init.slot] <= init.poisoned || hit;
+        hold_q[init.slot] <= init.grad;
+        skip_q[init.slot] <= init.skip;
         queue_q[init.slot] <= init.queue_id;
         job_q[init.slot] <= init.job;
         bag_q[init.slot] <= init.bag;
@@ -344,7 +358,7 @@ module mrb_fetch_slots
         weight_addr_q[init.slot] <= init.weight_addr[AddrWidth-1:6];
         index_fetch_q[init.slot] <= '0;
         weight_fetch_q[init.slot] <= 1'b0;
-        if (init.poisoned || init.rows == '0) begin
+        if (init.poisoned || init.skip || init.rows == '0) begin
           index_left_q[init.slot]  <= '0;
           weight_left_q[init.slot] <= '0;
         end else begin
@@ -379,6 +393,10 @@ module mrb_fetch_slots
   mrb_fetch_slots_no_parked_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire && !poisoned_q[pick_index] |-> !parked_q[pick_index]);
+  mrb_fetch_slots_no_held_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> !hold_q[pick_index]);
+  mrb_fetch_slots_sent_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> hold_q[sent_slot]);
   mrb_fetch_slots_chunk_ratio :
   assert property (@(posedge clk) Cfg.index_chunks == ChunkEntries * Cfg.slots_per_pipe);
 `endif

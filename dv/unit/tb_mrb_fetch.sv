@@ -43,7 +43,9 @@ module tb_mrb_fetch;
     FaultBadFields,
     FaultBadTable,
     FaultShape,
-    FaultHuge
+    FaultHuge,
+    FaultRowsRead,
+    FaultQuant
   } fault_e;
 
   class job_c;
@@ -64,6 +66,18 @@ module tb_mrb_fetch;
     longint offsets[];
     longint indices[];
     logic [31:0] weights[];
+    // gradient job
+    bit grad;
+    bit shape_fmt;
+    logic [47:0] output_addr;
+    logic [47:0] grads_addr;
+    logic [47:0] rows_addr;
+    logic [47:0] state_addr;
+    logic [31:0] learning_rate;
+    logic [31:0] epsilon;
+    logic [31:0] seed;
+    logic optimizer;
+    longint seg_rows[];
     fault_e fault;
     logic [47:0] fault_beat;
     int shape_bag;
@@ -75,6 +89,7 @@ module tb_mrb_fetch;
     // progress
     int ring_index;
     int bags_seen;
+    int job_dim;
     logic [31:0] first_version;
     logic [7:0] job_id;
   endclass
@@ -92,6 +107,7 @@ module tb_mrb_fetch;
     logic [31:0] version;
     tbl_desc_t desc;
     bit poisoned_ok;
+    bit skip_all;
   endclass
 
   typedef struct {
@@ -144,7 +160,8 @@ module tb_mrb_fetch;
   beat_count_t [NumPorts-1:0] window_release_beats;
 
   mrb_fetch #(
-      .Cfg(TbCfg)
+      .Cfg  (TbCfg),
+      .Train(1'b1)
   ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -203,6 +220,7 @@ module tb_mrb_fetch;
   job_c active[MaxQueues];
   bag_c slots[NumPorts][Slots];
   bit slot_busy[NumPorts][Slots];
+  int granted[NumPorts][Slots];
   longint slot_free_at[NumPorts][Slots];
   aux_pending_t aux_pending[NumPorts][$];
   bit parked[NumPorts][Slots];
@@ -220,7 +238,10 @@ module tb_mrb_fetch;
   int errors_seen[int];
   int backpressure;
   bit shape_commit;
+  bit shape_fmt;
   bit shape_restore;
+  int grad_bags;
+  int skipped_segments;
 
   function automatic void fail(string reason);
     $display("FAIL tb_mrb_fetch: %s (cycle %0d)", reason, cycle);
@@ -260,7 +281,21 @@ module tb_mrb_fetch;
   endfunction
 
   function automatic bit index_bad(job_c job, longint index);
+    if (job.grad) return 0;
     return index < 0 || index >= longint'(tables[job.table_id].rows);
+  endfunction
+
+  function automatic bit row_bad(job_c job, tbl_desc_t desc, longint row);
+    return row < 0 || row >= longint'(desc.rows);
+  endfunction
+
+  // vector sizes of the specification, in bytes
+  function automatic logic [47:0] output_size(logic [1:0] out_fmt, int dim);
+    return 48'(((dim * (out_fmt == 2'(OutFp32) ? 4 : 2)) + 63) / 64 * 64);
+  endfunction
+
+  function automatic logic [47:0] grad_size(int dim);
+    return 48'((dim * 4 + 63) / 64 * 64);
   endfunction
 
   // expected outcome, bag by bag in dispatch order
@@ -274,8 +309,10 @@ module tb_mrb_fetch;
       job.exp_error = ErrDescRead;
       return;
     end
-    if (job.op != 4'(OpLookup) || job.table_id >= TbCfg.num_tables || job.num_bags > MaxBags ||
-        job.oor == 2'd3 || job.out_fmt == 2'd3) begin
+    if (!(job.op inside {4'(OpLookup), 4'(OpGrad)}) || job.table_id >= TbCfg.num_tables ||
+        job.num_bags > MaxBags || job.oor == 2'd3 ||
+        (job.op == 4'(OpLookup) && job.out_fmt == 2'd3) ||
+        (job.op == 4'(OpGrad) && job.pool == PoolMax)) begin
       job.exp_error = ErrBadDesc;
       return;
     end
@@ -294,6 +331,16 @@ module tb_mrb_fetch;
           return;
         end
       end
+      if (job.fault == FaultRowsRead && job.grad) begin
+        logic [47:0] row_word = job.rows_addr + 48'(b * (job.idx64 ? 8 : 4));
+        if (row_word[47:6] == job.fault_beat[47:6]) begin
+          job.exp_error = ErrOffsetRead;
+          job.exp_first_bad = b;
+          job.exp_bags_min = b;
+          job.exp_bags_max = b;
+          return;
+        end
+      end
       if (rows < 0 || rows > 65535) begin
         job.exp_error = ErrBadOffsets;
         job.exp_first_bad = b;
@@ -301,7 +348,8 @@ module tb_mrb_fetch;
         job.exp_bags_max = b;
         return;
       end
-      if (b == 0 && !desc_ok(tables[job.table_id])) begin
+      if (b == 0 && (!desc_ok(tables[job.table_id]) ||
+                     (job.grad && tables[job.table_id].fmt inside {FmtInt8, FmtInt4}))) begin
         job.exp_error = ErrBadDesc;
         job.exp_first_bad = 0;
         job.exp_bags_min = 1;
@@ -314,6 +362,17 @@ module tb_mrb_fetch;
         job.exp_bags_min = b + 1;
         job.exp_bags_max = b + 1;
         return;
+      end
+      if (job.grad && row_bad(job, tables[job.table_id], job.seg_rows[b])) begin
+        if (job.oor == 2'(OorAbort)) begin
+          job.exp_error = ErrIndexRange;
+          job.exp_first_bad = b;
+          job.exp_bags_min = b + 1;
+          job.exp_bags_max = int'(job.num_bags);
+          return;
+        end
+        // a skipped segment reads no entry
+        continue;
       end
       for (longint p = job.offsets[b]; p < job.offsets[b+1]; p++) begin
         logic [47:0] index_addr = job.indices_addr + 48'(p * (job.idx64 ? 8 : 4));
@@ -342,16 +401,31 @@ module tb_mrb_fetch;
   endfunction
 
   // job construction
-  function automatic job_c make_job(int queue_id, fault_e fault, int max_bags, int max_rows);
+  function automatic job_c make_job(int queue_id, fault_e fault, int max_bags, int max_rows,
+                                    bit grad = 0);
     job_c job = new();
     int w;
     int total;
     logic [47:0] word_addr;
     job.queue_id = queue_id;
     job.fault = fault;
-    job.op = 4'(OpLookup);
+    job.grad = grad;
+    job.op = grad ? 4'(OpGrad) : 4'(OpLookup);
     job.table_id = $urandom % 6;
+    if (grad) begin
+      int usable[$] = '{0, 1, 4, 5};
+      job.table_id = usable[$urandom%usable.size()];
+    end
     job.pool = pool_mode_e'($urandom % 4);
+    if (grad && job.pool == PoolMax) job.pool = PoolWsum;
+    job.output_addr = 48'h5550_0000_0000 + 48'($urandom % 4096);
+    job.grads_addr = 48'h6660_0000_0000 + 48'($urandom % 64 * 64);
+    job.state_addr = 48'h7770_0000_0000 + 48'($urandom % 1024 * 4);
+    job.learning_rate = $urandom;
+    job.epsilon = $urandom;
+    job.seed = $urandom;
+    job.optimizer = 1'($urandom % 2);
+    job.shape_fmt = grad && $urandom % 2 == 0;
     job.order = order_e'($urandom % 2);
     job.oor = 2'($urandom % 3);
     job.idx64 = 1'($urandom % 2);
@@ -369,12 +443,16 @@ module tb_mrb_fetch;
       if (job.num_bags < 4) job.num_bags = 4;
     end
     if (fault inside {FaultAbort, FaultIndexRead, FaultWeightRead, FaultOffsetRead,
-                      FaultBadOffsets, FaultBadTable, FaultHuge} && job.num_bags == 0) begin
+                      FaultBadOffsets, FaultBadTable, FaultHuge, FaultRowsRead, FaultQuant} &&
+        job.num_bags == 0) begin
       job.num_bags = 1;
     end
+    if (fault == FaultQuant) job.table_id = 2 + $urandom % 2;
     if (fault == FaultBadFields) begin
       case ($urandom % 5)
-        0: job.op = 4'(OpGrad);
+        0:
+        if (grad) job.pool = PoolMax;
+        else job.op = 4'($urandom % 2 == 0 ? 0 : 3 + $urandom % 13);
         1: job.table_id = 8 + $urandom % 4;
         2: job.num_bags = MaxBags + 1 + $urandom % 4;
         3: job.oor = 2'd3;
@@ -420,7 +498,10 @@ module tb_mrb_fetch;
     for (int p = 0; p < total; p++) begin
       longint rows = longint'(tables[job.table_id<8?job.table_id : 0].rows);
       job.indices[p] = longint'($urandom) % rows;
-      if (job.oor != 2'(OorAbort) || fault == FaultAbort) begin
+      if (grad) begin
+        // entries name forward bags, so any nonnegative value is an address
+        job.indices[p] = longint'($urandom % (1 << 20));
+      end else if (job.oor != 2'(OorAbort) || fault == FaultAbort) begin
         case ($urandom % 24)
           0: job.indices[p] = -1 - longint'($urandom % 100);
           1: job.indices[p] = rows + longint'($urandom % 3);
@@ -433,7 +514,7 @@ module tb_mrb_fetch;
       write_bytes(job.indices_addr + 48'(p * w), job.indices[p], w);
       write_bytes(job.weights_addr + 48'(p * 4), longint'(job.weights[p]), 4);
     end
-    if (fault == FaultAbort && total > int'(job.offsets[0])) begin
+    if (fault == FaultAbort && total > int'(job.offsets[0]) && !grad) begin
       int p = int'(job.offsets[0]) + $urandom % (total - int'(job.offsets[0]));
       begin
         job.indices[p] = -7;
@@ -441,8 +522,34 @@ module tb_mrb_fetch;
       end
     end
 
+    // segment rows
+    job.seg_rows = new[job.offsets.size() > 1 ? job.offsets.size() - 1 : 0];
+    job.rows_addr = alloc((job.seg_rows.size() + 1) * w, w);
+    foreach (job.seg_rows[b]) begin
+      longint rows = longint'(tables[job.table_id<8?job.table_id : 0].rows);
+      job.seg_rows[b] = longint'($urandom) % rows;
+      if (job.oor != 2'(OorAbort)) begin
+        case ($urandom % 10)
+          0: job.seg_rows[b] = -1 - longint'($urandom % 100);
+          1: job.seg_rows[b] = rows + longint'($urandom % 3);
+          2: if (job.idx64) job.seg_rows[b] = (longint'(1) << 32) + longint'($urandom % 10);
+          default: ;
+        endcase
+      end
+    end
+    if (grad && fault == FaultAbort && job.seg_rows.size() != 0) begin
+      job.seg_rows[$urandom%job.seg_rows.size()] = -3;
+    end
+    foreach (job.seg_rows[b]) begin
+      if (!job.idx64 && job.seg_rows[b] > 32'sh7fff_ffff) job.seg_rows[b] = -9;
+      write_bytes(job.rows_addr + 48'(b * w), job.seg_rows[b], w);
+    end
+
     // read faults
     job.fault_beat = '1;
+    if (fault == FaultRowsRead && job.seg_rows.size() != 0) begin
+      job.fault_beat = job.rows_addr + 48'(($urandom % job.seg_rows.size()) * w);
+    end
     if (fault == FaultOffsetRead) begin
       int k = $urandom % job.offsets.size();
       job.fault_beat = job.offsets_addr + 48'(k * (job.off64 ? 8 : 4));
@@ -474,7 +581,14 @@ module tb_mrb_fetch;
     raw[128+:48] = job.offsets_addr;
     raw[192+:48] = job.indices_addr;
     raw[256+:48] = job.weights_addr;
-    raw[320+:48] = 48'h5555_0000_0000 + 48'(q);
+    raw[JobCtrlOptBit] = job.optimizer;
+    raw[320+:48] = job.output_addr;
+    raw[384+:32] = job.learning_rate;
+    raw[416+:32] = job.epsilon;
+    raw[448+:32] = job.seed;
+    raw[512+:48] = job.grads_addr;
+    raw[576+:48] = job.rows_addr;
+    raw[640+:48] = job.state_addr;
     slot_addr = queue_cfg[q].ring_base + 48'((producer[q] % (1 << RingLog2)) * 128);
     memory[slot_addr[47:6]] = raw[511:0];
     memory[slot_addr[47:6]+1] = raw[1023:512];
@@ -485,13 +599,19 @@ module tb_mrb_fetch;
     jobs_posted++;
   endfunction
 
+  // gradient bags always sum in entry order
+  function automatic bit ordered(bag_c b);
+    return b.job.order == OrderDeterministic || b.job.grad;
+  endfunction
+
   // request-side checks
   function automatic void check_issue(int p, row_req_t req);
     bag_c b = slots[p][req.slot];
     longint pos;
     longint index;
     logic [47:0] addr;
-    if (!slot_busy[p][req.slot] || b == null) fail($sformatf("issue on idle slot %0d", req.slot));
+    if (!slot_busy[p][req.slot] || b == null)
+      fail($sformatf("issue on idle slot %0d or before its bag", req.slot));
     if (int'(req.seq) >= b.rows || b.done[req.seq])
       fail($sformatf("issue seq %0d bag %0d twice or past end", req.seq, b.bag));
     if (parked[p][req.slot] && !park_exempt[p][req.slot])
@@ -500,16 +620,25 @@ module tb_mrb_fetch;
     pos = b.job.offsets[b.bag] + req.seq;
     index = b.job.indices[pos];
     if (index_bad(b.job, index)) fail($sformatf("out of range index %0d issued", index));
-    addr = b.desc.base + 48'(index) * 48'(b.desc.stride);
+    if (b.skip_all) fail("entry of a skipped segment issued");
+    if (b.job.grad) begin
+      addr = b.job.grads_addr + 48'(32'(index)) * grad_size(int'(b.desc.dim));
+      if (req.weight != b.job.weights[pos]) fail("entry weight");
+      if (req.fmt != FmtFp32 || req.dim != b.desc.dim || !req.direct) fail("entry format");
+      if (48'(req.beats) * 64 != grad_size(int'(b.desc.dim))) fail("entry beats");
+    end else begin
+      addr = b.desc.base + 48'(index) * 48'(b.desc.stride);
+      if (req.weight != (b.job.pool == PoolWsum ? b.job.weights[pos] : 32'h3f80_0000))
+        fail("weight");
+      if (req.fmt != b.desc.fmt || req.dim != b.desc.dim || req.direct) fail("format");
+      if (int'(req.beats) != (data_bytes(b.desc) + 63) / 64) fail("beats");
+    end
     if (req.row != 32'(index)) fail($sformatf("row %0h expected %0h", req.row, index));
     if (req.addr != addr) fail($sformatf("addr %0h expected %0h", req.addr, addr));
-    if (req.weight != (b.job.pool == PoolWsum ? b.job.weights[pos] : 32'h3f80_0000)) fail("weight");
     if (req.table_id != 6'(b.job.table_id) || req.version != b.version) fail("table or version");
-    if (req.fmt != b.desc.fmt || req.dim != b.desc.dim) fail("format");
-    if (int'(req.beats) != (data_bytes(b.desc) + 63) / 64) fail("beats");
     if (req.epoch != 1'b0) fail("epoch");
-    if (b.job.order == OrderArrival && req.reserved) fail("reserved in arrival order");
-    if (b.job.order == OrderDeterministic) begin
+    if (!ordered(b) && req.reserved) fail("reserved in arrival order");
+    if (ordered(b)) begin
       if (!req.reserved && int'(req.seq) != b.sent_head)
         fail($sformatf("unreserved row %0d is not the head %0d", req.seq, b.sent_head));
       if (req.reserved) begin
@@ -536,9 +665,9 @@ module tb_mrb_fetch;
 
   function automatic void check_retire(int p, row_retire_t run);
     bag_c b = slots[p][run.slot];
-    if (!slot_busy[p][run.slot] || b == null) fail("retire on idle slot");
+    if (!slot_busy[p][run.slot] || b == null) fail("retire on idle slot or before its bag");
     if (run.count == 0 || int'(run.seq) + int'(run.count) > b.rows) fail("retire run past end");
-    if (run.count > 1 && run.kind != RetirePoison) fail("merged zero or skip run");
+    if (run.count > 1 && run.kind != RetirePoison && !b.skip_all) fail("merged zero or skip run");
     for (int s = int'(run.seq); s < int'(run.seq) + int'(run.count); s++) begin
       longint index = b.job.indices[b.job.offsets[b.bag]+s];
       if (b.done[s]) fail($sformatf("row %0d of bag %0d retired twice", s, b.bag));
@@ -546,7 +675,8 @@ module tb_mrb_fetch;
         RetireZero:
         if (!index_bad(b.job, index) || b.job.oor != 2'(OorZero)) fail("bad zero retire");
         RetireSkip:
-        if (!index_bad(b.job, index) || b.job.oor != 2'(OorSkip)) fail("bad skip retire");
+        if (!b.skip_all && (!index_bad(b.job, index) || b.job.oor != 2'(OorSkip)))
+          fail("bad skip retire");
         RetirePoison:
         if (!b.poisoned_ok)
           fail($sformatf("poison in clean bag %0d job err %0d", b.bag, b.job.exp_error));
@@ -563,8 +693,9 @@ module tb_mrb_fetch;
     job_c job = active[ctx.queue_id];
     bag_c b = new();
     int   index = int'(ctx.bag);
+    tbl_desc_t desc;
     if (job == null) fail("bag without a job");
-    if (slot_busy[ctx.pipe][ctx.slot]) fail("bag on a busy slot");
+    if (slots[ctx.pipe][ctx.slot] != null) fail("bag on a busy slot");
     if (int'(ctx.bag) != job.bags_seen)
       fail($sformatf("bag %0d expected %0d", ctx.bag, job.bags_seen));
     if (job.bags_seen >= job.exp_bags_max)
@@ -584,12 +715,39 @@ module tb_mrb_fetch;
            job.offsets[index+1] - job.offsets[index]
            ));
     if (ctx.job != job.job_id) fail("job id");
-    if (ctx.pool != job.pool || ctx.order != job.order || ctx.out_fmt != out_fmt_e'(job.out_fmt) ||
-        ctx.grad != 1'b0)
-      fail("bag mode");
-    if (ctx.fmt != tables[job.table_id].fmt || ctx.dim != tables[job.table_id].dim ||
-        ctx.version != versions[job.table_id] || ctx.count_idx != count_idx_t'(job.table_id * 3))
+    desc = tables[job.table_id];
+    if (ctx.dim != desc.dim || ctx.version != versions[job.table_id] ||
+        ctx.count_idx != count_idx_t'(job.table_id * 3) || ctx.table_id != 6'(job.table_id))
       fail("bag snapshot");
+    if (job.grad) begin
+      longint row = job.seg_rows[index];
+      bit skip = row_bad(job, desc, row);
+      if (ctx.pool != PoolWsum || ctx.order != OrderDeterministic || ctx.fmt != FmtFp32 ||
+          ctx.grad != 1'b1)
+        fail("gradient bag mode");
+      if (ctx.grad_row != 32'(row) || ctx.grad_skip != skip)
+        fail($sformatf("segment row %0h skip %0d expected %0h %0d", ctx.grad_row, ctx.grad_skip,
+                       row, skip));
+      if (!skip && ctx.target_addr != desc.base + 48'(row) * 48'(desc.stride))
+        fail($sformatf("segment row address %0h", ctx.target_addr));
+      if (!skip && ctx.state_addr != job.state_addr + 48'(row) * 4) fail("state address");
+      if (ctx.optimizer != optimizer_e'(job.optimizer) || ctx.learning_rate != job.learning_rate ||
+          ctx.epsilon != job.epsilon || ctx.seed != job.seed)
+        fail("optimizer fields");
+      b.skip_all = skip;
+    end else begin
+      logic [47:0] target;
+      if (job.bags_seen == 0) job.job_dim = int'(desc.dim);
+      target = {job.output_addr[47:6], 6'h00} + 48'(index) * output_size(job.out_fmt, job.job_dim);
+      if (ctx.pool != job.pool || ctx.order != job.order ||
+          ctx.out_fmt != out_fmt_e'(job.out_fmt) || ctx.grad != 1'b0 || ctx.fmt != desc.fmt)
+        fail("bag mode");
+      if (ctx.target_addr != target)
+        fail($sformatf("vector address %0h expected %0h", ctx.target_addr, target));
+      if (ctx.grad_row != '0 || ctx.grad_skip || ctx.state_addr != '0 || ctx.optimizer != OptSgd ||
+          ctx.learning_rate != '0 || ctx.epsilon != '0 || ctx.seed != '0)
+        fail("gradient fields in a lookup bag");
+    end
     if (job.bags_seen == 0) job.first_version = ctx.version;
     job.bags_seen++;
     b.job = job;
@@ -608,7 +766,10 @@ module tb_mrb_fetch;
     slot_free_at[ctx.pipe][ctx.slot] = -1;
     arrive_at[ctx.pipe][ctx.slot].delete();
     arrive_seq[ctx.pipe][ctx.slot].delete();
-    if (job.fault == FaultShape && int'(ctx.bag) == job.shape_bag - 1) shape_commit = 1;
+    if (job.fault == FaultShape && int'(ctx.bag) == job.shape_bag - 1) begin
+      shape_commit = 1;
+      shape_fmt = job.shape_fmt;
+    end
   endfunction
 
   function automatic void check_end(job_end_t record);
@@ -649,8 +810,12 @@ module tb_mrb_fetch;
 
     // table commits land between cycles, never under a snapshot
     if (shape_commit) begin
-      tables[7].dim = tables[7].dim + 8;
-      tables[7].stride = 16'd256;
+      if (shape_fmt) begin
+        tables[7].fmt = FmtBf16;
+      end else begin
+        tables[7].dim = tables[7].dim + 8;
+        tables[7].stride = 16'd256;
+      end
       versions[7]++;
       shape_commit = 0;
     end
@@ -741,7 +906,7 @@ module tb_mrb_fetch;
       // pool: heads and window releases
       for (int s = 0; s < Slots; s++) begin
         bag_c b = slots[p][s];
-        if (slot_busy[p][s] && b.job.order == OrderDeterministic && b.head != b.sent_head &&
+        if (slot_busy[p][s] && b != null && ordered(b) && b.head != b.sent_head &&
             !head_valid[p]) begin
           head_valid[p] = 1;
           head[p].slot  = slot_t'(s);
@@ -818,16 +983,34 @@ module tb_mrb_fetch;
         error_beat.delete(slot_addr[47:6] + 1);
       end
     end
-    if (bag_valid) begin
-      if (!snap_take) fail("bag without snapshot");
-      if (bag.queue_id != grant.queue_id || bag.slot != grant.slot || bag.pipe != grant.pipe)
+    // a gradient bag leaves after its segment row address is formed, a lookup bag with its grant
+    if (grant_valid && grant_ready) begin
+      job_c job = active[grant.queue_id];
+      if (!snap_take) fail("grant without snapshot");
+      if (job != null && job.grad) begin
+        if (bag_valid && !bag.grad) fail("lookup bag on a gradient grant");
+        if (granted[grant.pipe][grant.slot] >= 0) fail("slot granted twice");
+        granted[grant.pipe][grant.slot] = int'(grant.queue_id);
+        slot_busy[grant.pipe][grant.slot] = 1;
+        slot_free_at[grant.pipe][grant.slot] = -1;
+      end else if (!bag_valid || bag.grad || bag.queue_id != grant.queue_id ||
+                   bag.slot != grant.slot || bag.pipe != grant.pipe) begin
         fail("bag does not match grant");
+      end
+    end
+    if (bag_valid) begin
+      if (bag.grad) begin
+        if (granted[bag.pipe][bag.slot] != int'(bag.queue_id))
+          fail($sformatf("gradient bag on pipe %0d slot %0d without its grant", bag.pipe,
+                         bag.slot));
+        granted[bag.pipe][bag.slot] = -1;
+        grad_bags++;
+      end
       if (active[bag.queue_id] != null && active[bag.queue_id].bags_seen == 0)
         active[bag.queue_id].job_id = bag.job;
       check_bag(bag);
+      if (bag.grad_skip) skipped_segments++;
       last_progress = cycle;
-    end else if (grant_valid && grant_ready) begin
-      fail("grant without bag");
     end
     if (job_end_valid && job_end_ready) begin
       if (active[job_end.queue_id] != null && active[job_end.queue_id].bags_seen == 0)
@@ -842,7 +1025,7 @@ module tb_mrb_fetch;
     for (int p = 0; p < NumPorts; p++) begin
       for (int s = 0; s < Slots; s++) begin
         bag_c b = slots[p][s];
-        if (!slot_busy[p][s]) continue;
+        if (!slot_busy[p][s] || b == null) continue;
         for (int i = arrive_at[p][s].size() - 1; i >= 0; i--) begin
           if (arrive_at[p][s][i] <= cycle) begin
             b.arrived[arrive_seq[p][s][i]] = 1;
@@ -858,7 +1041,7 @@ module tb_mrb_fetch;
         if (b.accounted == b.rows && b.head == b.rows) begin
           if (slot_free_at[p][s] < 0) slot_free_at[p][s] = cycle + 1 + $urandom % 20;
           else if (slot_free_at[p][s] <= cycle &&
-                   (b.job.order == OrderArrival || b.sent_head == b.head)) begin
+                   (!ordered(b) || b.sent_head == b.head)) begin
             slot_busy[p][s] = 0;
             slots[p][s] = null;
           end
@@ -876,6 +1059,7 @@ module tb_mrb_fetch;
       window_beats_used[p] = 0;
       for (int s = 0; s < Slots; s++) begin
         slot_busy[p][s] = 0;
+        granted[p][s] = -1;
         slots[p][s] = null;
         parked[p][s] = 0;
         park_exempt[p][s] = 0;
@@ -930,6 +1114,8 @@ module tb_mrb_fetch;
     if (pick < 89) return FaultDescRead;
     if (pick < 92) return FaultBadFields;
     if (pick < 95) return FaultBadTable;
+    if (pick < 97) return FaultRowsRead;
+    if (pick < 98) return FaultQuant;
     return FaultNone;
   endfunction
 
@@ -945,7 +1131,10 @@ module tb_mrb_fetch;
     heap = HeapArea;
     backpressure = 30;
     shape_commit = 0;
+    shape_fmt = 0;
     shape_restore = 0;
+    grad_bags = 0;
+    skipped_segments = 0;
     jobs_posted = 0;
     jobs_ended = 0;
     rows_issued = 0;
@@ -1019,6 +1208,7 @@ module tb_mrb_fetch;
     for (int p = 0; p < NumPorts; p++) begin
       for (int s = 0; s < Slots; s++) begin
         slot_busy[p][s] = 0;
+        granted[p][s] = -1;
         parked[p][s] = 0;
       end
       window_rows_used[p]  = 0;
@@ -1060,18 +1250,41 @@ module tb_mrb_fetch;
     queue_job(make_job(9, FaultShape, 6, 20));
     queue_job(make_job(10, FaultHuge, 3, 10));
     queue_job(make_job(11, FaultNone, 0, 0));
-    begin
-      job_c job = make_job(12, FaultNone, 3, 300);
-      queue_job(job);
-    end
+    queue_job(make_job(12, FaultNone, 3, 300));
     run_until_idle(400000);
 
+    // directed gradient jobs, one of each kind
+    queue_job(make_job(0, FaultNone, 8, 20, 1));
+    queue_job(make_job(1, FaultAbort, 8, 20, 1));
+    queue_job(make_job(2, FaultIndexRead, 6, 20, 1));
+    queue_job(make_job(3, FaultWeightRead, 6, 20, 1));
+    queue_job(make_job(4, FaultRowsRead, 6, 20, 1));
+    queue_job(make_job(5, FaultBadOffsets, 6, 20, 1));
+    queue_job(make_job(6, FaultQuant, 6, 20, 1));
+    queue_job(make_job(7, FaultBadFields, 6, 20, 1));
+    queue_job(make_job(8, FaultBadTable, 6, 20, 1));
+    queue_job(make_job(9, FaultShape, 6, 20, 1));
+    queue_job(make_job(10, FaultHuge, 3, 10, 1));
+    queue_job(make_job(11, FaultNone, 0, 0, 1));
+    run_until_idle(400000);
+    for (int variant = 0; variant < 2; variant++) begin
+      job_c job;
+      job = make_job(13, FaultShape, 6, 20, 1);
+      job.shape_fmt = variant == 1;
+      queue_job(job);
+      run_until_idle(400000);
+    end
+
     // random traffic on every queue
-    for (int i = 0; i < 160; i++) queue_job(make_job($urandom % MaxQueues, random_fault(), 12, 40));
+    for (int i = 0; i < 160; i++) begin
+      queue_job(make_job($urandom % MaxQueues, random_fault(), 12, 40, $urandom % 3 == 0));
+    end
     run_until_idle(2000000);
 
     // reset in mid traffic, then a job pending in the first cycle after reset
-    for (int i = 0; i < 60; i++) queue_job(make_job($urandom % MaxQueues, random_fault(), 10, 30));
+    for (int i = 0; i < 60; i++) begin
+      queue_job(make_job($urandom % MaxQueues, random_fault(), 10, 30, $urandom % 3 == 0));
+    end
     repeat (1500) begin
       @(negedge clk);
       drive();
@@ -1096,7 +1309,9 @@ module tb_mrb_fetch;
     end
     rst_n = 1;
     backpressure = 10;
-    for (int i = 0; i < 80; i++) queue_job(make_job($urandom % MaxQueues, random_fault(), 12, 40));
+    for (int i = 0; i < 80; i++) begin
+      queue_job(make_job($urandom % MaxQueues, random_fault(), 12, 40, $urandom % 3 == 0));
+    end
     run_until_idle(2000000);
 
     // every dispatched bag must drain completely
@@ -1121,6 +1336,7 @@ module tb_mrb_fetch;
       end
     end
     if (rows_issued == 0 || rows_retired == 0) fail("no traffic");
+    if (grad_bags == 0 || skipped_segments == 0) fail("no gradient traffic");
     if (!errors_seen.exists(
             int'(ErrIndexRange)
         ) || !errors_seen.exists(
@@ -1131,8 +1347,9 @@ module tb_mrb_fetch;
             int'(ErrShapeChange)
         ))
       fail("error kinds not covered");
-    $display("tb_mrb_fetch: %0d jobs, %0d rows issued, %0d rows retired, %0d cycles", jobs_ended,
-             rows_issued, rows_retired, cycle);
+    $display(
+        "tb_mrb_fetch: %0d jobs, %0d gradient bags (%0d skipped), %0d rows issued, %0d rows retired, %0d cycles",
+        jobs_ended, grad_bags, skipped_segments, rows_issued, rows_retired, cycle);
     $display("PASS tb_mrb_fetch");
     $finish;
   end
