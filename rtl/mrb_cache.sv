@@ -39,6 +39,7 @@ module mrb_cache
   localparam int unsigned Filters = Cfg.miss_filter;
   localparam int unsigned FilterWidth = $clog2(Filters);
   localparam int unsigned InvalClient = NumPorts;
+  localparam int unsigned SweepWidth = TableWidth - $clog2(NumPorts);
 
   // tag banks
   logic [TagClients-1:0] tag_valid;
@@ -60,6 +61,10 @@ module mrb_cache
   // line state
   logic [NumPorts-1:0][SetWidth-1:0] query_set;
   logic [NumPorts-1:0][Ways-1:0] query_busy;
+  logic [NumPorts-1:0][DataGroups-1:0] query_owned;
+  logic [NumPorts-1:0] note_valid;
+  logic [NumPorts-1:0][SetWidth-1:0] note_set;
+  logic [NumPorts-1:0][WayWidth-1:0] note_way;
   logic [NumPorts-1:0][RowSlots-1:0] pin_valid;
   logic [NumPorts-1:0][RowSlots-1:0][SetWidth-1:0] pin_base;
   line_mask_t [NumPorts-1:0][RowSlots-1:0] pin_lines;
@@ -91,6 +96,10 @@ module mrb_cache
   logic [FilterWidth-1:0] filter_ptr_q;
   logic [NumPorts-1:0] filter_insert;
   row_key_t [NumPorts-1:0] filter_insert_key;
+
+  // retire watermarks, a copy refreshed by a sweep of the mark lanes
+  version_t [MaxTables-1:0] watermark_q;
+  logic [SweepWidth-1:0] sweep_q;
 
   // invalidation
   logic inval_active;
@@ -131,10 +140,10 @@ module mrb_cache
         .tag_grant         (tag_grant[p]),
         .tag_line          (tag_line[p]),
         .tag_line_valid    (tag_line_valid[p]),
-        .mark_table        (mark_table[p]),
-        .mark_version      (mark_version[p]),
+        .watermark         (watermark_q),
         .query_set         (query_set[p]),
         .query_busy        (query_busy[p]),
+        .query_owned       (query_owned[p]),
         .pin_valid         (pin_valid[p]),
         .pin_base          (pin_base[p]),
         .pin_lines         (pin_lines[p]),
@@ -143,6 +152,12 @@ module mrb_cache
         .other_pin_base    (pin_base[1-p]),
         .other_pin_lines   (pin_lines[1-p]),
         .other_pin_ways    (pin_ways[1-p]),
+        .note_valid        (note_valid[p]),
+        .note_set          (note_set[p]),
+        .note_way          (note_way[p]),
+        .other_note_valid  (note_valid[1-p]),
+        .other_note_set    (note_set[1-p]),
+        .other_note_way    (note_way[1-p]),
         .reserve_valid     (reserve_valid[p]),
         .reserve_set       (reserve_set[p]),
         .reserve_way       (reserve_way[p]),
@@ -214,6 +229,7 @@ module mrb_cache
       .rst_n          (rst_n),
       .query_set      (query_set),
       .query_busy     (query_busy),
+      .query_owned    (query_owned),
       .reserve_valid  (reserve_valid),
       .reserve_set    (reserve_set),
       .reserve_way    (reserve_way),
@@ -292,6 +308,23 @@ module mrb_cache
       .clear_set     (clear_set),
       .clear_ways    (clear_ways)
   );
+
+  // Each lane reads one table's watermark a cycle, so the copy trails the
+  // tables by at most one sweep. It only steers victim choice, and a copy
+  // that lags is never ahead of the true watermark.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_mark
+    assign mark_table[p] = {sweep_q, $clog2(NumPorts)'(p)};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watermark_q <= '0;
+      sweep_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) watermark_q[mark_table[p]] <= mark_version[p];
+      sweep_q <= sweep_q + 1'b1;
+    end
+  end
 
   // miss filter, oldest entry replaced
   always_ff @(posedge clk or negedge rst_n) begin

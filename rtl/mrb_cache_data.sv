@@ -21,11 +21,12 @@ module mrb_cache_data
     output data_t [NumPorts-1:0] read_data
 );
 
-  // Each port fills only its own half of the ways, so every data RAM has one
-  // fill source and a fill beat never waits.
+  // Victim choice keeps the two ports' fills off one RAM, so a fill beat
+  // never waits and reads wait for the writes of their RAM.
   localparam int unsigned Banks = Cfg.cache_banks;
   localparam int unsigned BankWidth = $clog2(Banks);
-  localparam int unsigned Groups = NumPorts;
+  localparam int unsigned Groups = DataGroups;
+  localparam int unsigned GroupWidth = $clog2(Groups);
   localparam int unsigned GroupWays = Cfg.cache_ways / Groups;
   localparam int unsigned GroupWayWidth = $clog2(GroupWays);
   localparam int unsigned BankSetWidth = SetWidth - BankWidth;
@@ -35,12 +36,15 @@ module mrb_cache_data
   typedef logic [RamAddrWidth-1:0] ram_addr_t;
 
   logic [NumPorts-1:0][BankWidth-1:0] read_bank;
-  logic [NumPorts-1:0] read_group;
+  logic [NumPorts-1:0][GroupWidth-1:0] read_group;
+  logic [NumPorts-1:0][GroupWidth-1:0] write_group;
   logic [NumPorts-1:0] read_blocked;
   logic read_conflict;
   logic priority_q;
   logic [NumPorts-1:0][BankWidth-1:0] s1_bank_q;
-  logic [NumPorts-1:0] s1_group_q;
+  logic [NumPorts-1:0][GroupWidth-1:0] s1_group_q;
+  logic [Banks-1:0][Groups-1:0] ram_source;
+  data_t [Banks-1:0][Groups-1:0] ram_wdata;
   logic [Banks-1:0][Groups-1:0] ram_enable;
   logic [Banks-1:0][Groups-1:0] ram_write;
   ram_addr_t [Banks-1:0][Groups-1:0] ram_addr;
@@ -52,8 +56,8 @@ module mrb_cache_data
     return {bank_set, group_way, half};
   endfunction
 
-  function automatic logic group_of(input logic [WayWidth-1:0] way);
-    return way[WayWidth-1];
+  function automatic logic [GroupWidth-1:0] group_of(input logic [WayWidth-1:0] way);
+    return GroupWidth'(way >> (WayWidth - GroupWidth));
   endfunction
 
   // readers wait for fills and alternate on a clash
@@ -61,8 +65,16 @@ module mrb_cache_data
     for (int p = 0; p < NumPorts; p++) begin
       read_bank[p] = read_set[p][BankWidth-1:0];
       read_group[p] = group_of(read_way[p]);
-      read_blocked[p] = write_valid[read_group[p]] &&
-          write_set[read_group[p]][BankWidth-1:0] == read_bank[p];
+      write_group[p] = group_of(write_way[p]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      read_blocked[p] = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        if (write_valid[q] && write_set[q][BankWidth-1:0] == read_bank[p] &&
+            write_group[q] == read_group[p]) begin
+          read_blocked[p] = 1'b1;
+        end
+      end
       read_grant[p] = read_valid[p] && !read_blocked[p];
     end
     read_conflict = read_grant[0] && read_grant[1] && read_bank[0] == read_bank[1] &&
@@ -77,6 +89,7 @@ module mrb_cache_data
     ram_enable = '0;
     ram_write  = '0;
     ram_addr   = '0;
+    ram_source = '0;
     for (int p = 0; p < NumPorts; p++) begin
       if (read_grant[p]) begin
         ram_enable[read_bank[p]][read_group[p]] = 1'b1;
@@ -84,13 +97,17 @@ module mrb_cache_data
             read_set[p][SetWidth-1:BankWidth], read_way[p][GroupWayWidth-1:0], read_half[p]);
       end
     end
-    for (int g = 0; g < Groups; g++) begin
-      if (write_valid[g]) begin
-        ram_enable[write_set[g][BankWidth-1:0]][g] = 1'b1;
-        ram_write[write_set[g][BankWidth-1:0]][g] = 1'b1;
-        ram_addr[write_set[g][BankWidth-1:0]][g] = addr_of(
-            write_set[g][SetWidth-1:BankWidth], write_way[g][GroupWayWidth-1:0], write_half[g]);
+    for (int q = 0; q < NumPorts; q++) begin
+      if (write_valid[q]) begin
+        ram_enable[write_set[q][BankWidth-1:0]][write_group[q]] = 1'b1;
+        ram_write[write_set[q][BankWidth-1:0]][write_group[q]] = 1'b1;
+        ram_source[write_set[q][BankWidth-1:0]][write_group[q]] = 1'(q);
+        ram_addr[write_set[q][BankWidth-1:0]][write_group[q]] = addr_of(
+            write_set[q][SetWidth-1:BankWidth], write_way[q][GroupWayWidth-1:0], write_half[q]);
       end
+    end
+    for (int b = 0; b < Banks; b++) begin
+      for (int g = 0; g < Groups; g++) ram_wdata[b][g] = write_data[ram_source[b][g]];
     end
   end
 
@@ -104,7 +121,7 @@ module mrb_cache_data
           .enable(ram_enable[b][g]),
           .write (ram_write[b][g]),
           .addr  (ram_addr[b][g]),
-          .wdata (write_data[g]),
+          .wdata (ram_wdata[b][g]),
           .rdata (ram_rdata[b][g])
       );
     end
@@ -128,13 +145,11 @@ module mrb_cache_data
 
 `ifndef SYNTHESIS
   mrb_cache_data_geometry :
-  assert property (@(posedge clk) Groups == 2 && GroupWays * Groups == Cfg.cache_ways);
-  for (genvar p = 0; p < NumPorts; p++) begin : g_check
-    mrb_cache_data_fill_own_group :
-    assert property (@(posedge clk) disable iff (!rst_n) write_valid[p] |-> group_of(
-        write_way[p]
-    ) == 1'(p));
-  end
+  assert property (@(posedge clk) NumPorts == 2 && GroupWays * Groups == Cfg.cache_ways);
+  mrb_cache_data_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid[0] && write_valid[1] |->
+      write_set[0][BankWidth-1:0] != write_set[1][BankWidth-1:0] || write_group[0] != write_group[1]);
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module mrb_cache_mshr
     // lookup stage queries
     input logic [NumPorts-1:0][SetWidth-1:0] query_set,
     output logic [NumPorts-1:0][Cfg.cache_ways-1:0] query_busy,
+    output logic [NumPorts-1:0][DataGroups-1:0] query_owned,
     input logic [NumPorts-1:0] reserve_valid,
     input logic [NumPorts-1:0][SetWidth-1:0] reserve_set,
     input logic [NumPorts-1:0][WayWidth-1:0] reserve_way,
@@ -62,6 +63,7 @@ module mrb_cache_mshr
   localparam int unsigned MshrWidth = $clog2(Mshrs);
   localparam int unsigned Records = Cfg.dedup_entries;
   localparam int unsigned BankWidth = $clog2(Cfg.cache_banks);
+  localparam int unsigned GroupWidth = $clog2(DataGroups);
 
   typedef enum logic [1:0] {
     MshrFree,
@@ -98,6 +100,7 @@ module mrb_cache_mshr
   mshr_t [Mshrs-1:0] mshr_q;
   record_t [Records-1:0] record_q;
 
+  logic reserve_clash;
   logic [Mshrs-1:0] mshr_free;
   logic [MshrWidth-1:0] free_low;
   logic [MshrWidth-1:0] free_high;
@@ -137,8 +140,15 @@ module mrb_cache_mshr
       if (mshr_free[m]) free_high = MshrWidth'(m);
     end
     reserve_grant[0] = reserve_valid[0] && free_any;
-    reserve_grant[1] = reserve_valid[1] && free_any && free_low != free_high;
+    reserve_grant[1] = reserve_valid[1] && free_any && free_low != free_high && !reserve_clash;
   end
+
+  // Two reservations in one cycle must not name one data RAM, so pipe 1
+  // yields. The tag banks keep the two pipes on different banks in s2
+  // today, which makes this a guard rather than a path in use.
+  assign reserve_clash = reserve_valid[0] &&
+      reserve_set[0][BankWidth-1:0] == reserve_set[1][BankWidth-1:0] &&
+      group_of(reserve_way[0]) == group_of(reserve_way[1]);
 
   always_comb begin
     record_low  = '0;
@@ -161,15 +171,28 @@ module mrb_cache_mshr
     record_busy = ~record_free;
   end
 
-  // lookup queries
+  function automatic logic [GroupWidth-1:0] group_of(input logic [WayWidth-1:0] way);
+    return GroupWidth'(way >> (WayWidth - GroupWidth));
+  endfunction
+
+  // Lookup queries. A data RAM holds one way group of one bank and takes one
+  // write a cycle, so while the other port has a fill reserved or open into a
+  // group of this bank, the group is owned and no victim is taken from it.
+  // Fill beats of the two ports then never meet on one RAM.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       query_busy[p] = '0;
+      query_owned[p] = '0;
       record_hit[p] = 1'b0;
       record_hit_idx[p] = '0;
       for (int m = 0; m < Mshrs; m++) begin
         if (mshr_q[m].state != MshrFree && mshr_q[m].set == query_set[p]) begin
           query_busy[p][mshr_q[m].way] = 1'b1;
+        end
+        if ((mshr_q[m].state == MshrReserved || mshr_q[m].state == MshrFilling) &&
+            mshr_q[m].pipe != 1'(p) &&
+            mshr_q[m].set[BankWidth-1:0] == query_set[p][BankWidth-1:0]) begin
+          query_owned[p][group_of(mshr_q[m].way)] = 1'b1;
         end
       end
       for (int r = Records - 1; r >= 0; r--) begin
@@ -381,10 +404,12 @@ module mrb_cache_mshr
     assert property (@(posedge clk) disable iff (!rst_n) fill_valid[p] |-> !$isunknown(
         fill[p].fill_idx
     ));
-    mrb_cache_mshr_fill_group :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        write_valid[p] |-> 32'(write_way[p]) / (Cfg.cache_ways / NumPorts) == p);
   end
+  mrb_cache_mshr_one_ram_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid[0] && write_valid[1] |->
+      write_set[0][BankWidth-1:0] != write_set[1][BankWidth-1:0] ||
+      group_of(write_way[0]) != group_of(write_way[1]));
   mrb_cache_mshr_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_done_valid));
   mrb_cache_mshr_reserve_distinct :

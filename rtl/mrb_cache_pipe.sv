@@ -28,12 +28,12 @@ module mrb_cache_pipe
     input logic tag_grant,
     input line_tag_t [Cfg.cache_ways-1:0] tag_line,
     input logic [Cfg.cache_ways-1:0] tag_line_valid,
-    output table_t mark_table,
-    input version_t mark_version,
+    input version_t [MaxTables-1:0] watermark,
 
     // line state
     output logic [SetWidth-1:0] query_set,
     input logic [Cfg.cache_ways-1:0] query_busy,
+    input logic [DataGroups-1:0] query_owned,
     output logic [RowSlots-1:0] pin_valid,
     output logic [RowSlots-1:0][SetWidth-1:0] pin_base,
     output line_mask_t [RowSlots-1:0] pin_lines,
@@ -42,6 +42,12 @@ module mrb_cache_pipe
     input logic [RowSlots-1:0][SetWidth-1:0] other_pin_base,
     input line_mask_t [RowSlots-1:0] other_pin_lines,
     input logic [RowSlots-1:0][MaxRowLines-1:0][WayWidth-1:0] other_pin_ways,
+    output logic note_valid,
+    output logic [SetWidth-1:0] note_set,
+    output logic [WayWidth-1:0] note_way,
+    input logic other_note_valid,
+    input logic [SetWidth-1:0] other_note_set,
+    input logic [WayWidth-1:0] other_note_way,
     output logic reserve_valid,
     output logic [SetWidth-1:0] reserve_set,
     output logic [WayWidth-1:0] reserve_way,
@@ -88,7 +94,7 @@ module mrb_cache_pipe
 );
 
   localparam int unsigned Ways = Cfg.cache_ways;
-  localparam int unsigned GroupWays = Ways / NumPorts;
+  localparam int unsigned GroupWays = Ways / DataGroups;
   localparam int unsigned Filters = Cfg.miss_filter;
   localparam int unsigned RecordWidth = $clog2(Cfg.dedup_entries);
   localparam int unsigned MergeWidth = $clog2(MergeEntries);
@@ -143,6 +149,9 @@ module mrb_cache_pipe
   row_req_t intake_req;
   logic intake_replay;
   logic intake_candidate;
+  logic direct_ready;
+  logic direct_take;
+  mem_req_t direct_push;
   row_key_t intake_key;
   logic [MissCountWidth-1:0] miss_count;
 
@@ -154,12 +163,14 @@ module mrb_cache_pipe
   line_tag_t s1_tag;
   logic [Ways-1:0] s1_match;
   logic [Ways-1:0] s1_usable;
+  logic [Ways-1:0] s1_pinned;
   logic s2_valid_q;
   row_slot_t s2_slot_q;
   line_idx_t s2_line_q;
   logic [SetWidth-1:0] s2_set_q;
   logic [Ways-1:0] s2_match_q;
   logic [Ways-1:0] s2_usable_q;
+  logic [Ways-1:0] s2_pinned_q;
   logic [Ways-1:0] s2_pinned;
   logic [Ways-1:0] s2_hits;
   logic s2_hit;
@@ -185,6 +196,8 @@ module mrb_cache_pipe
   logic decide_alloc;
   logic decide_miss;
   mem_req_t miss_push;
+  mem_req_t push_data;
+  logic push_valid;
   logic miss_push_ready;
 
   // reader
@@ -231,8 +244,15 @@ module mrb_cache_pipe
 
   assign intake_space = slot_q[tail_q].state == SlotFree &&
       32'(undecided_q) + 32'(miss_count) < MissDepth;
-  assign lookup_ready = intake_space && !merge_ready_any;
-  assign intake = intake_space && (merge_ready_any || lookup_valid);
+  assign intake = intake_space && (merge_ready_any || (lookup_valid && !lookup.direct));
+
+  // Direct rows go straight to the miss queue. They wait for a cycle without
+  // a row decision, which owns the queue's push port, and take the same
+  // credit as an undecided row.
+  assign direct_ready = !merge_ready_any && !s3_valid_q &&
+      32'(undecided_q) + 32'(miss_count) < MissDepth;
+  assign direct_take = lookup_valid && lookup.direct && direct_ready;
+  assign lookup_ready = lookup.direct ? direct_ready : intake_space && !merge_ready_any;
   assign intake_req = merge_ready_any ? merge_q[merge_pick].req : lookup;
   assign intake_replay = merge_ready_any || lookup_replay;
 
@@ -253,9 +273,7 @@ module mrb_cache_pipe
   assign tag_valid = to_issue_q != '0;
   assign tag_set = slot_q[issue_q].base ^ SetWidth'(issue_line_q);
 
-  // tag compare
-  assign mark_table = slot_q[s1_slot_q].req.table_id;
-
+  // tag compare, lines of retired versions preferred as victims
   always_comb begin
     s1_tag = '{
         table_id: slot_q[s1_slot_q].req.table_id,
@@ -266,17 +284,21 @@ module mrb_cache_pipe
     for (int w = 0; w < Ways; w++) begin
       s1_match[w] = tag_line_valid[w] && tag_line[w] == s1_tag;
       s1_usable[w] = !tag_line_valid[w] ||
-          (tag_line[w].table_id == slot_q[s1_slot_q].req.table_id &&
-           $signed(tag_line[w].version - mark_version) < 0);
+          $signed(tag_line[w].version - watermark[tag_line[w].table_id]) < 0;
     end
+    s1_pinned = pinned_ways(s1_set_q, pin_valid, pin_base, pin_lines, pin_ways) |
+        pinned_ways(s1_set_q, other_pin_valid, other_pin_base, other_pin_lines, other_pin_ways);
   end
 
   // line result, hit or victim
   assign query_set = s2_set_q;
 
+  // Pins are matched in s1. A hit decided in s2 one cycle before, on either
+  // pipe, is not in them yet and is added here.
   always_comb begin
-    s2_pinned = pinned_ways(s2_set_q, pin_valid, pin_base, pin_lines, pin_ways) |
-        pinned_ways(s2_set_q, other_pin_valid, other_pin_base, other_pin_lines, other_pin_ways);
+    s2_pinned = s2_pinned_q;
+    if (note_valid && note_set == s2_set_q) s2_pinned[note_way] = 1'b1;
+    if (other_note_valid && other_note_set == s2_set_q) s2_pinned[other_note_way] = 1'b1;
     s2_hits = s2_match_q & ~query_busy;
     s2_hit = s2_hits != '0;
     s2_hit_way = '0;
@@ -284,9 +306,8 @@ module mrb_cache_pipe
       if (s2_hits[w]) s2_hit_way = WayWidth'(w);
     end
 
-    s2_candidates = '0;
-    for (int w = 0; w < GroupWays; w++) begin
-      s2_candidates[Pipe*GroupWays+w] = !query_busy[Pipe*GroupWays+w] && !s2_pinned[Pipe*GroupWays+w];
+    for (int w = 0; w < Ways; w++) begin
+      s2_candidates[w] = !query_busy[w] && !s2_pinned[w] && !query_owned[w/GroupWays];
     end
     s2_preferred = s2_candidates & s2_usable_q;
     s2_victim_any = s2_candidates != '0;
@@ -370,7 +391,23 @@ module mrb_cache_pipe
     miss_push.reserved = decide_entry.req.reserved;
     miss_push.fill = decide_alloc;
     miss_push.fill_idx = decide_alloc ? record_idx : '0;
+
+    direct_push.addr = lookup.addr;
+    direct_push.fmt = lookup.fmt;
+    direct_push.dim = lookup.dim;
+    direct_push.beats = lookup.beats;
+    direct_push.deliver = 1'b1;
+    direct_push.slot = lookup.slot;
+    direct_push.seq = lookup.seq;
+    direct_push.weight = lookup.weight;
+    direct_push.epoch = lookup.epoch;
+    direct_push.reserved = lookup.reserved;
+    direct_push.fill = 1'b0;
+    direct_push.fill_idx = '0;
   end
+
+  assign push_valid = decide_miss || direct_take;
+  assign push_data  = decide_miss ? miss_push : direct_push;
 
   mrb_fifo #(
       .T(mem_req_t),
@@ -378,8 +415,8 @@ module mrb_cache_pipe
   ) u_miss (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_data (miss_push),
-      .push_valid(decide_miss),
+      .push_data (push_data),
+      .push_valid(push_valid),
       .push_ready(miss_push_ready),
       .pop_data  (miss),
       .pop_valid (miss_valid),
@@ -482,8 +519,12 @@ module mrb_cache_pipe
       s2_set_q <= '0;
       s2_match_q <= '0;
       s2_usable_q <= '0;
+      s2_pinned_q <= '0;
       s3_valid_q <= 1'b0;
       s3_slot_q <= '0;
+      note_valid <= 1'b0;
+      note_set <= '0;
+      note_way <= '0;
     end else begin
       s1_valid_q <= tag_valid && tag_grant;
       s1_slot_q <= issue_q;
@@ -495,6 +536,10 @@ module mrb_cache_pipe
       s2_set_q <= s1_set_q;
       s2_match_q <= s1_match;
       s2_usable_q <= s1_usable;
+      s2_pinned_q <= s1_pinned;
+      note_valid <= s2_valid_q && s2_hit;
+      note_set <= s2_set_q;
+      note_way <= s2_hit_way;
       s3_valid_q <= s2_valid_q && line_count_t'(s2_line_q) + 1'b1 == slot_q[s2_slot_q].lines;
       s3_slot_q <= s2_slot_q;
     end
@@ -547,7 +592,7 @@ module mrb_cache_pipe
 
 `ifndef SYNTHESIS
   mrb_cache_pipe_miss_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_miss |-> miss_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> miss_push_ready);
   mrb_cache_pipe_lookup_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_valid && !lookup_ready |=> lookup_valid && $stable(
@@ -559,7 +604,15 @@ module mrb_cache_pipe
       miss
   ));
   mrb_cache_pipe_victim_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !s2_pinned[reserve_way]);
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !pinned_ways(
+      s2_set_q, pin_valid, pin_base, pin_lines, pin_ways
+  )[reserve_way] && !pinned_ways(
+      s2_set_q, other_pin_valid, other_pin_base, other_pin_lines, other_pin_ways
+  )[reserve_way]);
+  mrb_cache_pipe_victim_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !query_owned[$clog2(DataGroups)'(reserve_way >> $clog2(GroupWays))]);
+  mrb_cache_pipe_direct_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_take |-> !intake && !decide_miss);
   mrb_cache_pipe_hit_unbusy :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q && s2_hit |-> !query_busy[s2_hit_way]);
   mrb_cache_pipe_decide_looked :

@@ -14,6 +14,7 @@ package mrb_cache_pkg;
   localparam int unsigned InvalClients = 1;
   localparam int unsigned TagClients = NumPorts + InvalClients;
   localparam int unsigned DrainPorts = 2;
+  localparam int unsigned DataGroups = 2;
 
   typedef logic [RowSlotWidth-1:0] row_slot_t;
   typedef logic [MaxRowLines-1:0] line_mask_t;

@@ -37,6 +37,7 @@ module mrb_cache_reader
     logic       last;
     fp32_t      weight;
     logic       epoch;
+    logic       reserved;
   } read_meta_t;
 
   localparam int unsigned CountWidth = $clog2(HitDepth + 1);
@@ -94,7 +95,8 @@ module mrb_cache_reader
             beat: beat_q,
             last: last_beat,
             weight: row.weight,
-            epoch: row.epoch
+            epoch: row.epoch,
+            reserved: row.reserved
         };
         if (scale_read) begin
           scale_pending_q <= 1'b0;
@@ -124,7 +126,7 @@ module mrb_cache_reader
     push_beat.scale = s1_meta_q.quant ? scale_q : '0;
     push_beat.bias = s1_meta_q.quant ? bias_q : '0;
     push_beat.epoch = s1_meta_q.epoch;
-    push_beat.reserved = 1'b0;
+    push_beat.reserved = s1_meta_q.reserved;
     push_beat.cached = 1'b1;
     push_beat.data = read_data;
   end

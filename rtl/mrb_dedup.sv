@@ -50,9 +50,17 @@ module mrb_dedup
   logic [Entries-1:0] done_now;
 
   // per pipe
+  logic [NumPorts-1:0] pre_valid_q;
+  row_req_t [NumPorts-1:0] pre_q;
+  key_t [NumPorts-1:0] pre_key;
+  logic [NumPorts-1:0][Entries-1:0] pre_match;
+  logic [NumPorts-1:0] pre_move;
   logic [NumPorts-1:0] in_valid_q;
   row_req_t [NumPorts-1:0] in_q;
   key_t [NumPorts-1:0] in_key;
+  logic [NumPorts-1:0][Entries-1:0] in_match_q;
+  logic [NumPorts-1:0][Entries-1:0] in_match_next;
+  logic [NumPorts-1:0][Entries-1:0] in_live;
   logic [NumPorts-1:0] match_any;
   fill_idx_t [NumPorts-1:0] match_idx;
   logic [NumPorts-1:0] in_follow;
@@ -87,18 +95,47 @@ module mrb_dedup
     end
   end
 
+  function automatic key_t key_of(input table_t table_id, input version_t version, input row_t row);
+    return '{table_id: table_id, version: version, row: row};
+  endfunction
+
+  function automatic logic [Entries-1:0] alloc_match(input logic [Entries-1:0] match, input key_t key,
+                                                     input logic direct);
+    logic [Entries-1:0] result;
+    result = match;
+    for (int l = 0; l < NumPorts; l++) begin
+      if (alloc_valid[l]) begin
+        result[EntryWidth'(alloc[l].fill_idx)] = !direct &&
+            key_of(alloc[l].table_id, alloc[l].version, alloc[l].row) == key;
+      end
+    end
+    return result;
+  endfunction
+
+  // The key compare runs a stage ahead of the decision, so req_ready sees
+  // only a registered match vector. Entries allocated while a request waits
+  // are compared as they arrive, and ended entries drop out through valid.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      pre_key[p] = key_of(pre_q[p].table_id, pre_q[p].version, pre_q[p].row);
+      in_key[p]  = key_of(in_q[p].table_id, in_q[p].version, in_q[p].row);
+      for (int e = 0; e < Entries; e++) begin
+        pre_match[p][e] = !pre_q[p].direct && window_q[e].key == pre_key[p];
+      end
+      pre_match[p] = alloc_match(pre_match[p], pre_key[p], pre_q[p].direct);
+      in_match_next[p] = alloc_match(in_match_q[p], in_key[p], in_q[p].direct);
+    end
+  end
+
   // window match, entries ending this cycle excluded
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      in_key[p] = '{table_id: in_q[p].table_id, version: in_q[p].version, row: in_q[p].row};
-      match_any[p] = 1'b0;
       match_idx[p] = '0;
       for (int e = Entries - 1; e >= 0; e--) begin
-        if (window_q[e].valid && !done_now[e] && window_q[e].key == in_key[p]) begin
-          match_any[p] = 1'b1;
-          match_idx[p] = fill_idx_t'(e);
-        end
+        in_live[p][e] = in_match_q[p][e] && window_q[e].valid && !done_now[e];
+        if (in_live[p][e]) match_idx[p] = fill_idx_t'(e);
       end
+      match_any[p] = in_live[p] != '0;
     end
   end
 
@@ -119,7 +156,8 @@ module mrb_dedup
       replay_read[p] = chain_valid_q[p] && (!replay_valid_q[p] || out_load[p]);
       in_follow[p] = in_valid_q[p] && match_any[p] && free_any[p] && !replay_read[p];
       in_pass[p] = in_valid_q[p] && !match_any[p] && out_load[p] && !replay_valid_q[p];
-      req_ready[p] = !in_valid_q[p] || in_follow[p] || in_pass[p];
+      pre_move[p] = !in_valid_q[p] || in_follow[p] || in_pass[p];
+      req_ready[p] = !pre_valid_q[p] || pre_move[p];
       lookup_valid[p] = out_valid_q[p];
       lookup[p] = out_q[p];
       lookup_replay[p] = out_replay_q[p];
@@ -160,8 +198,11 @@ module mrb_dedup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pre_valid_q <= '0;
+      pre_q <= '0;
       in_valid_q <= '0;
       in_q <= '0;
+      in_match_q <= '0;
       out_valid_q <= '0;
       out_q <= '0;
       out_replay_q <= '0;
@@ -174,8 +215,17 @@ module mrb_dedup
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (req_ready[p]) begin
-          in_valid_q[p] <= req_valid[p];
-          if (req_valid[p]) in_q[p] <= req[p];
+          pre_valid_q[p] <= req_valid[p];
+          if (req_valid[p]) pre_q[p] <= req[p];
+        end
+        if (pre_move[p]) begin
+          in_valid_q[p] <= pre_valid_q[p];
+          if (pre_valid_q[p]) begin
+            in_q[p] <= pre_q[p];
+            in_match_q[p] <= pre_match[p];
+          end
+        end else begin
+          in_match_q[p] <= in_match_next[p];
         end
 
         if (out_load[p]) begin
@@ -263,6 +313,19 @@ module mrb_dedup
         fill_done_valid[p] |-> window_q[fill_done[p].fill_idx].valid);
     mrb_dedup_one_path :
     assert property (@(posedge clk) disable iff (!rst_n) !(in_follow[p] && in_pass[p]));
+    mrb_dedup_direct_passes :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid_q[p] && in_q[p].direct |-> !match_any[p]);
+    mrb_dedup_pre_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pre_valid_q[p] && !pre_move[p] |=> pre_valid_q[p] && $stable(
+        pre_q[p]
+    ));
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      mrb_dedup_match_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_valid_q[p] && window_q[e].valid |->
+          in_match_q[p][e] == (!in_q[p].direct && window_q[e].key == in_key[p]));
+    end
   end
   mrb_dedup_done_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,6 +31,8 @@ module tb_mrb_cache;
   localparam int unsigned Tables = 4;
   localparam int unsigned Rows = 48;
   localparam int unsigned HotRows = 3;
+  // directed tests search this many rows for ones that share a set
+  localparam int unsigned SpanRows = 1024;
   localparam int unsigned Versions = 256;
   localparam int unsigned MaxOutstanding = 48;
   localparam int unsigned TargetRequests = 150000;
@@ -39,6 +41,12 @@ module tb_mrb_cache;
   localparam version_t FirstVersion = 32'hffff_fff0;
   localparam int unsigned SetWidth = $clog2(Cfg.cache_sets);
   localparam int unsigned DirectedLimit = 5000;
+  localparam int unsigned HotSetRows = 6;
+  localparam int unsigned HotSetRequests = 3000;
+  localparam int unsigned HotSetOutstanding = 8;
+  // eight ways hold the hot set, so only the first touches and allocations
+  // of its rows may miss
+  localparam int unsigned HotSetMinPercent = 95;
 
   typedef struct {
     int       id;
@@ -69,87 +77,7 @@ module tb_mrb_cache;
     int        error_at;
   } response_t;
 
-  logic clk;
-  logic rst_n;
-
-  logic [NumPorts-1:0] req_valid;
-  row_req_t [NumPorts-1:0] req;
-  logic [NumPorts-1:0] req_ready;
-  logic [NumPorts-1:0] lookup_valid;
-  row_req_t [NumPorts-1:0] lookup;
-  logic [NumPorts-1:0] lookup_replay;
-  logic [NumPorts-1:0] lookup_ready;
-  logic [NumPorts-1:0] alloc_valid;
-  dedup_alloc_t [NumPorts-1:0] alloc;
-  logic [NumPorts-1:0] fill_done_valid;
-  fill_done_t [NumPorts-1:0] fill_done;
-  logic [NumPorts-1:0] merge_event;
-  logic [NumPorts-1:0] miss_valid;
-  mem_req_t [NumPorts-1:0] miss;
-  logic [NumPorts-1:0] miss_ready;
-  logic [NumPorts-1:0] fill_valid;
-  fill_beat_t [NumPorts-1:0] fill;
-  logic [NumPorts-1:0] hit_valid;
-  pipe_beat_t [NumPorts-1:0] hit;
-  logic [NumPorts-1:0] hit_ready;
-  logic inval_valid;
-  row_inval_t inval;
-  logic inval_ready;
-  logic inval_done;
-  table_t [NumPorts-1:0] mark_table;
-  version_t [NumPorts-1:0] mark_version;
-  logic [NumPorts-1:0] hit_event;
-  logic [NumPorts-1:0] miss_event;
-
-  mrb_dedup #(
-      .Cfg(Cfg)
-  ) u_dedup (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .req_valid      (req_valid),
-      .req            (req),
-      .req_ready      (req_ready),
-      .lookup_valid   (lookup_valid),
-      .lookup         (lookup),
-      .lookup_replay  (lookup_replay),
-      .lookup_ready   (lookup_ready),
-      .alloc_valid    (alloc_valid),
-      .alloc          (alloc),
-      .fill_done_valid(fill_done_valid),
-      .fill_done      (fill_done),
-      .merge_event    (merge_event)
-  );
-
-  mrb_cache #(
-      .Cfg(Cfg)
-  ) u_cache (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lookup_valid   (lookup_valid),
-      .lookup         (lookup),
-      .lookup_replay  (lookup_replay),
-      .lookup_ready   (lookup_ready),
-      .alloc_valid    (alloc_valid),
-      .alloc          (alloc),
-      .fill_done_valid(fill_done_valid),
-      .fill_done      (fill_done),
-      .miss_valid     (miss_valid),
-      .miss           (miss),
-      .miss_ready     (miss_ready),
-      .fill_valid     (fill_valid),
-      .fill           (fill),
-      .hit_valid      (hit_valid),
-      .hit            (hit),
-      .hit_ready      (hit_ready),
-      .inval_valid    (inval_valid),
-      .inval          (inval),
-      .inval_ready    (inval_ready),
-      .inval_done     (inval_done),
-      .mark_table     (mark_table),
-      .mark_version   (mark_version),
-      .hit_event      (hit_event),
-      .miss_event     (miss_event)
-  );
+  `include "mrb_cache_dut.svh"
 
   // table model
   version_t current[Tables];
@@ -157,9 +85,9 @@ module tb_mrb_cache;
   int live[Tables][Versions];
   row_fmt_e desc_fmt[Tables][Versions];
   dim_t desc_dim[Tables][Versions];
-  int gen[Tables][Rows];
-  int busy[Tables][Rows];
-  bit locked[Tables][Rows];
+  int gen[Tables][SpanRows];
+  int busy[Tables][SpanRows];
+  bit locked[Tables][SpanRows];
 
   // requests and memory
   request_t pending[int];
@@ -197,6 +125,8 @@ module tb_mrb_cache;
   int count_commits;
   int count_errors;
   int count_merged;
+  int count_direct;
+  int count_reserved_hits;
 
   int seed;
 
@@ -274,7 +204,7 @@ module tb_mrb_cache;
     end
     for (int t = 0; t < Tables; t++) begin
       for (int v = 0; v < Versions; v++) live[t][v] = 0;
-      for (int r = 0; r < Rows; r++) begin
+      for (int r = 0; r < SpanRows; r++) begin
         busy[t][r]   = 0;
         locked[t][r] = 1'b0;
       end
@@ -282,7 +212,8 @@ module tb_mrb_cache;
     patch_state = PatchIdle;
   endtask
 
-  function automatic request_t build_request(int p, table_t table_id, row_t row);
+  function automatic request_t build_request(int p, table_t table_id, row_t row, bit direct = 1'b0,
+                                             bit reserved = 1'b0);
     request_t q;
     q.pipe = p;
     q.table_id = table_id;
@@ -305,8 +236,9 @@ module tb_mrb_cache;
     q.req.dim = q.dim;
     q.req.beats = row_data_beats(q.fmt, q.dim);
     q.req.weight = $urandom();
-    q.req.reserved = 1'b0;
+    q.req.reserved = reserved;
     q.req.epoch = 1'($urandom_range(0, 1));
+    q.req.direct = direct;
     return q;
   endfunction
 
@@ -322,7 +254,7 @@ module tb_mrb_cache;
           row_t'($urandom_range(0, Rows - 1));
       tries++;
     end while (locked[table_id][row] && tries < 100);
-    return build_request(p, table_id, row);
+    return build_request(p, table_id, row, $urandom_range(0, 19) == 0, 1'($urandom_range(0, 1)));
   endfunction
 
   task automatic check_beat(int p, pipe_beat_t beat, bit cached);
@@ -343,6 +275,9 @@ module tb_mrb_cache;
     if (beat.last != (q.next_beat == int'(q.req.beats) - 1))
       fail($sformatf("seq %0d last flag", beat.seq));
     if (beat.cached != cached) fail($sformatf("seq %0d cached flag", beat.seq));
+    if (cached && q.req.direct) fail($sformatf("seq %0d direct row read from the cache", beat.seq));
+    if (cached && beat.reserved != q.req.reserved) fail($sformatf("seq %0d reserved flag", beat.seq));
+    if (cached && beat.reserved && q.next_beat == 0) count_reserved_hits++;
     if (cached && beat.error) fail($sformatf("seq %0d error on a hit", beat.seq));
     if (!beat.error) begin
       // a row patched while the request was in flight may be seen whole in
@@ -393,8 +328,13 @@ module tb_mrb_cache;
     if (!pending.exists(id)) fail($sformatf("pipe %0d miss for unknown seq %0d", p, m.seq));
     q = pending[id];
     if (m.addr != q.req.addr || m.fmt != q.fmt || m.dim != q.dim || m.beats != q.req.beats ||
-        !m.deliver || m.slot != q.req.slot || m.weight != q.req.weight || m.epoch != q.req.epoch) begin
+        !m.deliver || m.slot != q.req.slot || m.weight != q.req.weight || m.epoch != q.req.epoch ||
+        m.reserved != q.req.reserved) begin
       fail($sformatf("pipe %0d seq %0d miss request fields", p, m.seq));
+    end
+    if (q.req.direct) begin
+      if (m.fill) fail($sformatf("pipe %0d seq %0d direct row allocated", p, m.seq));
+      count_direct++;
     end
     if (m.fill && 32'(m.fill_idx) >= Cfg.dedup_entries) fail("fill index out of range");
     r.id = id;
@@ -462,6 +402,7 @@ module tb_mrb_cache;
           pb.scale = sbv[15:0];
           pb.bias = sbv[31:16];
           pb.epoch = pending[r.id].req.epoch;
+          pb.reserved = pending[r.id].req.reserved;
           pb.cached = 1'b0;
           pb.data = d;
           if (err) begin
@@ -595,13 +536,13 @@ module tb_mrb_cache;
       if (req_valid[p] && req_ready[p]) req_valid[p] <= 1'b0;
     end
     memory_cycle();
+    advance_watermarks();
   endtask
 
-  task automatic directed_request(int p, table_t table_id, row_t row, output bit hit);
+  function automatic int start_request(int p, table_t table_id, row_t row, bit direct = 1'b0,
+                                       bit reserved = 1'b0);
     request_t q;
-    int misses_before;
-    longint start;
-    q = build_request(p, table_id, row);
+    q = build_request(p, table_id, row, direct, reserved);
     pending[q.id] = q;
     next_seq[p] = (next_seq[p] + 1) % 65536;
     outstanding[p]++;
@@ -609,14 +550,46 @@ module tb_mrb_cache;
     busy[q.table_id][q.row]++;
     req_valid[p] <= 1'b1;
     req[p] <= q.req;
+    return q.id;
+  endfunction
+
+  task automatic directed_request(int p, table_t table_id, row_t row, output bit hit,
+                                  input bit direct = 1'b0, input bit reserved = 1'b0);
+    int id;
+    int misses_before;
+    longint start;
+    id = start_request(p, table_id, row, direct, reserved);
     misses_before = accepted_misses;
     start = cycle;
-    do directed_cycle(); while (pending.exists(q.id) && cycle - start < DirectedLimit);
-    if (pending.exists(q.id)) fail($sformatf("directed t%0d r%0d on pipe %0d never completed", table_id, row, p));
+    do directed_cycle(); while (pending.exists(id) && cycle - start < DirectedLimit);
+    if (pending.exists(id)) fail($sformatf("directed t%0d r%0d on pipe %0d never completed", table_id, row, p));
     hit = accepted_misses == misses_before;
 
     // the allocating fill must reach the tags before the next request
     repeat (64) directed_cycle();
+  endtask
+
+  task automatic set_shape(table_t table_id, row_fmt_e fmt, dim_t dim);
+    desc_fmt[table_id][vindex(table_id, current[table_id])] = fmt;
+    desc_dim[table_id][vindex(table_id, current[table_id])] = dim;
+  endtask
+
+  // rows of one table whose first line falls in a given set
+  task automatic rows_in_set(table_t table_id, int set, int count, ref row_t rows[$]);
+    rows.delete();
+    for (int r = 0; r < SpanRows && rows.size() < count; r++) begin
+      if (int'(SetWidth'(base_set(table_id, row_t'(r), SetWidth))) == set) rows.push_back(row_t'(r));
+    end
+    if (rows.size() < count) fail($sformatf("fewer than %0d rows of table %0d in set %0d", count, table_id, set));
+  endtask
+
+  // touch, allocate, then hit
+  task automatic install(int p, table_t table_id, row_t row);
+    bit hit;
+    directed_request(p, table_id, row, hit);
+    directed_request(p, table_id, row, hit);
+    directed_request(p, table_id, row, hit);
+    if (!hit) fail($sformatf("t%0d r%0d not installed", table_id, row));
   endtask
 
   // Two rows of one set allocate through the same port. The second must take
@@ -640,8 +613,7 @@ module tb_mrb_cache;
         end
       end
       if (second == '0) fail("no two directed rows share a set");
-      desc_fmt[table_id][vindex(table_id, current[table_id])] = FmtFp32;
-      desc_dim[table_id][vindex(table_id, current[table_id])] = dim_t'(64);
+      set_shape(table_id, FmtFp32, dim_t'(64));
 
       directed_request(p, table_id, first, hit);
       if (hit) fail($sformatf("pipe %0d cold row hit", p));
@@ -658,6 +630,111 @@ module tb_mrb_cache;
         fail($sformatf("pipe %0d row %0d was evicted by row %0d while its set had free ways", p, first,
                        second));
       end
+    end
+    inject_errors = 1'b1;
+  endtask
+
+  // Direct rows go to memory without allocation even when the row is
+  // installed, and never follow a fill in flight. Hits carry reserved.
+  task automatic directed_direct();
+    bit hit;
+    row_t rows[$];
+    int id;
+    longint start;
+    inject_errors = 1'b0;
+    hit_ready <= '1;
+    miss_ready <= '1;
+    set_shape(3, FmtInt8, dim_t'(128));
+    rows_in_set(3, 3, 2, rows);
+    install(0, 3, rows[0]);
+    for (int p = 0; p < NumPorts; p++) begin
+      directed_request(p, 3, rows[0], hit, 1'b1, 1'b1);
+      if (hit) fail($sformatf("direct row hit on pipe %0d", p));
+      directed_request(p, 3, rows[0], hit, 1'b0, 1'b1);
+      if (!hit) fail($sformatf("installed row missed on pipe %0d after a direct read", p));
+    end
+
+    directed_request(0, 3, rows[1], hit);
+    void'(start_request(0, 3, rows[1]));
+    start = cycle;
+    while (!alloc_valid[0]) begin
+      directed_cycle();
+      if (cycle - start > DirectedLimit) fail("directed allocation never seen");
+    end
+    id = start_request(1, 3, rows[1], 1'b1);
+    start = cycle;
+    do begin
+      directed_cycle();
+      if (merge_event[1]) fail("direct row became a follower");
+    end while (pending.exists(id) && cycle - start < DirectedLimit);
+    if (pending.exists(id)) fail("direct row never completed");
+    repeat (64) directed_cycle();
+    if (count_direct != 3) fail($sformatf("%0d direct rows fetched, expected 3", count_direct));
+    if (count_reserved_hits < 2) fail("reserved hits not seen");
+    inject_errors = 1'b1;
+  endtask
+
+  // More hot rows than four ways in one set, all through pipe 0. Eight ways
+  // hold them, so after the first touches every request hits.
+  task automatic directed_hot_set();
+    row_t rows[$];
+    int issued;
+    int hits;
+    int misses;
+    int percent;
+    longint start;
+    inject_errors = 1'b0;
+    hit_ready <= '1;
+    miss_ready <= '1;
+    set_shape(2, FmtFp32, dim_t'(32));
+    rows_in_set(2, 9, HotSetRows, rows);
+    issued = 0;
+    hits = 0;
+    misses = 0;
+    start = cycle;
+    while (issued < HotSetRequests || pending.size() != 0) begin
+      directed_cycle();
+      hits += int'(hit_event[0]);
+      misses += int'(miss_event[0]);
+      if (issued < HotSetRequests && outstanding[0] < HotSetOutstanding &&
+          (!req_valid[0] || req_ready[0])) begin
+        void'(start_request(0, 2, rows[$urandom_range(0, HotSetRows - 1)]));
+        issued++;
+      end
+      if (cycle - start > CycleLimit) fail("hot set never drained");
+    end
+    repeat (64) directed_cycle();
+    percent = 100 * hits / (hits + misses);
+    $display("tb_mrb_cache: hot set of %0d rows in one set, %0d requests, hits %0d, misses %0d, hit rate %0d%%",
+             HotSetRows, HotSetRequests, hits, misses, percent);
+    if (percent < HotSetMinPercent) begin
+      fail($sformatf("hot set hit rate %0d%% is below %0d%%", percent, HotSetMinPercent));
+    end
+    inject_errors = 1'b1;
+  endtask
+
+  // Seven rows of table 1 and one row of table 0 fill two sets, keeping the
+  // shapes that the victim test gave the two tables. Table 0 then retires
+  // that version, and a new row of table 1 must evict its lines.
+  task automatic directed_retired_victim();
+    row_t rows[$];
+    row_t old_row[$];
+    bit hit;
+    inject_errors = 1'b0;
+    hit_ready <= '1;
+    miss_ready <= '1;
+    rows_in_set(1, 21, Cfg.cache_ways, rows);
+    rows_in_set(0, 21, 1, old_row);
+    for (int w = 0; w < Cfg.cache_ways - 1; w++) install(0, 1, rows[w]);
+    install(1, 0, old_row[0]);
+    current[0] = current[0] + 1;
+    set_shape(0, FmtFp32, dim_t'(64));
+    repeat (2 * MaxTables) directed_cycle();
+    if (watermark[0] != current[0]) fail("directed watermark did not advance");
+    install(1, 1, rows[Cfg.cache_ways-1]);
+    for (int w = 0; w < Cfg.cache_ways; w++) begin
+      directed_request(w % NumPorts, 1, rows[w], hit);
+      if (!hit) fail($sformatf("t1 r%0d evicted while a retired line was in its set", rows[w]));
     end
     inject_errors = 1'b1;
   endtask
@@ -679,7 +756,7 @@ module tb_mrb_cache;
         desc_fmt[t][v] = random_fmt();
         desc_dim[t][v] = random_dim();
       end
-      for (int r = 0; r < Rows; r++) gen[t][r] = 0;
+      for (int r = 0; r < SpanRows; r++) gen[t][r] = 0;
     end
     for (int p = 0; p < NumPorts; p++) next_seq[p] = 0;
     model_reset();
@@ -695,6 +772,9 @@ module tb_mrb_cache;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     directed_victims();
+    directed_direct();
+    directed_hot_set();
+    directed_retired_victim();
 
     forever begin
       @(posedge clk);
@@ -742,8 +822,9 @@ module tb_mrb_cache;
         "tb_mrb_cache: resets %0d, followers %0d, cache merges %0d, replays %0d, patches %0d, commits %0d, errors %0d",
         resets_done, count_followers, count_merged, count_replays, count_patches, count_commits,
         count_errors);
+    $display("tb_mrb_cache: direct %0d, reserved hits %0d", count_direct, count_reserved_hits);
     if (count_hits == 0 || count_fills == 0 || count_followers == 0 || count_replays == 0 ||
-        count_patches == 0 || count_merged == 0) begin
+        count_patches == 0 || count_merged == 0 || count_direct == 0 || count_reserved_hits == 0) begin
       fail("a main path was never exercised");
     end
     $display("PASS tb_mrb_cache");

@@ -28,7 +28,8 @@ module tb_mrb_cache_race;
   };
 
   localparam int unsigned SetWidth = $clog2(Cfg.cache_sets);
-  localparam int unsigned GroupWays = Cfg.cache_ways / NumPorts;
+  localparam int unsigned Ways = Cfg.cache_ways;
+  localparam int unsigned Banks = Cfg.cache_banks;
   localparam table_t Table = 6'd3;
   localparam version_t Version = 32'h0000_0040;
   // fp32 rows of 32 elements are one line of two beats
@@ -64,87 +65,7 @@ module tb_mrb_cache_race;
     int        limit;
   } response_t;
 
-  logic clk;
-  logic rst_n;
-
-  logic [NumPorts-1:0] req_valid;
-  row_req_t [NumPorts-1:0] req;
-  logic [NumPorts-1:0] req_ready;
-  logic [NumPorts-1:0] lookup_valid;
-  row_req_t [NumPorts-1:0] lookup;
-  logic [NumPorts-1:0] lookup_replay;
-  logic [NumPorts-1:0] lookup_ready;
-  logic [NumPorts-1:0] alloc_valid;
-  dedup_alloc_t [NumPorts-1:0] alloc;
-  logic [NumPorts-1:0] fill_done_valid;
-  fill_done_t [NumPorts-1:0] fill_done;
-  logic [NumPorts-1:0] merge_event;
-  logic [NumPorts-1:0] miss_valid;
-  mem_req_t [NumPorts-1:0] miss;
-  logic [NumPorts-1:0] miss_ready;
-  logic [NumPorts-1:0] fill_valid;
-  fill_beat_t [NumPorts-1:0] fill;
-  logic [NumPorts-1:0] hit_valid;
-  pipe_beat_t [NumPorts-1:0] hit;
-  logic [NumPorts-1:0] hit_ready;
-  logic inval_valid;
-  row_inval_t inval;
-  logic inval_ready;
-  logic inval_done;
-  table_t [NumPorts-1:0] mark_table;
-  version_t [NumPorts-1:0] mark_version;
-  logic [NumPorts-1:0] hit_event;
-  logic [NumPorts-1:0] miss_event;
-
-  mrb_dedup #(
-      .Cfg(Cfg)
-  ) u_dedup (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .req_valid      (req_valid),
-      .req            (req),
-      .req_ready      (req_ready),
-      .lookup_valid   (lookup_valid),
-      .lookup         (lookup),
-      .lookup_replay  (lookup_replay),
-      .lookup_ready   (lookup_ready),
-      .alloc_valid    (alloc_valid),
-      .alloc          (alloc),
-      .fill_done_valid(fill_done_valid),
-      .fill_done      (fill_done),
-      .merge_event    (merge_event)
-  );
-
-  mrb_cache #(
-      .Cfg(Cfg)
-  ) u_cache (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lookup_valid   (lookup_valid),
-      .lookup         (lookup),
-      .lookup_replay  (lookup_replay),
-      .lookup_ready   (lookup_ready),
-      .alloc_valid    (alloc_valid),
-      .alloc          (alloc),
-      .fill_done_valid(fill_done_valid),
-      .fill_done      (fill_done),
-      .miss_valid     (miss_valid),
-      .miss           (miss),
-      .miss_ready     (miss_ready),
-      .fill_valid     (fill_valid),
-      .fill           (fill),
-      .hit_valid      (hit_valid),
-      .hit            (hit),
-      .hit_ready      (hit_ready),
-      .inval_valid    (inval_valid),
-      .inval          (inval),
-      .inval_ready    (inval_ready),
-      .inval_done     (inval_done),
-      .mark_table     (mark_table),
-      .mark_version   (mark_version),
-      .hit_event      (hit_event),
-      .miss_event     (miss_event)
-  );
+  `include "mrb_cache_dut.svh"
 
   assign mark_version = {NumPorts{Version}};
 
@@ -158,7 +79,7 @@ module tb_mrb_cache_race;
   int filling[row_t];
   row_t fill_row[int];
   int hold_beats[row_t];
-  bit hit_hold[NumPorts];
+  bit [NumPorts-1:0] hit_hold;
   int next_id;
   longint cycle;
 
@@ -449,38 +370,40 @@ module tb_mrb_cache_race;
     end
   endtask
 
-  // Hit held at the pipe input while a candidate miss finds every way of its
-  // group pinned. The miss must be fetched without allocation. Pins last from
-  // the line hit to the grant of the last beat read, and victim choice reads
-  // the pins of both pipes.
-  task automatic hit_pinned_same_pipe(int p);
+  // Hits held at both pipe inputs while a candidate miss finds every way of
+  // its set pinned. The miss must be fetched without allocation. Pins last
+  // from the line hit to the grant of the last beat read, and victim choice
+  // reads the pins of both pipes.
+  task automatic hit_pinned_every_way(int p);
     row_t rows  [$];
     row_t filler[$];
     int   late;
     int   held  [$];
     restart();
-    rows_in_set(5, GroupWays + 1, 0, rows);
+    rows_in_set(5, Ways + 1, 0, rows);
     rows_in_set(9, 1, 0, filler);
-    for (int w = 0; w < GroupWays; w++) install(p, rows[w]);
+    for (int w = 0; w < Ways; w++) install(p, rows[w]);
     install(p, filler[0]);
-    touch(1 - p, rows[GroupWays]);
+    touch(1 - p, rows[Ways]);
 
-    hit_hold[p] = 1'b1;
-    repeat (2) void'(issue(p, filler[0]));
-    for (int w = 0; w < GroupWays; w++) held.push_back(issue(p, rows[w]));
+    hit_hold = '1;
+    for (int q = 0; q < NumPorts; q++) begin
+      repeat (2) void'(issue(q, filler[0]));
+      for (int w = 0; w < Ways / NumPorts; w++) held.push_back(issue(q, rows[q*Ways/NumPorts+w]));
+    end
     repeat (30) @(posedge clk);
-    late = issue(p, rows[GroupWays]);
+    late = issue(p, rows[Ways]);
     wait_served(late);
-    while (filling.exists(rows[GroupWays]) && filling[rows[GroupWays]] != 0) @(posedge clk);
+    while (filling.exists(rows[Ways]) && filling[rows[Ways]] != 0) @(posedge clk);
     repeat (40) @(posedge clk);
     foreach (held[i]) if (result.exists(held[i])) fail("pinned hit read before the miss ended");
-    hit_hold[p] = 1'b0;
+    hit_hold = '0;
     wait_idle();
     foreach (held[i]) expect_result(held[i], ServedHit, 1'b0, "pinned row did not hit");
     expect_result(late, ServedMiss, 1'b0, "miss allocated a pinned way");
   endtask
 
-  // Hit held on one pipe on a line of the other pipe's group, while that
+  // Hit held on one pipe on a line that the other pipe installed, while that
   // pipe allocates into the set enough times to pass every way. Tags are
   // banked by set, so the two pipes never decide on one set in one cycle.
   task automatic hit_pinned_other_pipe(int p);
@@ -489,8 +412,8 @@ module tb_mrb_cache_race;
     row_t movers[$];
     int   held;
     restart();
-    rows_in_set(6, GroupWays, 0, rows);
-    rows_in_set(6, 2 * Cfg.cache_ways, GroupWays, movers);
+    rows_in_set(6, Ways / NumPorts, 0, rows);
+    rows_in_set(6, 2 * Ways, Ways / NumPorts, movers);
     rows_in_set(10, 1, 0, filler);
     foreach (rows[w]) install(p, rows[w]);
     install(1 - p, filler[0]);
@@ -548,12 +471,12 @@ module tb_mrb_cache_race;
     foreach (ids[i]) expect_result(ids[i], ServedHit, 1'b0, "paired fill not installed");
   endtask
 
-  // The only free way of pipe 0 holds the old row. A new row evicts it, its
-  // fill is held after one beat, and the old row is looked up and released
-  // at an offset from the last fill beat. Another candidate then looks for a
-  // way while the fill is still open. The tag changes only when the fill
-  // drains, and the MSHR keeps the way busy until then, so a cleared valid
-  // bit never frees a way that is being filled.
+  // The only way of the set that is not pinned holds the old row. A new row
+  // evicts it, its fill is held after one beat, and the old row is looked up
+  // and released at an offset from the last fill beat. Another candidate
+  // then looks for a way while the fill is still open. The tag changes only
+  // when the fill drains, and the MSHR keeps the way busy until then, so a
+  // cleared valid bit never frees a way that is being filled.
   task automatic release_racing_eviction(int offset);
     row_t rows[$];
     row_t filler[$];
@@ -563,17 +486,19 @@ module tb_mrb_cache_race;
     int probe;
     int ids[$];
     restart();
-    rows_in_set(11, GroupWays + 2, 0, rows);
+    rows_in_set(11, Ways + 2, 0, rows);
     rows_in_set(12, 1, 0, filler);
     old_row  = rows[0];
-    new_row  = rows[GroupWays];
-    late_row = rows[GroupWays+1];
-    for (int w = 0; w < GroupWays; w++) install(0, rows[w]);
+    new_row  = rows[Ways];
+    late_row = rows[Ways+1];
+    for (int w = 0; w < Ways; w++) install(0, rows[w]);
     install(1, filler[0]);
 
-    hit_hold[1] = 1'b1;
-    repeat (2) void'(issue(1, filler[0]));
-    for (int w = 1; w < GroupWays; w++) ids.push_back(issue(1, rows[w]));
+    // ways 1 to 6 pinned on pipe 1 and way 7 on pipe 0
+    hit_hold = '1;
+    for (int q = 0; q < NumPorts; q++) repeat (2) void'(issue(q, filler[0]));
+    for (int w = 1; w < Ways - 1; w++) ids.push_back(issue(1, rows[w]));
+    ids.push_back(issue(0, rows[Ways-1]));
     touch(0, new_row);
     touch(0, late_row);
 
@@ -598,12 +523,48 @@ module tb_mrb_cache_race;
     end
     wait_served(ids[$]);
     repeat (20) @(posedge clk);
-    hit_hold[1] = 1'b0;
+    hit_hold = '0;
     wait_idle();
 
-    // read back on pipe 1, which cannot evict the ways of pipe 0
-    foreach (rows[i]) ids.push_back(issue(1, rows[rows.size()-1-i]));
+    // read back on both pipes
+    foreach (rows[i]) ids.push_back(issue(i % NumPorts, rows[rows.size()-1-i]));
     wait_idle();
+  endtask
+
+  // Rows of two sets in one bank allocate on the two pipes with both fills
+  // held, then the fills return beat for beat in the same cycles. A data RAM
+  // takes one write a cycle, so the two lines must sit in different way
+  // groups, and both read back whole from either pipe.
+  task automatic fills_meet_on_one_ram(int spread);
+    row_t rows[$];
+    row_t other[$];
+    int ids[$];
+    restart();
+    rows_in_set(16, spread, 0, rows);
+    rows_in_set(16 + Banks, spread, 0, other);
+    foreach (rows[i]) begin
+      touch(0, rows[i]);
+      touch(1, other[i]);
+    end
+    foreach (rows[i]) begin
+      hold_beats[rows[i]]  = 0;
+      hold_beats[other[i]] = 0;
+    end
+    foreach (rows[i]) begin
+      ids.push_back(issue(0, rows[i]));
+      ids.push_back(issue(1, other[i]));
+    end
+    repeat (40) @(posedge clk);
+    hold_beats.delete();
+    wait_idle();
+    foreach (ids[i]) expect_result(ids[i], ServedMiss, 1'b1, "paired candidate not allocated");
+    ids.delete();
+    foreach (rows[i]) begin
+      ids.push_back(issue(1, rows[i]));
+      ids.push_back(issue(0, other[i]));
+    end
+    wait_idle();
+    foreach (ids[i]) expect_result(ids[i], ServedHit, 1'b0, "paired fill not installed");
   endtask
 
   // A request held at the lookup input of pipe 1 after passing dedup, then
@@ -629,7 +590,7 @@ module tb_mrb_cache_race;
       if (++waited > 100) fail("pipe 1 input never filled");
     end
     held = issue(1, rows[0]);
-    repeat (4) @(posedge clk);
+    repeat (6) @(posedge clk);
     if (!(lookup_valid[1] && !lookup_ready[1] && lookup[1].row == rows[0]))
       fail("request not held at the lookup input");
 
@@ -694,14 +655,19 @@ module tb_mrb_cache_race;
 
     // hit evicted before it is read
     if (only == 0 || only == 1) begin
-      for (int p = 0; p < NumPorts; p++) hit_pinned_same_pipe(p);
+      for (int p = 0; p < NumPorts; p++) hit_pinned_every_way(p);
       for (int p = 0; p < NumPorts; p++) hit_pinned_other_pipe(p);
     end
 
     // misses in consecutive cycles
     if (only == 0 || only == 2) begin
-      for (int p = 0; p < NumPorts; p++) misses_back_to_back(p, GroupWays);
+      for (int p = 0; p < NumPorts; p++) misses_back_to_back(p, Cfg.miss_filter);
       misses_both_pipes();
+    end
+
+    // fills of both ports into one data RAM
+    if (only == 0 || only == 6) begin
+      for (int spread = 1; spread <= 2; spread++) fills_meet_on_one_ram(spread);
     end
 
     // release racing an eviction and a fill
