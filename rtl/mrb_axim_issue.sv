@@ -12,6 +12,9 @@ module mrb_axim_issue
     input  logic      aux_req_valid,
     input  aux_req_t  aux_req,
     output logic      aux_req_ready,
+    input  logic      opt_read_valid,
+    input  opt_read_t opt_read,
+    output logic      opt_read_ready,
     output axi_ax_t   ar,
     output logic      ar_valid,
     input  logic      ar_ready,
@@ -25,6 +28,10 @@ module mrb_axim_issue
   localparam int unsigned Ids = Cfg.read_ids;
   localparam int unsigned FreshWidth = $clog2(Ids + 1);
   localparam int unsigned BurstDepth = 4;
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceMiss = 0;
+  localparam int unsigned SourceAux = 1;
+  localparam int unsigned SourceOpt = 2;
 
   logic [FreshWidth-1:0] fresh_q;
   logic fresh_left;
@@ -34,9 +41,8 @@ module mrb_axim_issue
   logic id_available;
   axi_id_t next_id;
 
-  logic [1:0] request;
-  logic [1:0] grant;
-  logic grant_index;
+  logic [NumSources-1:0] request;
+  logic [NumSources-1:0] grant;
   logic grant_valid;
   logic accept;
 
@@ -83,24 +89,25 @@ module mrb_axim_issue
     end
   end
 
-  // row misses and auxiliary reads share the port round robin
-  assign request = {aux_req_valid, miss_valid};
+  // row misses, auxiliary reads and optimizer reads share the port round robin
+  assign request = {opt_read_valid, aux_req_valid, miss_valid};
 
   mrb_rr_arb #(
-      .Width(2)
+      .Width(NumSources)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (request),
       .advance    (accept),
       .grant      (grant),
-      .grant_index(grant_index),
+      .grant_index(),
       .grant_valid(grant_valid)
   );
 
   assign accept = grant_valid && id_available && burst_push_ready;
-  assign miss_ready = grant[0] && id_available && burst_push_ready;
-  assign aux_req_ready = grant[1] && id_available && burst_push_ready;
+  assign miss_ready = grant[SourceMiss] && id_available && burst_push_ready;
+  assign aux_req_ready = grant[SourceAux] && id_available && burst_push_ready;
+  assign opt_read_ready = grant[SourceOpt] && id_available && burst_push_ready;
 
   // context and burst plan of the accepted request
   assign data_bytes = row_data_bytes(miss.fmt, miss.dim);
@@ -109,7 +116,13 @@ module mrb_axim_issue
     ctx = '0;
     burst_d = '0;
     burst_d.id = next_id;
-    if (grant_index) begin
+    if (grant[SourceOpt]) begin
+      ctx.opt = 1'b1;
+      ctx.tag = 10'(opt_read.tag);
+      ctx.beats = opt_read.beats;
+      burst_d.addr = {opt_read.addr[AddrWidth-1:BeatShift], BeatShift'(0)};
+      burst_d.beats = opt_read.beats;
+    end else if (grant[SourceAux]) begin
       ctx.aux = 1'b1;
       ctx.tag = aux_req.tag;
       ctx.beats = beat_count_t'(aux_req.beats);
@@ -123,6 +136,7 @@ module mrb_axim_issue
       ctx.seq = miss.seq;
       ctx.weight = miss.weight;
       ctx.epoch = miss.epoch;
+      ctx.reserved = miss.reserved;
       ctx.beats = miss.beats;
       ctx.quant = fmt_is_quant(miss.fmt);
       ctx.scale_beat = beat_idx_t'(data_bytes[11:BeatShift]);
@@ -219,7 +233,14 @@ module mrb_axim_issue
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid |->
                    32'(ar.len) < Cfg.max_burst_beats);
   mrb_axim_issue_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(miss_ready && aux_req_ready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({opt_read_ready, aux_req_ready, miss_ready}));
+  mrb_axim_issue_opt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) opt_read_valid && !opt_read_ready |=>
+                   opt_read_valid && $stable(opt_read));
+  mrb_axim_issue_opt_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) opt_read_valid |->
+                   opt_read.beats != '0 && 32'(opt_read.beats) <= MaxRowBeats);
   mrb_axim_issue_scale_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) miss_valid && fmt_is_quant(
       miss.fmt

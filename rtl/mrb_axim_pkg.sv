@@ -10,6 +10,7 @@ package mrb_axim_pkg;
   // per-ID context, written when the ID is handed out
   typedef struct packed {
     logic        aux;
+    logic        opt;
     logic        deliver;
     logic        fill;
     fill_idx_t   fill_idx;
@@ -17,6 +18,7 @@ package mrb_axim_pkg;
     seq_t        seq;
     fp32_t       weight;
     logic        epoch;
+    logic        reserved;
     logic [9:0]  tag;
     beat_count_t beats;
     logic        quant;

@@ -21,6 +21,8 @@ module mrb_axim_resp
     output fill_beat_t fill,
     output logic       aux_beat_valid,
     output aux_beat_t  aux_beat,
+    output logic       opt_beat_valid,
+    output opt_beat_t  opt_beat,
     output logic       beat_event,
     output logic       free_valid,
     output axi_id_t    free_id
@@ -59,6 +61,8 @@ module mrb_axim_resp
   fill_beat_t fill_q;
   logic aux_valid_q;
   aux_beat_t aux_q;
+  logic opt_valid_q;
+  opt_beat_t opt_q;
   logic live_q;
 
   // RREADY stays low in reset and until the cycle after the synchronized release
@@ -154,12 +158,12 @@ module mrb_axim_resp
     push_beat.scale = ctx.quant ? scale[15:0] : '0;
     push_beat.bias = ctx.quant ? scale[31:16] : '0;
     push_beat.epoch = ctx.epoch;
-    push_beat.reserved = 1'b0;
+    push_beat.reserved = ctx.reserved;
     push_beat.cached = 1'b0;
     push_beat.data = s1_q.data;
   end
 
-  assign push = s1_valid_q && !ctx.aux && ctx.deliver && !is_scale;
+  assign push = s1_valid_q && !ctx.aux && !ctx.opt && ctx.deliver && !is_scale;
 
   mrb_fifo #(
       .T    (pipe_beat_t),
@@ -176,15 +180,17 @@ module mrb_axim_resp
       .count     (skid_count)
   );
 
-  // fills and auxiliary beats never wait
+  // fills, auxiliary and optimizer beats never wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_valid_q <= 1'b0;
       aux_valid_q  <= 1'b0;
+      opt_valid_q  <= 1'b0;
       beat_event   <= 1'b0;
     end else begin
-      fill_valid_q <= s1_valid_q && !ctx.aux && ctx.fill;
+      fill_valid_q <= s1_valid_q && !ctx.aux && !ctx.opt && ctx.fill;
       aux_valid_q  <= s1_valid_q && ctx.aux;
+      opt_valid_q  <= s1_valid_q && ctx.opt;
       beat_event   <= s1_valid_q;
     end
   end
@@ -201,6 +207,11 @@ module mrb_axim_resp
       aux_q.last <= last_beat;
       aux_q.error <= beat_error;
       aux_q.data <= s1_q.data;
+      opt_q.tag <= opt_tag_t'(ctx.tag);
+      opt_q.beat <= beat_idx_t'(progress.count);
+      opt_q.last <= last_beat;
+      opt_q.error <= beat_error;
+      opt_q.data <= s1_q.data;
     end
   end
 
@@ -208,6 +219,8 @@ module mrb_axim_resp
   assign fill = fill_q;
   assign aux_beat_valid = aux_valid_q;
   assign aux_beat = aux_q;
+  assign opt_beat_valid = opt_valid_q;
+  assign opt_beat = opt_q;
 
 `ifndef SYNTHESIS
   mrb_axim_resp_skid_room :

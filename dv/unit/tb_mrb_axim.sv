@@ -70,6 +70,19 @@ module tb_mrb_axim;
       .fill          (fill),
       .aux_beat_valid(aux_beat_valid),
       .aux_beat      (aux_beat),
+      .opt_read_valid(1'b0),
+      .opt_read      ('0),
+      .opt_read_ready(),
+      .opt_beat_valid(),
+      .opt_beat      (),
+      .wr_run_valid  ('0),
+      .wr_run        ('0),
+      .wr_run_ready  (),
+      .wr_beat_valid ('0),
+      .wr_beat       ('0),
+      .wr_beat_ready (),
+      .wr_done_valid (),
+      .wr_done       (),
       .beat_event    (beat_event)
   );
 
@@ -243,6 +256,7 @@ module tb_mrb_axim;
     req.row.seq = seq_t'(next_request);
     req.row.weight = $urandom;
     req.row.epoch = 1'($urandom);
+    req.row.reserved = 1'($urandom);
     plan_bursts(req, req.row.addr);
   endtask
 
@@ -299,7 +313,8 @@ module tb_mrb_axim;
       fail($sformatf("seq %0d beat %0d last", beat.seq, position));
     if (beat.error != sticky_error(req, position))
       fail($sformatf("seq %0d beat %0d error", beat.seq, position));
-    if (beat.slot != req.row.slot || beat.weight != req.row.weight || beat.epoch != req.row.epoch || beat.cached)
+    if (beat.slot != req.row.slot || beat.weight != req.row.weight || beat.epoch != req.row.epoch ||
+        beat.reserved != req.row.reserved || beat.cached)
       fail($sformatf("seq %0d sideband", beat.seq));
     if (req.quant && {beat.bias, beat.scale} !== scale_beat[8*req.scale_byte+:32])
       fail($sformatf("seq %0d scale %h bias %h", beat.seq, beat.scale, beat.bias));
