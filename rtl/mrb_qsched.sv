@@ -8,6 +8,7 @@ module mrb_qsched
     input queue_cfg_t [MaxQueues-1:0] queue_cfg,
     input ring_idx_t [MaxQueues-1:0] queue_producer,
     output ring_idx_t [MaxQueues-1:0] queue_consumer,
+    input logic [MaxQueues-1:0] queue_intake_hold,
     output logic [MaxQueues-1:0] job_pending,
     input logic job_take_valid,
     input queue_t job_take_queue,
@@ -29,6 +30,8 @@ module mrb_qsched
   localparam int unsigned DeficitWidth = CostWidth + 2;
   localparam int unsigned InflightWidth = $clog2(NumPorts * MaxSlotsPerPipe + 1);
   localparam int unsigned FreeCountWidth = $clog2(MaxSlotsPerPipe + 1);
+  localparam int unsigned WaitLimit = 64;
+  localparam int unsigned WaitWidth = $clog2(WaitLimit + 1);
   localparam logic [InflightWidth-1:0] FullCap = InflightWidth'(NumPorts * MaxSlotsPerPipe);
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
@@ -41,6 +44,9 @@ module mrb_qsched
   deficit_t        [MaxQueues-1:0]                deficit_q;
   inflight_t       [MaxQueues-1:0]                inflight_q;
   logic            [NumLevels-1:0][MaxQueues-1:0] rr_mask_q;
+  logic            [MaxQueues-1:0]                pending_q;
+  logic            [CostWidth-1:0]                grant_cost_q;
+  logic            [WaitWidth-1:0]                wait_q;
 
   // per pipe slot state
   slot_map_t       [ NumPorts-1:0]                free_map_q;
@@ -54,6 +60,11 @@ module mrb_qsched
   logic            [MaxQueues-1:0]                active;
   logic            [MaxQueues-1:0]                eligible;
   logic            [MaxQueues-1:0]                credit;
+  logic            [MaxQueues-1:0]                backlog;
+  logic            [MaxQueues-1:0]                blocking;
+  logic            [MaxQueues-1:0]                refund;
+  deficit_t        [MaxQueues-1:0]                restored;
+  logic            [CostWidth-1:0]                pick_cost;
   logic            [NumLevels-1:0][MaxQueues-1:0] level_member;
   inflight_t       [MaxQueues-1:0]                cap;
   deficit_t        [MaxQueues-1:0]                charged;
@@ -112,12 +123,23 @@ module mrb_qsched
 
   assign queue_consumer = consumer_q;
 
-  always_comb begin
-    job_pending = '0;
-    for (int q = 0; q < NumQueues; q++) begin
-      job_pending[q] = queue_cfg[q].enable && queue_producer[q] != consumer_q[q];
+  // Pending is registered against the consumer as it will be after this cycle's take, so the
+  // queue just taken never shows a stale pending job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        ring_idx_t consumer_next;
+        consumer_next = consumer_q[q] +
+            ring_idx_t'(job_take_valid && job_take_queue == queue_t'(q));
+        pending_q[q] <= queue_cfg[q].enable && !queue_intake_hold[q] &&
+            queue_producer[q] != consumer_next;
+      end
     end
   end
+
+  assign job_pending = pending_q;
 
   // eligibility
   assign slot_available = free_count_q[0] != '0 || free_count_q[1] != '0;
@@ -146,13 +168,21 @@ module mrb_qsched
       credit[q] = deficit_q[q] > 0;
       level_member[queue_cfg[q].priority_level][q] = active[q];
 
+      // a queue with work left that holds credit keeps the level from refilling
+      backlog[q] = active[q] && (offer_valid[q] || pending_q[q] || inflight_q[q] != '0);
+      blocking[q] = backlog[q] && credit[q] && inflight_q[q] < cap[q];
+
+      // a withdrawn grant gives its charge back
+      refund[q] = withdrawn && grant_q.queue_id == queue_t'(q);
+      restored[q] = deficit_q[q] + (refund[q] ? deficit_t'(grant_cost_q) : '0);
+
       // charge by rows, an empty bag costs one
       cost = offer[q].rows == '0 ? CostWidth'(1) : offer[q].rows;
       charged[q] = deficit_q[q] - deficit_t'(cost);
 
       // weight zero counts as one
       quantum = {(queue_cfg[q].weight == '0 ? 8'd1 : queue_cfg[q].weight), QuantumShift'(0)};
-      sum = deficit_q[q] + deficit_t'(quantum);
+      sum = restored[q] + deficit_t'(quantum);
       limit = deficit_t'({quantum, 1'b0});
       refilled[q] = sum > limit ? limit : sum;
     end
@@ -192,9 +222,11 @@ module mrb_qsched
     end
   end
 
-  // refill the level when none of its eligible queues has credit left. A queue whose grant
-  // is being taken is not eligible in that cycle, so when it is the last one in credit the
-  // refill waits a cycle for its next offer, which keeps queues of small bags at their share.
+  // Refill the level only when no queue of it with work left holds credit. A queue in credit
+  // that is between two offers, or whose grant is being taken, is waited for. Refilling as
+  // soon as the eligible queues ran dry would top up the light queues while the heavy ones
+  // still had credit, and every queue would get the same number of bags. The wait is bounded
+  // so that a queue stalled on its offsets costs the others at most WaitLimit cycles.
   always_comb begin
     granted_queue = '0;
     if (grant_valid_q) granted_queue[grant_q.queue_id] = 1'b1;
@@ -202,7 +234,25 @@ module mrb_qsched
 
   assign decide = load && top_eligible != '0;
   assign issue = decide && candidates != '0;
-  assign refill = decide && candidates == '0 && (granted_queue & top_members & credit) == '0;
+  assign refill = decide && candidates == '0 &&
+      ((blocking & top_members) == '0 || wait_q == WaitWidth'(WaitLimit));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (decide && candidates == '0 && !refill) begin
+      wait_q <= wait_q + 1'b1;
+    end else begin
+      wait_q <= '0;
+    end
+  end
+
+  always_comb begin
+    pick_cost = '0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      if (pick[q]) pick_cost = offer[q].rows == '0 ? CostWidth'(1) : offer[q].rows;
+    end
+  end
 
   // pipe with more free slots, ties alternate
   assign pick_pipe = free_count_q[1] > free_count_q[0] ||
@@ -232,6 +282,11 @@ module mrb_qsched
           deficit_q[q] <= charged[q];
         end else if (refill && top_members[q]) begin
           deficit_q[q] <= refilled[q];
+        end else if (!backlog[q] && !refund[q] && credit[q]) begin
+          // an idle queue keeps no credit, so it cannot hold its level back later
+          deficit_q[q] <= '0;
+        end else if (refund[q]) begin
+          deficit_q[q] <= restored[q];
         end
       end
       for (int l = 0; l < NumLevels; l++) begin
@@ -301,9 +356,11 @@ module mrb_qsched
     if (!rst_n) begin
       grant_valid_q <= 1'b0;
       grant_q <= '0;
+      grant_cost_q <= '0;
     end else if (load) begin
       grant_valid_q <= issue;
       if (issue) begin
+        grant_cost_q <= pick_cost;
         grant_q.queue_id <= pick_queue;
         grant_q.pipe <= pick_pipe;
         grant_q.slot <= pick_slot;

@@ -16,6 +16,7 @@ module mrb_regs
     output queue_cfg_t [MaxQueues-1:0] queue_cfg,
     output ring_idx_t [MaxQueues-1:0] queue_producer,
     input ring_idx_t [MaxQueues-1:0] queue_consumer,
+    output logic [MaxQueues-1:0] queue_intake_hold,
     output logic stage_valid,
     output table_t stage_table,
     output tbl_desc_t stage_desc,
@@ -74,7 +75,8 @@ module mrb_regs
     WrConfig,
     WrErrStatus,
     WrCplBaseLo,
-    WrCplBaseHi
+    WrCplBaseHi,
+    WrCplConsumer
   } write_kind_e;
 
   typedef enum logic [1:0] {
@@ -122,6 +124,8 @@ module mrb_regs
   logic [MaxQueues-1:0][31:0] err_tag_q;
   logic [MaxQueues-1:0][31:0] cpl_base_lo_q;
   logic [MaxQueues-1:0][15:0] cpl_base_hi_q;
+  ring_idx_t [MaxQueues-1:0] cpl_producer_q;
+  ring_idx_t [MaxQueues-1:0] cpl_consumer_q;
 
   // transfer state, captured in the setup phase
   logic decoded_q;
@@ -269,6 +273,11 @@ module mrb_regs
         QCplBaseHi: begin
           read_value = 32'(cpl_base_hi_q[addr_queue]);
           write_kind = WrCplBaseHi;
+        end
+        QCplProducer: read_value = 32'(cpl_producer_q[addr_queue]);
+        QCplConsumer: begin
+          read_value = 32'(cpl_consumer_q[addr_queue]);
+          write_kind = WrCplConsumer;
         end
         default:   read_mapped = 1'b0;
       endcase
@@ -535,6 +544,7 @@ module mrb_regs
       slot_cap_q <= '0;
       cpl_base_lo_q <= '0;
       cpl_base_hi_q <= '0;
+      cpl_consumer_q <= '0;
     end else if (write_fire) begin
       unique case (write_kind_q)
         WrRingBaseLo: ring_base_lo_q[write_queue_q] <= wdata;
@@ -551,6 +561,7 @@ module mrb_regs
         end
         WrCplBaseLo: cpl_base_lo_q[write_queue_q] <= wdata;
         WrCplBaseHi: cpl_base_hi_q[write_queue_q] <= wdata[15:0];
+        WrCplConsumer: if (Train) cpl_consumer_q[write_queue_q] <= wdata[RingIdxWidth-1:0];
         default: ;
       endcase
     end
@@ -570,12 +581,14 @@ module mrb_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_count_q <= '0;
+      cpl_producer_q <= '0;
       err_code_q  <= {MaxQueues{ErrNone}};
       err_bag_q   <= {MaxQueues{NoBadBag}};
       err_tag_q   <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
         if (done_set[q]) cpl_count_q[q] <= cpl_count_q[q] + 1'b1;
+        if (done_set[q] && Train) cpl_producer_q[q] <= cpl_producer_q[q] + 1'b1;
         if (err_record[q]) begin
           err_code_q[q] <= job_done.error;
           err_bag_q[q]  <= job_done.first_bad_bag;
@@ -603,6 +616,16 @@ module mrb_regs
   end
 
   assign queue_producer = doorbell_q;
+
+  // job intake stops while every completion entry of the queue is spoken for
+  always_comb begin
+    queue_intake_hold = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      ring_idx_t taken;
+      taken = queue_consumer[q] - cpl_consumer_q[q];
+      queue_intake_hold[q] = Train && 32'(taken) >= (32'd1 << ring_log2_q[q]);
+    end
+  end
 
   // level interrupts
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,6 +14,11 @@
 
 #define MRB_ID_VALUE           0x4D524231u
 
+#define MRB_HW_CONFIG_TRAIN    (1u << 0)
+#define MRB_HW_CONFIG_TABLES(v) (((uint32_t)(v) >> 8) & 0xFFu)
+#define MRB_HW_CONFIG_QUEUES(v) (((uint32_t)(v) >> 16) & 0xFFu)
+#define MRB_HW_CONFIG_PORTS(v)  (((uint32_t)(v) >> 24) & 0xFFu)
+
 #define MRB_IRQ_DONE           (1u << 0)
 #define MRB_IRQ_ERROR          (1u << 1)
 #define MRB_IRQ_EVENT          (1u << 2)
@@ -82,6 +87,10 @@ enum mrb_counter {
 #define MRB_Q_ERR_TAG          0x24u
 #define MRB_Q_CPL_BASE_LO      0x28u
 #define MRB_Q_CPL_BASE_HI      0x2Cu
+/* completion ring indices, mrb_train only (read as 0 in mrb_infer) */
+#define MRB_Q_CPL_PRODUCER     0x30u
+#define MRB_Q_CPL_CONSUMER     0x34u
+#define MRB_Q_STRIDE           0x40u
 
 #define MRB_Q_CONFIG_VALUE(enable, pause, prio, weight, cap) \
   (((uint32_t)(enable) & 1u) | (((uint32_t)(pause) & 1u) << 1) | (((uint32_t)(prio) & 3u) << 2) | \

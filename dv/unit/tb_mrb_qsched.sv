@@ -12,6 +12,7 @@ module tb_mrb_qsched;
   queue_cfg_t [MaxQueues-1:0] queue_cfg;
   ring_idx_t [MaxQueues-1:0] queue_producer;
   ring_idx_t [MaxQueues-1:0] queue_consumer;
+  logic [MaxQueues-1:0] queue_intake_hold;
   logic [MaxQueues-1:0] job_pending;
   logic job_take_valid;
   queue_t job_take_queue;
@@ -31,6 +32,7 @@ module tb_mrb_qsched;
       .queue_cfg      (queue_cfg),
       .queue_producer (queue_producer),
       .queue_consumer (queue_consumer),
+      .queue_intake_hold(queue_intake_hold),
       .job_pending    (job_pending),
       .job_take_valid (job_take_valid),
       .job_take_queue (job_take_queue),
@@ -83,7 +85,13 @@ module tb_mrb_qsched;
   int free_per_row = 2;
   int free_jitter = 40;
   int take_pct = 20;
-  int idle_bound = 4;
+  // a level waits up to 64 cycles for a queue in credit between two offers
+  int idle_bound = 70;
+  int hold_pct = 10;
+  int withdraw_pct[MaxQueues];
+  int n_withdrawn;
+  bit stim_withdraw;
+  dispatch_grant_t stim_withdraw_grant;
   bit traffic_on = 1'b0;
 
   // reference model of the scheduler's visible state
@@ -92,6 +100,7 @@ module tb_mrb_qsched;
   int m_free_count[NumPorts];
   bit m_last_pipe;
   ring_idx_t m_consumer[MaxQueues];
+  logic [MaxQueues-1:0] m_pending;
   bit m_owned[NumPorts][MaxSlotsPerPipe];
 
   // decision snapshot from the previous edge
@@ -130,6 +139,7 @@ module tb_mrb_qsched;
       m_inflight[q] = 0;
       m_consumer[q] = '0;
     end
+    m_pending = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int s = 0; s < MaxSlotsPerPipe; s++) begin
         m_reserved[p][s] = 1'b0;
@@ -160,19 +170,31 @@ module tb_mrb_qsched;
     end else begin
       bit new_grant;
       bit any_free;
+      bit withdrawn;
+      bit hidden;
 
-      // consumer indices and pending jobs
+      // consumer indices, and pending jobs registered against the consumer after the take
       for (int q = 0; q < MaxQueues; q++) begin
-        bit pending;
-        pending = q < NumQ && queue_cfg[q].enable && queue_producer[q] != m_consumer[q];
         if (queue_consumer[q] != m_consumer[q]) fail($sformatf("consumer[%0d]", q));
-        if (job_pending[q] != pending) fail($sformatf("job_pending[%0d]", q));
+        if (job_pending[q] != m_pending[q]) fail($sformatf("job_pending[%0d]", q));
       end
       if (job_take_valid) m_consumer[job_take_queue] = m_consumer[job_take_queue] + 1'b1;
+      for (int q = 0; q < MaxQueues; q++) begin
+        m_pending[q] = q < NumQ && queue_cfg[q].enable && !queue_intake_hold[q] &&
+            queue_producer[q] != m_consumer[q];
+      end
 
-      // a grant not yet taken holds still
+      // a grant not yet taken holds still, unless its offer was withdrawn
       new_grant = 1'b0;
-      if (s_valid && !s_decide) begin
+      // A grant withdrawn in its first cycle was never seen here, but it moved the pipe
+      // choice and holds its slot through this cycle's decision.
+      withdrawn = stim_withdraw;
+      hidden = withdrawn && !(s_valid && !s_decide);
+      if (withdrawn && !hidden && s_grant != stim_withdraw_grant) fail("withdrawn grant mismatch");
+      if (withdrawn) begin
+        if (grant_valid) fail("grant kept after its offer was withdrawn");
+        n_withdrawn++;
+      end else if (s_valid && !s_decide) begin
         if (!grant_valid || grant != s_grant) fail("grant changed before it was taken");
       end else if (s_valid && s_decide) begin
         new_grant = grant_valid;
@@ -219,17 +241,20 @@ module tb_mrb_qsched;
         m_inflight[q]++;
         m_last_pipe = p[0];
         if (m_inflight[q] > max_inflight_seen[q]) max_inflight_seen[q] = m_inflight[q];
-        rows_granted[q] += longint'(offer_cost(q));
-        bags_granted[q]++;
       end
 
       // decision inputs seen at this edge
-      any_free = m_free_count[0] > 0 || m_free_count[1] > 0;
+      s_free_count = m_free_count;
+      if (hidden) begin
+        s_free_count[stim_withdraw_grant.pipe]--;
+        m_last_pipe = stim_withdraw_grant.pipe;
+      end
+      any_free = s_free_count[0] > 0 || s_free_count[1] > 0;
       s_eligible = '0;
       s_top = -1;
       for (int q = 0; q < NumQ; q++) begin
         s_cap[q] = cap_of(q);
-        s_inflight[q] = m_inflight[q];
+        s_inflight[q] = m_inflight[q] + int'(hidden && int'(stim_withdraw_grant.queue_id) == q);
         if (offer_valid[q] && queue_cfg[q].enable && !queue_cfg[q].pause &&
             m_inflight[q] < s_cap[q] && any_free &&
             !(grant_valid && int'(grant.queue_id) == q)) begin
@@ -237,8 +262,14 @@ module tb_mrb_qsched;
           if (int'(queue_cfg[q].priority_level) > s_top) s_top = int'(queue_cfg[q].priority_level);
         end
       end
-      s_free_count = m_free_count;
       s_last_pipe = m_last_pipe;
+
+      // the slot of a withdrawn grant returns after the decision of this cycle
+      if (withdrawn && !hidden) begin
+        m_reserved[s_grant.pipe][s_grant.slot] = 1'b0;
+        m_free_count[s_grant.pipe]++;
+        m_inflight[s_grant.queue_id]--;
+      end
       s_decide = !grant_valid || grant_ready;
       s_grant = grant;
       s_grant_valid = grant_valid;
@@ -271,6 +302,8 @@ module tb_mrb_qsched;
         if (!offer_valid[q]) fail($sformatf("grant to queue %0d, which offered nothing", q));
         if (m_owned[grant.pipe][grant.slot]) fail("slot handed out twice");
         m_owned[grant.pipe][grant.slot] = 1'b1;
+        rows_granted[q] += longint'(offer_cost(q));
+        bags_granted[q]++;
       end
     end
   end
@@ -289,6 +322,7 @@ module tb_mrb_qsched;
   endfunction
 
   always @(negedge clk) begin
+    stim_withdraw = 1'b0;
     if (!rst_n) begin
       offer_valid <= '0;
       grant_ready <= 1'b0;
@@ -309,6 +343,19 @@ module tb_mrb_qsched;
                         cycle + free_base + free_per_row * taken_rows + int'(rnd_range(free_jitter))
                         });
       end
+      // a job that stops withdraws its offer, granted or not
+      for (int q = 0; q < MaxQueues; q++) begin
+        if (offers[q] && withdraw_pct[q] != 0 &&
+            (grant_valid && int'(grant.queue_id) == q ? rnd_range(99) < withdraw_pct[q] :
+                                                         rnd_range(999) < withdraw_pct[q])) begin
+          offers[q] = 1'b0;
+          if (grant_valid && int'(grant.queue_id) == q) begin
+            stim_withdraw = 1'b1;
+            stim_withdraw_grant = grant;
+          end
+          next_offer[q] = cycle + 1 + rnd_range(offer_gap_max);
+        end
+      end
       for (int q = 0; q < MaxQueues; q++) begin
         if (!offers[q] && cycle >= next_offer[q] && rnd_range(99) < offer_pct[q]) begin
           offers[q] = 1'b1;
@@ -317,6 +364,7 @@ module tb_mrb_qsched;
       end
       offer_valid <= offers;
       grant_ready <= rnd_range(99) < ready_pct;
+      for (int q = 0; q < MaxQueues; q++) queue_intake_hold[q] <= rnd_range(99) < hold_pct;
 
       // at most one return per pipe, any due slot
       slot_free_valid <= '0;
@@ -441,6 +489,9 @@ module tb_mrb_qsched;
     queue_producer = '0;
     offer = '0;
     offer_valid = '0;
+    queue_intake_hold = '0;
+    n_withdrawn = 0;
+    for (int q = 0; q < MaxQueues; q++) withdraw_pct[q] = 0;
     job_take_queue = '0;
     slot_free = '0;
     for (int q = 0; q < MaxQueues; q++) begin
@@ -519,6 +570,38 @@ module tb_mrb_qsched;
     run(30000);
     check_shares("reweighted 2:6", '{4, 5}, '{2, 6}, 0.10);
 
+    // weights 1:2:4:8 when slots are scarce and offers come with gaps, as at the top level
+    all_off();
+    for (int q = 0; q < 4; q++) set_queue(q, 1'b1, 1'b0, 2, 1 << q, 0);
+    traffic(32'hf, 16, 48, 0);
+    offer_gap_max = 40;
+    free_base = 300;
+    free_per_row = 4;
+    run(3000);
+    clear_stats();
+    run(60000);
+    check_shares("weights 1:2:4:8 with offer gaps", '{0, 1, 2, 3}, '{1, 2, 4, 8}, 0.15);
+    offer_gap_max = 0;
+    free_base = 10;
+    free_per_row = 2;
+
+    // withdrawn grants give their charge back
+    all_off();
+    set_queue(12, 1'b1, 1'b0, 1, 1, 0);
+    set_queue(13, 1'b1, 1'b0, 1, 1, 0);
+    traffic(32'h3000, 16, 32, 0);
+    withdraw_pct[12] = 50;
+    ready_pct = 20;
+    run(2000);
+    clear_stats();
+    n_withdrawn = 0;
+    run(40000);
+    $display("withdrawn grants %0d", n_withdrawn);
+    if (n_withdrawn < 100) fail("too few withdrawn grants");
+    check_shares("beside a withdrawing queue", '{12, 13}, '{1, 1}, 0.15);
+    withdraw_pct[12] = 0;
+    ready_pct = 30;
+
     // strict priority: level 3 with a small cap, levels 2 and 0 below it
     all_off();
     set_queue(8, 1'b1, 1'b0, 3, 1, 3);
@@ -571,6 +654,7 @@ module tb_mrb_qsched;
         rows_min[q] = 0;
         rows_max[q] = rnd_range(19) == 0 ? 65535 : rnd_range(1, 200);
         empty_pct[q] = rnd_range(20);
+        withdraw_pct[q] = rnd_range(3) == 0 ? rnd_range(1, 30) : 0;
         ready_pct = rnd_range(10, 100);
         free_jitter = rnd_range(1, 300);
         run(50);

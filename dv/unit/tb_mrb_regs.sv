@@ -26,6 +26,7 @@ module tb_mrb_regs;
   queue_cfg_t [MaxQueues-1:0] queue_cfg;
   ring_idx_t [MaxQueues-1:0] queue_producer;
   ring_idx_t [MaxQueues-1:0] queue_consumer;
+  logic [MaxQueues-1:0] queue_intake_hold;
   logic stage_valid;
   table_t stage_table;
   tbl_desc_t stage_desc;
@@ -63,6 +64,7 @@ module tb_mrb_regs;
       .queue_cfg       (queue_cfg),
       .queue_producer  (queue_producer),
       .queue_consumer  (queue_consumer),
+      .queue_intake_hold(queue_intake_hold),
       .stage_valid     (stage_valid),
       .stage_table     (stage_table),
       .stage_desc      (stage_desc),
@@ -159,6 +161,9 @@ module tb_mrb_regs;
   logic [31:0] m_err_tag[MaxQueues];
   logic [31:0] m_cpl_lo[MaxQueues];
   logic [31:0] m_cpl_hi[MaxQueues];
+  logic [15:0] m_cpl_producer[MaxQueues];
+  logic [15:0] m_cpl_consumer[MaxQueues];
+  int n_holds;
   logic [2:0] m_irq;
 
   // transfer in progress, as the model sees it
@@ -211,6 +216,8 @@ module tb_mrb_regs;
       m_err_tag[q] = '0;
       m_cpl_lo[q] = '0;
       m_cpl_hi[q] = '0;
+      m_cpl_producer[q] = '0;
+      m_cpl_consumer[q] = '0;
     end
     m_irq = '0;
     x_active = 1'b0;
@@ -256,6 +263,8 @@ module tb_mrb_regs;
         'h24: v = m_err_tag[q];
         'h28: v = m_cpl_lo[q];
         'h2c: v = m_cpl_hi[q] & 32'hffff;
+        'h30: v = Train ? 32'(m_cpl_producer[q]) : 32'd0;
+        'h34: v = Train ? 32'(m_cpl_consumer[q]) : 32'd0;
         default: mapped = 1'b0;
       endcase
     end else if (ai >= 'h1000 && ai < 'h1000 + NumT * 'h20) begin
@@ -315,7 +324,7 @@ module tb_mrb_regs;
     if (strb != 4'b1111) return 1'b0;
     if (ai >= 'h400 && ai < 'h400 + NumQ * 'h40 && ai % 4 == 0) begin
       off = (ai - 'h400) % 'h40;
-      return off inside {'h00, 'h04, 'h08, 'h0c, 'h14, 'h1c, 'h28, 'h2c};
+      return off inside {'h00, 'h04, 'h08, 'h0c, 'h14, 'h1c, 'h28, 'h2c, 'h34};
     end
     case (ai)
       'h0014, 'h0018, 'h001c, 'h0100, 'h0104, 'h0108, 'h010c, 'h0110, 'h0140: return 1'b1;
@@ -358,6 +367,7 @@ module tb_mrb_regs;
         end
         'h28: m_cpl_lo[q] = d;
         'h2c: m_cpl_hi[q] = d;
+        'h34: if (Train) m_cpl_consumer[q] = d[15:0];
         default: ;
       endcase
       return;
@@ -405,6 +415,18 @@ module tb_mrb_regs;
 
       setup  = apb_req.psel && !apb_req.penable;
       access = apb_req.psel && apb_req.penable;
+
+      // job intake stops once every completion entry is taken
+      for (int q = 0; q < NumQ; q++) begin
+        logic [15:0] taken;
+        bit hold;
+        taken = queue_consumer[q] - m_cpl_consumer[q];
+        hold = Train && 32'(taken) >= (32'd1 << m_ring_size[q]);
+        if (queue_intake_hold[q] != hold) begin
+          fail($sformatf("queue %0d intake hold %0b expected %0b", q, queue_intake_hold[q], hold));
+        end
+        if (hold) n_holds++;
+      end
 
       // outputs that follow the register state
       if ({irq_event, irq_error, irq_done} != m_irq) begin
@@ -532,6 +554,7 @@ module tb_mrb_regs;
       if (job_done_valid && 32'(job_done.queue_id) < NumQ) begin
         m_done[job_done.queue_id] = 1'b1;
         m_cpl_count[job_done.queue_id] = m_cpl_count[job_done.queue_id] + 1;
+        if (Train) m_cpl_producer[job_done.queue_id] = m_cpl_producer[job_done.queue_id] + 1;
         if (job_done.error != ErrNone && m_err[job_done.queue_id] == 0) begin
           m_err[job_done.queue_id] = job_done.error;
           m_err_bag[job_done.queue_id] = job_done.first_bad_bag;
@@ -978,7 +1001,9 @@ module tb_mrb_regs;
     $display(
         "reads %0d writes %0d slverr %0d table reads %0d commit waits %0d lock waits %0d races %0d",
         n_reads, n_writes, n_slverr, n_table_reads, n_commit_waits, n_lock_waits, n_races);
-    if (n_commit_waits == 0 || n_lock_waits == 0 || n_table_reads == 0 || n_slverr == 0) begin
+    $display("intake hold seen on %0d queue cycles", n_holds);
+    if (n_commit_waits == 0 || n_lock_waits == 0 || n_table_reads == 0 || n_slverr == 0 ||
+        n_holds == 0) begin
       fail("a case was not reached");
     end
     if (errors != 0) begin
