@@ -10,6 +10,7 @@ rtl/mrb_ram_1r1w.sv
 rtl/mrb_rr_arb.sv
 rtl/mrb_fp_add.sv
 rtl/mrb_fp_mul.sv
+rtl/mrb_fp_div.sv
 rtl/mrb_fp_recip.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
@@ -30,6 +31,7 @@ rtl/mrb_cache_inval.sv
 rtl/mrb_cache.sv
 rtl/mrb_axim_issue.sv
 rtl/mrb_axim_resp.sv
+rtl/mrb_axim_write.sv
 rtl/mrb_axim.sv
 rtl/mrb_dequant.sv
 rtl/mrb_pool_in_fifo.sv
@@ -38,4 +40,5 @@ rtl/mrb_pool_window.sv
 rtl/mrb_pool.sv
 rtl/mrb_out_pack.sv
 rtl/mrb_out.sv
+rtl/mrb_core.sv
 rtl/mrb_infer.sv
