@@ -139,7 +139,9 @@ module mrb_qsched
     end
   end
 
-  assign job_pending = pending_q;
+  // the hold is applied again after the register, because it follows the consumer one
+  // cycle late and a take in the last cycle may have used the final completion entry
+  assign job_pending = pending_q & ~queue_intake_hold;
 
   // eligibility
   assign slot_available = free_count_q[0] != '0 || free_count_q[1] != '0;

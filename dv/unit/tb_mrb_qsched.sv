@@ -173,10 +173,12 @@ module tb_mrb_qsched;
       bit withdrawn;
       bit hidden;
 
-      // consumer indices, and pending jobs registered against the consumer after the take
+      // consumer indices, and pending jobs registered against the consumer after the take and
+      // masked by the present hold
       for (int q = 0; q < MaxQueues; q++) begin
         if (queue_consumer[q] != m_consumer[q]) fail($sformatf("consumer[%0d]", q));
-        if (job_pending[q] != m_pending[q]) fail($sformatf("job_pending[%0d]", q));
+        if (job_pending[q] != (m_pending[q] && !queue_intake_hold[q]))
+          fail($sformatf("job_pending[%0d]", q));
       end
       if (job_take_valid) m_consumer[job_take_queue] = m_consumer[job_take_queue] + 1'b1;
       for (int q = 0; q < MaxQueues; q++) begin
