@@ -75,34 +75,258 @@ descriptor, offset, index and weight reads, each range policy, reset in
 mid-traffic, an access in the first cycle after reset, commits and row
 patches while jobs run, and random mixes. ``numpy_dump`` and ``model_dump``
 hand vectors to ``dv/py/check_numpy.py``, which recomputes them with NumPy and
-ml-dtypes. ``perf_arrival_bf16`` and ``perf_determ_bf16`` measure read-beat
-slot use under the target conditions.
+ml-dtypes.
+
+Throughput, commits, queue policy and corner cases
+--------------------------------------------------
+
+The throughput tests run the target traffic: 16 queues, one job of 150 bags
+each, pooling factor 32, indices uniform over 4,194,304 rows, a memory
+latency of 400 to 416 cycles with random return order and interleaving, and a
+stream that is always ready. Read-beat slot use is the share of cycles with
+an R beat accepted, measured on each port after the first 4,000 beats until
+three quarters of the vectors have left, over at least 20,000 cycles. A test
+fails when either port is below its target.
+
+The queue policy tests run the same rows and memory, so that the ports are
+the bottleneck. When the slots are full a vector leaves thousands of cycles
+after its bag is granted, so each window opens only after the slots have
+turned over. Queue shares are measured on the rows of the vectors output in
+a window during which every measured queue still has more than 130 bags to
+output, so that it stays backlogged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Checks
+     - Figure and target
+   * - ``perf_arrival_bf16``
+     - BF16 rows of dimension 128, arrival order, SUM
+     - read-beat slots used on each port, at least 90%
+   * - ``perf_determ_bf16``
+     - as ``perf_arrival_bf16`` in deterministic order
+     - read-beat slots used on each port, at least 75%
+   * - ``perf_int8``
+     - INT8_RW rows of dimension 128 with a stride of 192 bytes (three
+       beats), arrival order
+     - read-beat slots used on each port, at least 90%
+   * - ``perf_int4``
+     - INT4_RW rows of dimension 128 with a stride of 128 bytes (two beats),
+       arrival order. These rows are compute-bound at half a port's
+       bandwidth, so the target is 90% of that half.
+     - read-beat slots used on each port, at least 45%
+   * - ``commit_load``
+     - Fifteen queues run the arrival-order target traffic on three BF16
+       tables while the host commits a fourth table every 1,200 to 1,800
+       cycles to fresh memory with other contents, patches one of its rows
+       after every third commit, and posts a job on that table after each
+       acknowledge. The same jobs run first without commits or patches, from
+       the same seed and after a reset. Every job posted after an
+       acknowledge must read only the new version or a later one.
+     - rows per cycle of each other queue over 40,000 cycles, at least 85%
+       of the rate without commits; every acknowledge within 64 cycles of
+       the ``COMMIT`` write (checked by the host model, which allows three
+       cycles for its poll)
+   * - ``sched_priority``
+     - A level 3 queue with 400 bags is running when a level 2 and a
+       level 0 queue get jobs. The block dispatches one bag per decision,
+       so a lower level may output a bag only once every bag of the higher
+       levels is dispatched, when at most the 128 accumulator slots still
+       hold them.
+     - higher-level bags not yet output at the first vector of a lower
+       level, at most 128
+   * - ``sched_weights``
+     - Four queues of one level with weights 1, 2, 4 and 7 and bags of 32,
+       8 to 40, 12 and 16 rows
+     - each queue's share of rows against its share of the weights, within
+       10%, over a window of up to 25,000 cycles that opens 15,000 cycles
+       after the doorbells
+   * - ``sched_change``
+     - Four queues with weights 1, 2, 2 and 3 and bags of 24, 8 to 40, 16
+       and 20 rows. Queue 3 is paused, resumed
+       and then reweighted to 6 in mid-traffic, with 8,000 cycles to settle
+       after each change and every vector checked against the model
+     - shares within 10% of the weights in each of four windows of up to
+       10,000 cycles; at most 128 bags of the paused queue after the pause,
+       then 3,000 cycles without one, and none in its window
+   * - ``commit_mshr``
+     - Sixteen hot FP32 rows read by four queues, so the second touch
+       allocates. The table is committed to fresh memory right after the
+       16th to 22nd read of the current version, with a memory latency of
+       800 cycles, six times. Jobs posted after each acknowledge must read
+       only the new version. The cache counters must show hits or merges.
+     - version of every bag of the later jobs, bit-exact or bounded results
+   * - ``patch_evict``
+     - 24 rows of one cache set, found with the cache's set function, are
+       read by four queues so the set keeps evicting, and one of them is
+       patched in mid-traffic, three times in three sets. Jobs posted after
+       the release acknowledge must see the new row.
+     - row contents of every bag against the old and new row
+   * - ``empty_bags``
+     - Already covers an empty bag under MEAN exactly: every mode in both
+       orders, with empty bags and bags whose every index is skipped, and
+       every element compared bit for bit with +0.0.
+     - every element +0.0
+   * - ``repeat_row``
+     - One row repeated 65,535 times in a bag under SUM and MEAN, in
+       deterministic and in arrival order, on FP32 rows of dimension 16.
+       ``big_bag`` covers MAX in arrival order.
+     - deterministic results bit for bit, arrival results within
+       ``(P + 1) * 2^-24 * sum |x_i|``
+   * - ``slverr_commit``
+     - SLVERR on the second beat of a row's first four-beat burst and of
+       another row's second burst, with a commit of the same table written
+       so that the acknowledge falls when the error beat returns, three
+       times with both orders
+     - bags in error exactly where the version they read has the error,
+       the record's first bad bag, and ``ERR_STATUS``, ``ERR_BAG`` and
+       ``ERR_TAG`` of the first failed job
+
+Training variant
+----------------
+
+``dv/tb/tb_mrb_train.sv`` runs the same test program on ``mrb_train``, with
+the tests of ``dv/tests/train.list``. The memory model serves the write
+channels as well. It accepts AW and W with random ready, answers each burst
+after 60 to 100 cycles in random order across IDs, and applies the data to
+the backing store at the B handshake, unless the burst overlaps a range set
+to answer SLVERR or DECERR. It fails a burst of more than four beats, a
+4 KiB crossing, a wrong WLAST, unknown data under a strobe, a reused ID or
+more than 64 writes outstanding, a valid dropped or changed before its
+ready, AWVALID, WVALID or BREADY high in reset or in the two cycles after it,
+and BREADY low while the port works. Every strobed byte must fall inside a
+write window that the host opened: the data bytes of each vector of an output
+array (never its padding), the entries of the completion rings, and the data
+bytes of the rows and state words that a gradient job may update.
+
+The scoreboard takes every vector from the write data of its bursts, once
+answered OKAY, and checks a job when its record write is answered. Vectors
+then go through the same checks as stream packets in bag order. A vector that
+is not fully written, or that may be in error and matches no allowed result,
+counts as a vector in error, since its memory is undefined. The record must
+be written at its entry, as one full beat, after every vector write of the
+job has its B response. The host reads ``CPL_PRODUCER``, compares every new
+record in memory with the one written, and advances ``CPL_CONSUMER``.
+``CPL_PRODUCER`` may never count a record whose B response has not arrived.
+
+The reference model plans a gradient job when its doorbell is written: the
+segment gradients as deterministic WSUM bags of the gradient vectors, the
+range policy, the error responses that the memory will give, and the new row
+and state word of each segment, carried from one job to the next of the same
+rows. When the record arrives, each updated row and state word in memory must
+match bit for bit. A row or state word whose write was answered with an error
+may hold old or new bytes. ``dv/py/check_numpy.py --optim`` recomputes the
+dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - every test of ``infer.list``
+     - as on ``mrb_infer``, with the write ready pattern taking the place of
+       the stream backpressure
+     - as on ``mrb_infer``; both throughput tests meet the same targets
+   * - ``optim_model_dump``
+     - SGD and Adagrad on FP32, BF16 and FP16 rows with zeros, subnormals
+       and large values, model only
+     - the model against NumPy, bit for bit
+   * - ``out_slverr``
+     - SLVERR on one line of bag 17 of a job, DECERR on bags 30 and 12 of
+       another, a third job clean
+     - ``OUT_WRITE`` with the lowest failed bag in the record and
+       ``ERR_STATUS``, every other vector correct
+   * - ``cpl_decerr``
+     - DECERR on the record write of the first of two jobs
+     - ``OUT_WRITE`` with ``ERR_BAG`` 0xFFFFFFFF and the job's tag,
+       ``CPL_PRODUCER`` and ``CPL_COUNT`` still advance, the next job normal
+   * - ``cpl_full``
+     - seven jobs on a queue of four entries whose records are not
+       consumed, three jobs on another queue
+     - intake stops at four records with ``CONSUMER`` at 4, two freed
+       entries admit exactly two jobs, every record arrives in order and
+       the other queue is not held
+   * - ``out_overlap``
+     - three jobs on two queues with one output array, each posted after the
+       previous record was consumed
+     - the array holds the last job's vectors
+   * - ``reset_writes``
+     - reset with writes outstanding and the write ready at 30%, then a
+       doorbell in the first working cycle
+     - no record of a cut job after the reset, completion registers at 0,
+       the new job correct
+   * - ``grad_sgd``, ``grad_adagrad``
+     - one gradient job per FP32, BF16 and FP16 table with one row updated
+       twice, lookups of the rows before and after
+     - rows and state bit for bit, the second update reading the first,
+       lookups after the record see the new rows, NumPy agrees
+   * - ``grad_race``
+     - lookups with one hot row per bag in deterministic order while four
+       gradient jobs update the hot rows
+     - each bag matches the old row or the new row whole, and the new row
+       once its doorbell follows the gradient record
+   * - ``grad_patch``
+     - a row patch of a row that a gradient job updates, at random offsets,
+       four times
+     - no read of the row while the host holds it, the row ends as the
+       patch or as the update applied to the patch
+   * - ``grad_long``
+     - one segment of 70,000 entries between two short ones
+     - one Adagrad update, bit for bit
+   * - ``grad_oor``
+     - rows up to 999 after a commit to 500 rows, under each policy
+     - rows beyond the count never read or written, ``INDEX_RANGE`` at the
+       first such segment under abort
+   * - ``grad_keys``
+     - lookups of row 91 alongside a gradient job whose entries name
+       gradient vector 91
+     - both bit for bit
+   * - ``grad_retire``
+     - a commit to other memory while a gradient job of 60 segments runs
+     - once ``RETIRED`` passes the job's version, no read or write of the
+       old rows
+   * - ``grad_errors``
+     - error responses on a row read, a row write, a state read, a state
+       write, and a gradient vector read with a later row read error
+     - ``OPTIM_MEM`` or ``ROW_READ`` with the lowest segment, memory as the
+       specification's table gives it
+   * - ``grad_reject``
+     - a gradient job with MAX pooling, and one on an INT8_RW table
+     - ``BAD_DESC``, no write
+   * - ``grad_reset``
+     - reset with 200 Adagrad segments in progress, then 40 more
+     - every byte of the rows and state words old or new, the later updates
+       bit for bit
+   * - ``grad_sr``
+     - 64 SGD steps of exactly 2^-12 on 16 BF16 rows of dimension 64 with
+       elements in [1, 2), a sixteenth of an ulp each
+     - every step bit for bit, at least half the elements moved, and the
+       statistical bound below
+
+The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
+16 bits, one rounding of x to BF16 has mean x and an error of less than one
+ulp, so its standard deviation is at most ulp/2. The 64 steps of an element
+add independent errors of zero mean, whose sum has a standard deviation of at
+most 8 · ulp/2 = 2^-5. The mean over the 1,024 elements then has a standard
+deviation of at most 2^-5/32 = 2^-10. The test requires the mean of the
+difference between the BF16 result and the exact FP32 run to be within six of
+these, 6 · 2^-10 (about 0.0059), while the drift itself is 2^-6. Round to
+nearest even would leave every element unchanged.
 
 Planned
 -------
 
-These cases have their rule in the specification and no test yet, because
-the training variant is not built.
+These cases have their rule in the specification and no test yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Test to add
-   * - A gradient segment names a row beyond the row count of the version it
-       uses, after a commit shrank the table.
-     - The segment is skipped or the job aborts by policy, and the memory
-       model sees no write outside the table.
-   * - One row is used by more than 65,535 bags of a batch.
-     - The row is one segment and gets one Adagrad update, bit exact against
-       the model.
-   * - Forward row r and gradient vector r of the same table are read at once.
-     - Neither is served from the other's data.
-   * - The last gradient bags of a version complete while the optimizer holds
-       rows.
-     - The version does not retire until the rows are written and unlocked.
    * - A commit changes the dimension of a table during a lookup job.
      - The job stops with ``SHAPE_CHANGE`` at the first bag on the new
        dimension (top level; covered today by ``tb_mrb_fetch`` only).
-   * - Queues on other tables during a commit.
-     - They keep at least 85% of their throughput.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Recompute dumped pooled vectors with NumPy and ml-dtypes and compare them bit for bit."""
+"""Recompute dumped pooled vectors or optimizer row updates with NumPy and ml-dtypes, bit for bit."""
 
 import argparse
 import sys
@@ -95,11 +95,136 @@ def read_bags(path):
                 bag = None
 
 
+SGD, ADAGRAD = range(2)
+
+
+def f32(bits):
+    return np.uint32(bits).view(np.float32)
+
+
+def row_bits(fmt, raw, dim):
+    width = "<u4" if fmt == FP32 else "<u2"
+    return np.frombuffer(raw, dtype=width)[:dim].astype(np.uint32)
+
+
+def sum_squares(g):
+    squares = (g * g).astype(np.float32)
+    blocks = -(-len(squares) // 16)
+    padded = np.zeros(16 * blocks, dtype=np.float32)
+    padded[: len(squares)] = squares
+    level = padded.reshape(blocks, 16)
+    while level.shape[1] > 1:
+        level = (level[:, 0::2] + level[:, 1::2]).astype(np.float32)
+    total = level[0, 0]
+    for k in range(1, blocks):
+        total = np.float32(total + level[k, 0])
+    return total
+
+
+def sr_random(seed, row, dim):
+    values = []
+    for i in range(dim):
+        h = (seed ^ ((row * 0x9E3779B9) & 0xFFFFFFFF) ^ ((i * 0x85EBCA6B) & 0xFFFFFFFF)) & 0xFFFFFFFF
+        h = h or 1
+        for _ in range(16):
+            h = (h >> 1) ^ (0x80200003 if h & 1 else 0)
+        values.append(h & 0xFFFF)
+    return np.array(values, dtype=np.uint32)
+
+
+def optim_update(update):
+    fmt, dim = update["fmt"], update["dim"]
+    lr, eps = f32(update["lr"]), f32(update["eps"])
+    g = None
+    for weight, vector in update["entries"]:
+        term = (np.float32(weight) * vector).astype(np.float32)
+        g = term if g is None else (g + term).astype(np.float32)
+    if g is None:
+        g = np.zeros(dim, dtype=np.float32)
+    w = decode_row(fmt, dim, update["old"])
+    state = f32(update["old_state"])
+    rate = lr
+    if update["optimizer"] == ADAGRAD:
+        mean = np.float32(sum_squares(g) * (np.float32(1.0) / np.float32(dim)))
+        state = np.float32(state + mean)
+        rate = np.float32(lr / np.float32(np.sqrt(state) + eps))
+    new = (w - (rate * g).astype(np.float32)).astype(np.float32)
+    nan = np.isnan(new)
+    if fmt == FP32:
+        bits = new.view(np.uint32).copy()
+        bits[nan] = 0x7FC00000
+    elif fmt == FP16:
+        bits = new.astype(np.float16).view(np.uint16).astype(np.uint32)
+        bits[nan] = 0x7E00
+    else:
+        x = new.view(np.uint32).astype(np.uint64)
+        total = (x & 0x7FFFFFFF) + sr_random(update["seed"], update["row"], dim)
+        bits = (((x >> 31) << 15) | ((total >> 16) & 0x7FFF)).astype(np.uint32)
+        bits[nan] = 0x7FC0
+    state_bits = 0x7FC00000 if np.isnan(state) else int(np.float32(state).view(np.uint32))
+    return bits, state_bits
+
+
+def read_updates(path):
+    update = None
+    with open(path) as dump:
+        for line in dump:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "opt":
+                fmt, dim, optimizer = (int(x) for x in fields[1:4])
+                lr, eps, seed = (int(x, 16) for x in fields[4:7])
+                update = {"fmt": fmt, "dim": dim, "optimizer": optimizer, "lr": lr, "eps": eps, "seed": seed,
+                          "row": int(fields[7]), "old_state": int(fields[8], 16), "entries": []}
+            elif fields[0] == "entry":
+                vector = np.frombuffer(bytes.fromhex(fields[2]), dtype=">u4").astype(np.uint32).view(np.float32)
+                update["entries"].append((f32(int(fields[1], 16)), vector))
+            elif fields[0] == "old":
+                update["old"] = bytes.fromhex(fields[1])
+            elif fields[0] == "new":
+                update["new"] = bytes.fromhex(fields[1])
+            elif fields[0] == "state":
+                update["state"] = int(fields[1], 16)
+                yield update
+                update = None
+
+
+def check_optim(path):
+    checked = failed = 0
+    formats = set()
+    for update in read_updates(path):
+        expected, state = optim_update(update)
+        seen = row_bits(update["fmt"], update["new"], update["dim"])
+        checked += 1
+        formats.add(update["fmt"])
+        bad = np.nonzero(seen != expected)[0]
+        state_bad = update["optimizer"] == ADAGRAD and update["state"] != state
+        if bad.size or state_bad:
+            failed += 1
+            if failed <= 10:
+                where = f"element {bad[0]}: expected 0x{expected[bad[0]]:x}, seen 0x{seen[bad[0]]:x}" if bad.size else \
+                    f"state: expected 0x{state:x}, seen 0x{update['state']:x}"
+                print(f"update {checked}: format {update['fmt']} dim {update['dim']} optimizer {update['optimizer']} "
+                      f"row {update['row']} {where}")
+    if checked == 0:
+        print("FAIL check_numpy: no row updates in the dump")
+        return 1
+    if not {FP32, FP16} <= formats:
+        print(f"FAIL check_numpy: dump covers only row formats {sorted(formats)}")
+        return 1
+    print(f"{checked - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dump", nargs="?", default="build/dv/numpy_dump.txt")
+    parser.add_argument("--optim", action="store_true", help="the dump holds optimizer row updates")
     args = parser.parse_args()
     np.seterr(all="ignore")
+    if args.optim:
+        return check_optim(args.dump)
 
     checked = failed = 0
     formats = set()

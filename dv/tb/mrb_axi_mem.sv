@@ -107,11 +107,24 @@ package mrb_mem_pkg;
     string what;
   } watch_t;
 
+  // bytes a write may touch: count records of the given bytes every stride bytes from base
+  typedef struct {
+    longint unsigned base;
+    longint unsigned count;
+    longint unsigned stride;
+    longint unsigned bytes;
+    string what;
+  } write_window_t;
+
   class mrb_mem_store;
     bit [511:0] lines[longint unsigned];
     mrb_gen_region regions[$];
     err_range_t errors[$];
+    err_range_t write_errors[$];
     watch_t watches[$];
+    watch_t write_watches[$];
+    write_window_t windows[$];
+    int row_windows[longint unsigned];
 
     static mrb_mem_store inst;
 
@@ -124,7 +137,11 @@ package mrb_mem_pkg;
       lines.delete();
       regions.delete();
       errors.delete();
+      write_errors.delete();
       watches.delete();
+      write_watches.delete();
+      windows.delete();
+      row_windows.delete();
     endfunction
 
     function mrb_gen_region add_region(longint unsigned base, longint unsigned rows, int stride,
@@ -195,6 +212,67 @@ package mrb_mem_pkg;
       return AxiRespOkay;
     endfunction
 
+    function void add_write_error(longint unsigned lo, longint unsigned bytes, bit [1:0] resp);
+      err_range_t range;
+      range.lo = lo;
+      range.hi = lo + bytes;
+      range.resp = resp;
+      write_errors.push_back(range);
+    endfunction
+
+    function bit [1:0] write_resp_of(longint unsigned lo, longint unsigned bytes);
+      foreach (write_errors[i])
+        if (lo < write_errors[i].hi && lo + bytes > write_errors[i].lo) return write_errors[i].resp;
+      return AxiRespOkay;
+    endfunction
+
+    function void add_window(longint unsigned base, longint unsigned count, longint unsigned stride,
+                             longint unsigned bytes, string what);
+      write_window_t window;
+      window.base = base;
+      window.count = count;
+      window.stride = stride;
+      window.bytes = bytes;
+      window.what = what;
+      windows.push_back(window);
+    endfunction
+
+    // a row or state word that a gradient job may write, found by its start
+    function void add_row_window(longint unsigned base, int bytes);
+      if (!row_windows.exists(base) || row_windows[base] < bytes) row_windows[base] = bytes;
+    endfunction
+
+    function bit write_allowed(longint unsigned addr);
+      longint unsigned word = addr & ~64'h3;
+      if (row_windows.exists(word) && addr < word + row_windows[word]) return 1;
+      for (int k = 0; k < 32; k++) begin
+        longint unsigned start = (addr & ~64'h3f) - 64 * k;
+        if (row_windows.exists(start) && addr < start + row_windows[start]) return 1;
+      end
+      foreach (windows[i]) begin
+        longint unsigned rel;
+        if (addr < windows[i].base) continue;
+        rel = addr - windows[i].base;
+        if (rel / windows[i].stride < windows[i].count && rel % windows[i].stride < windows[i].bytes) return 1;
+      end
+      return 0;
+    endfunction
+
+    // writes of a watched range are a failure, for memory of a retired version
+    function void add_write_watch(longint unsigned lo, longint unsigned bytes, string what);
+      watch_t watch;
+      watch.lo = lo;
+      watch.hi = lo + bytes;
+      watch.what = what;
+      write_watches.push_back(watch);
+    endfunction
+
+    function void check_write(int port, longint unsigned addr, int bytes);
+      foreach (write_watches[i])
+        if (addr < write_watches[i].hi && addr + bytes > write_watches[i].lo)
+          tb_error($sformatf("port %0d wrote 0x%0h (%0d bytes) inside %s", port, addr, bytes, write_watches[i].what));
+    endfunction
+
     function bit range_in_error(longint unsigned lo, longint unsigned bytes);
       for (longint unsigned a = lo & ~64'h3f; a < lo + bytes; a += 64) if (resp_of(a) != AxiRespOkay) return 1;
       return 0;
@@ -228,6 +306,30 @@ package mrb_mem_pkg;
     longint unsigned ready_at;
   } rd_txn_t;
 
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int id;
+    int got;
+    bit [511:0] data[4];
+    bit [63:0] strb[4];
+    bit [1:0] resp;
+    longint unsigned ready_at;
+    longint unsigned aw_cycle;
+  } wr_txn_t;
+
+  // a write as the scoreboard sees it: issued at AW, done at the B handshake
+  typedef struct {
+    int port;
+    bit done;
+    longint unsigned addr;
+    int beats;
+    bit [511:0] data[4];
+    bit [63:0] strb[4];
+    bit [1:0] resp;
+    longint unsigned cycle;
+  } wr_event_t;
+
   class mrb_axi_mem;
     int port;
     mrb_mem_store store;
@@ -241,6 +343,12 @@ package mrb_mem_pkg;
     int max_outstanding = 256;
     int rready_limit = 20000;
     bit unique_ids = 0;
+    int write_latency = 60;
+    int write_jitter = 40;
+    int awready_pct = 80;
+    int wready_pct = 80;
+    int max_writes = 64;
+    bit write_hold;
 
     // state
     rd_txn_t per_id[256][$];
@@ -259,6 +367,23 @@ package mrb_mem_pkg;
     longint unsigned ar_total;
     longint unsigned now;
 
+    // write state
+    wr_txn_t aw_order[$];
+    wr_txn_t b_pending[$];
+    axi_w_t early_w[$];
+    bit write_ids[256];
+    int writes_outstanding;
+    axi_rsp_t wrsp;
+    bit wreset_reported;
+    bit prev_aw_wait;
+    bit prev_w_wait;
+    axi_ax_t prev_aw;
+    axi_w_t prev_w;
+    longint unsigned writes_total;
+    longint unsigned write_beats_total;
+    longint unsigned write_errors_sent;
+    wr_event_t events[$];
+
     function new(int port);
       this.port = port;
       store = mrb_mem_store::get();
@@ -272,6 +397,14 @@ package mrb_mem_pkg;
       burst_id = -1;
       rready_low = 0;
       prev_ar_wait = 0;
+      aw_order.delete();
+      b_pending.delete();
+      early_w.delete();
+      write_ids = '{default: 0};
+      writes_outstanding = 0;
+      wrsp = '0;
+      prev_aw_wait = 0;
+      prev_w_wait = 0;
     endfunction
 
     function void fail(string msg);
@@ -384,6 +517,184 @@ package mrb_mem_pkg;
       end
       rsp.ar_ready = outstanding < max_outstanding && chance(arready_pct);
       return rsp;
+    endfunction
+
+    function void check_aw(axi_ax_t aw);
+      longint unsigned addr = longint'(aw.addr);
+      if (aw.len > 3) fail($sformatf("AWLEN %0d above 3 at 0x%0h", aw.len, addr));
+      if (aw.size != 3'd6) fail($sformatf("AWSIZE %0d at 0x%0h", aw.size, addr));
+      if (aw.burst != AxiBurstIncr) fail($sformatf("AWBURST %0d at 0x%0h", aw.burst, addr));
+      if (addr[5:0] != 0) fail($sformatf("unaligned AWADDR 0x%0h", addr));
+      if ((addr & 64'hfff) + (longint'(aw.len) + 1) * 64 > 4096)
+        fail($sformatf("write burst at 0x%0h len %0d crosses 4 KiB", addr, aw.len));
+      if (aw.cache != 4'b0011) fail($sformatf("AWCACHE %b at 0x%0h", aw.cache, addr));
+      if (aw.prot != 0 || aw.qos != 0 || aw.lock != 0) fail($sformatf("AWPROT/AWQOS/AWLOCK not zero at 0x%0h", addr));
+      if (write_ids[aw.id]) fail($sformatf("AWID %0d reused while its write is outstanding", aw.id));
+      if (writes_outstanding >= max_writes) fail($sformatf("more than %0d writes outstanding", max_writes));
+    endfunction
+
+    // a W beat joins the oldest burst still short of data
+    function void take_w(axi_w_t w);
+      int k = -1;
+      foreach (aw_order[i]) if (aw_order[i].got < aw_order[i].beats) begin
+        k = i;
+        break;
+      end
+      if (k < 0) begin
+        early_w.push_back(w);
+        return;
+      end
+      put_beat(k, w);
+    endfunction
+
+    function void put_beat(int k, axi_w_t w);
+      wr_txn_t txn = aw_order[k];
+      longint unsigned beat_addr = txn.addr + 64 * txn.got;
+      bit last_expected = txn.got == txn.beats - 1;
+      if (w.last !== last_expected)
+        fail($sformatf("WLAST %0d on beat %0d of %0d of the burst at 0x%0h", w.last, txn.got, txn.beats, txn.addr));
+      for (int b = 0; b < 64; b++)
+        if (w.strb[b]) begin
+          if ($isunknown(w.data[8*b+:8])) fail($sformatf("unknown write data at 0x%0h", beat_addr + b));
+          if (!store.write_allowed(beat_addr + b)) begin
+            fail($sformatf("write strobe on 0x%0h, which no job may write", beat_addr + b));
+            break;
+          end
+        end
+      if ($isunknown(w.strb)) fail($sformatf("unknown WSTRB at 0x%0h", beat_addr));
+      txn.data[txn.got] = w.data;
+      txn.strb[txn.got] = w.strb;
+      txn.got++;
+      write_beats_total++;
+      aw_order[k] = txn;
+    endfunction
+
+    function void emit(wr_txn_t txn, bit done);
+      wr_event_t e;
+      e.port = port;
+      e.done = done;
+      e.addr = txn.addr;
+      e.beats = txn.beats;
+      e.data = txn.data;
+      e.strb = txn.strb;
+      e.resp = txn.resp;
+      e.cycle = cycle;
+      events.push_back(e);
+    endfunction
+
+    // read and write channels of one port, called at every rising edge like tick
+    function axi_rsp_t tick_axi(axi_req_t req, bit rst_n, bit ready_gate = 1);
+      axi_rd_req_t rd;
+      axi_rd_rsp_t rd_rsp;
+      axi_rsp_t out;
+      rd.ar = req.ar;
+      rd.ar_valid = req.ar_valid;
+      rd.r_ready = req.r_ready;
+      tick_write(req, rst_n, ready_gate);
+      rd_rsp = tick(rd, rst_n);
+      out = wrsp;
+      out.ar_ready = rd_rsp.ar_ready;
+      out.r = rd_rsp.r;
+      out.r_valid = rd_rsp.r_valid;
+      return out;
+    endfunction
+
+    function void tick_write(axi_req_t req, bit rst_n, bit ready_gate);
+      if (!rst_n) begin
+        if ((req.aw_valid === 1'b1 || req.w_valid === 1'b1 || req.b_ready === 1'b1) && !wreset_reported && !power_up) begin
+          fail("AWVALID, WVALID or BREADY high during reset");
+          wreset_reported = 1;
+        end
+        return;
+      end
+      if (reset_cycles == 0) wreset_reported = 0;
+      // tick() counts reset_cycles after this call, so the first working edge has reset_cycles 0 here
+      if (reset_cycles < 2) begin
+        if ((req.aw_valid === 1'b1 || req.w_valid === 1'b1 || req.b_ready === 1'b1) && !wreset_reported) begin
+          fail("AWVALID, WVALID or BREADY high within two cycles of reset release");
+          wreset_reported = 1;
+        end
+      end else if (reset_cycles >= 3 && req.b_ready !== 1'b1 && !wreset_reported) begin
+        fail("BREADY low while the port works");
+        wreset_reported = 1;
+      end
+      if ($isunknown(req.aw_valid) || $isunknown(req.w_valid) || $isunknown(req.b_ready))
+        fail("AWVALID, WVALID or BREADY unknown");
+
+      if (prev_aw_wait) begin
+        if (req.aw_valid !== 1'b1) fail("AWVALID dropped before AWREADY");
+        else if (req.aw !== prev_aw) fail("AW payload changed before AWREADY");
+      end
+      if (prev_w_wait) begin
+        if (req.w_valid !== 1'b1) fail("WVALID dropped before WREADY");
+        else if (req.w !== prev_w) fail("W payload changed before WREADY");
+      end
+
+      // write response
+      if (wrsp.b_valid && req.b_ready) begin
+        int k = -1;
+        foreach (b_pending[i]) if (b_pending[i].id == int'(wrsp.b.id)) k = i;
+        if (k >= 0) begin
+          wr_txn_t txn = b_pending[k];
+          if (txn.resp == AxiRespOkay) begin
+            for (int beat = 0; beat < txn.beats; beat++)
+              for (int b = 0; b < 64; b++)
+                if (txn.strb[beat][b]) store.write_byte(txn.addr + 64 * beat + b, txn.data[beat][8*b+:8]);
+          end else begin
+            write_errors_sent++;
+          end
+          emit(txn, 1);
+          b_pending.delete(k);
+          write_ids[txn.id] = 0;
+          writes_outstanding--;
+        end
+        wrsp.b_valid = 0;
+      end
+
+      // address, then data, so a W beat in the AW cycle finds its burst
+      if (req.aw_valid && wrsp.aw_ready) begin
+        wr_txn_t txn;
+        check_aw(req.aw);
+        txn.addr = longint'(req.aw.addr);
+        txn.beats = int'(req.aw.len) + 1;
+        txn.id = int'(req.aw.id);
+        txn.got = 0;
+        txn.aw_cycle = cycle;
+        aw_order.push_back(txn);
+        write_ids[txn.id] = 1;
+        writes_outstanding++;
+        writes_total++;
+        store.check_write(port, txn.addr, 64 * txn.beats);
+        emit(txn, 0);
+        while (early_w.size() != 0 && aw_order[$].got < aw_order[$].beats) put_beat(aw_order.size() - 1, early_w.pop_front());
+      end
+      if (req.w_valid && wrsp.w_ready) take_w(req.w);
+      prev_aw_wait = req.aw_valid && !wrsp.aw_ready;
+      prev_aw = req.aw;
+      prev_w_wait = req.w_valid && !wrsp.w_ready;
+      prev_w = req.w;
+
+      // complete bursts wait for their response latency
+      while (aw_order.size() != 0 && aw_order[0].got == aw_order[0].beats) begin
+        wr_txn_t txn = aw_order.pop_front();
+        txn.resp = store.write_resp_of(txn.addr, 64 * txn.beats);
+        txn.ready_at = now + write_latency + (write_jitter > 0 ? $urandom % (write_jitter + 1) : 0);
+        b_pending.push_back(txn);
+      end
+
+      // any ready response, so B returns out of order across IDs
+      if (!wrsp.b_valid) begin
+        int ready[$];
+        foreach (b_pending[i]) if (b_pending[i].ready_at <= now) ready.push_back(i);
+        if (ready.size() != 0) begin
+          wr_txn_t txn = b_pending[ready[$urandom % ready.size()]];
+          wrsp.b.id = 8'(txn.id);
+          wrsp.b.resp = txn.resp;
+          wrsp.b_valid = 1;
+        end
+      end
+      wrsp.aw_ready = ready_gate && writes_outstanding < max_writes && chance(awready_pct) && !write_hold;
+      wrsp.w_ready = ready_gate && chance(wready_pct) && !write_hold;
     endfunction
 
     function string describe();

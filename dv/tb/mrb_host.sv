@@ -46,6 +46,10 @@ module mrb_host
   localparam logic [15:0] QErrStatus = 16'h1c;
   localparam logic [15:0] QErrBag = 16'h20;
   localparam logic [15:0] QErrTag = 16'h24;
+  localparam logic [15:0] QCplBaseLo = 16'h28;
+  localparam logic [15:0] QCplBaseHi = 16'h2c;
+  localparam logic [15:0] QCplProducer = 16'h30;
+  localparam logic [15:0] QCplConsumer = 16'h34;
 
   localparam logic [15:0] TVersion = 16'h00;
   localparam logic [15:0] TRetired = 16'h04;
@@ -69,6 +73,15 @@ module mrb_host
   int ring_log2[16];
   bit [15:0] producer[16];
   int commit_worst;
+  int reset_epoch;
+
+  // training variant: completion rings and gradient jobs
+  bit train;
+  mrb_mem_scoreboard msb;
+  longint unsigned cpl_base[16];
+  bit [15:0] cpl_consumed[16];
+  bit auto_consume[16];
+  bit grad_as_patch;
 
   function automatic logic [15:0] queue_reg(int q, logic [15:0] offset);
     return QueueBase + 16'(q * 'h40) + offset;
@@ -84,10 +97,19 @@ module mrb_host
     sb = s;
   endfunction
 
+  function automatic void init_train(mrb_mem_scoreboard s);
+    train = 1;
+    msb = s;
+    model.train = 1;
+    foreach (auto_consume[q]) auto_consume[q] = 1;
+  endfunction
+
   function automatic void reset_state();
     apb_req <= '0;
     apb_busy = 0;
+    reset_epoch++;
     foreach (producer[q]) producer[q] = 0;
+    foreach (cpl_consumed[q]) cpl_consumed[q] = 0;
   endfunction
 
   initial apb_req = '0;
@@ -98,8 +120,10 @@ module mrb_host
                             input bit start_now = 0);
     apb_req_t req;
     int waits = 0;
+    int epoch;
     while (apb_busy) @(posedge clk);
     apb_busy = 1;
+    epoch = reset_epoch;
     if (!start_now) @(posedge clk);
     req = '0;
     req.paddr = addr;
@@ -113,6 +137,12 @@ module mrb_host
     apb_req <= req;
     do begin
       @(posedge clk);
+      // a reset during the access ends it, and the host has already released the bus
+      if (epoch != reset_epoch) begin
+        rdata = '0;
+        slverr = 0;
+        return;
+      end
       if ($isunknown(apb_rsp.pready)) tb_error($sformatf("PREADY unknown at 0x%0h", addr));
       if (++waits > wait_limit) begin
         tb_fatal($sformatf("APB %s at 0x%0h waited %0d cycles", write ? "write" : "read", addr, waits));
@@ -133,6 +163,9 @@ module mrb_host
     bit slverr;
     apb_access(1, addr, data, 4'hf, unused, slverr, start_now);
     if (slverr) tb_error($sformatf("PSLVERR on write of 0x%0h to 0x%0h", data, addr));
+    // the driver places a completion ring of the same size whenever it sizes a job ring
+    if (train && addr >= QueueBase && addr < QueueBase + 16'h400 && addr[5:0] == QRingSize[5:0])
+      cpl_setup(int'((addr - QueueBase) >> 6), data > 12 ? 12 : int'(data));
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data, input bit start_now = 0);
@@ -144,6 +177,7 @@ module mrb_host
   task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value, input logic [31:0] mask = '1);
     logic [31:0] data;
     reg_read(addr, data);
+    if (train && addr == RegHwConfig) value[0] = 1'b1;
     if ((data & mask) !== (value & mask))
       tb_error($sformatf("register 0x%0h reads 0x%0h, expected 0x%0h (mask 0x%0h)", addr, data, value, mask));
   endtask
@@ -249,6 +283,52 @@ module mrb_host
     reg_write(queue_reg(q, QConfig), 32'h1 | (32'(level) << 2) | (32'(weight) << 8) | (32'(cap) << 16));
   endtask
 
+  task automatic cpl_setup(input int q, input int log2_entries);
+    cpl_base[q] = alloc(64 << log2_entries, 64);
+    heap = cpl_base[q] + (64 << log2_entries) + 64;
+    reg_write(queue_reg(q, QCplBaseLo), cpl_base[q][31:0]);
+    reg_write(queue_reg(q, QCplBaseHi), {16'h0, cpl_base[q][47:32]});
+    store.add_window(cpl_base[q], 1 << log2_entries, 64, 64, $sformatf("completion ring %0d", q));
+    msb.cpl_base[q] = cpl_base[q];
+    msb.cpl_log2[q] = log2_entries;
+    msb.cpl_set[q] = 1;
+  endtask
+
+  // software side of the completion rings: records are read from memory, then CPL_CONSUMER advances
+  task automatic cpl_service();
+    forever begin
+      @(posedge clk);
+      if (rst_n !== 1'b1) continue;
+      for (int q = 0; q < 16; q++)
+        if (auto_consume[q] && msb.cpl_set[q] && 16'(msb.jobs_done[q]) != cpl_consumed[q]) consume_records(q);
+    end
+  endtask
+
+  task automatic consume_records(input int q, input int limit = 1 << 16);
+    logic [31:0] value;
+    int epoch = reset_epoch;
+    int ready;
+    reg_read(queue_reg(q, QCplProducer), value);
+    if (epoch != reset_epoch) return;
+    ready = int'(16'(value[15:0] - cpl_consumed[q]));
+    if (ready > int'(16'(msb.jobs_done[q]) - cpl_consumed[q]))
+      tb_error($sformatf("queue %0d CPL_PRODUCER %0d with %0d record writes answered", q, value[15:0], msb.jobs_done[q]));
+    if (ready > limit) ready = limit;
+    for (int i = 0; i < ready; i++) begin
+      int n = msb.records_taken[q];
+      bit [15:0] index = cpl_consumed[q] + 16'(i);
+      longint unsigned slot = cpl_base[q] + 64 * longint'(index % (1 << ring_log2[q]));
+      if (n < msb.records[q].size() && msb.record_ok[q][n]) begin
+        bit [511:0] line = store.read_line(slot);
+        if (line != msb.records[q][n]) tb_error($sformatf("queue %0d record %0d at 0x%0h differs from the one written", q, index, slot));
+      end
+      msb.records_taken[q]++;
+    end
+    if (ready == 0) return;
+    cpl_consumed[q] += 16'(ready);
+    reg_write(queue_reg(q, QCplConsumer), 32'(cpl_consumed[q]));
+  endtask
+
   task automatic queue_pause(input int q, input bit pause, input int level = 0, input int weight = 1);
     reg_write(queue_reg(q, QConfig), 32'h1 | (32'(pause) << 1) | (32'(level) << 2) | (32'(weight) << 8));
   endtask
@@ -271,6 +351,7 @@ module mrb_host
       else store.write32(j.idx_addr + 4 * i, j.indices[i][31:0]);
     j.wgt_addr = alloc(j.weights.size() * 4 + 8, 4);
     foreach (j.weights[i]) store.write32(j.wgt_addr + 4 * i, j.weights[i]);
+    if (train && j.op == 1) place_output(j);
 
     // ring space
     while (check_space) begin
@@ -288,6 +369,87 @@ module mrb_host
     store.write64(slot + 16, j.off_addr);
     store.write64(slot + 24, j.idx_addr);
     store.write64(slot + 32, j.wgt_addr);
+    store.write64(slot + 40, j.out_addr);
+  endtask
+
+  // output array with a write window over each vector's bytes and none over its padding
+  function automatic void place_output(mrb_job j);
+    mrb_tbl_desc d = model.active(j.table_id);
+    longint unsigned stride;
+    if (j.out_addr != 0) return;
+    if (!d.valid()) begin
+      stride = 2048;
+      j.out_addr = alloc(stride * j.num_bags() + 64, 64);
+      store.add_window(j.out_addr, 1, stride * j.num_bags(), stride * j.num_bags(), "output array");
+      return;
+    end
+    stride = j.out_stride(d.dim);
+    j.out_addr = alloc(stride * j.num_bags() + 64, 64);
+    store.add_window(j.out_addr, j.num_bags(), stride, d.dim * out_bytes(j.out_fmt),
+                     $sformatf("output of queue %0d tag 0x%0h", j.queue, j.tag));
+  endfunction
+
+  // gradient job: segments in CSR form, rows, gradient vectors and Adagrad state
+  task automatic grad_job(input mrb_job j, input bit start_now = 0);
+    mrb_tbl_desc d = model.active(j.table_id);
+    int dim = d.valid() ? d.dim : 8;
+    longint unsigned grad_stride = longint'((4 * dim + 63) / 64 * 64);
+    longint vectors = 0;
+    int row_bytes = d.valid() ? row_size(d.fmt, d.dim) : 0;
+    int elem = j.idx64 ? 8 : 4;
+    j.op = 2;
+    j.grad_dim = dim;
+    foreach (j.indices[i]) if (j.indices[i] + 1 > vectors) vectors = j.indices[i] + 1;
+    if (j.grad_addr == 0) begin
+      j.grad_addr = alloc(grad_stride * longint'(vectors) + 64, 64);
+      void'(store.add_region(j.grad_addr, vectors, int'(grad_stride), dim, TbFmtFp32, 0, {$urandom, $urandom}));
+    end
+    j.rows_addr = alloc(j.seg_rows.size() * elem + 8, elem);
+    foreach (j.seg_rows[s])
+      if (j.idx64) store.write64(j.rows_addr + 8 * s, j.seg_rows[s]);
+      else store.write32(j.rows_addr + 4 * s, j.seg_rows[s][31:0]);
+    if (j.state_addr == 0) begin
+      j.state_addr = alloc(4 * (d.rows + 1), 4);
+      heap = (heap + 4095) & ~64'hfff;
+    end
+    foreach (j.seg_rows[s]) begin
+      longint row = j.seg_rows[s];
+      longint unsigned word = j.state_addr + 4 * longint'(row);
+      if (j.optimizer != 1 || !d.valid() || row < 0 || longint'(row) >= longint'(d.rows)) continue;
+      if (!model.state_image.exists(word) && !store.lines.exists(word >> 6))
+        store.write32(word, {1'b0, 8'(127 + urand_range(-6, 1)), 23'($urandom)});
+    end
+    job_place(j);
+    store.write32(j.desc_addr + 48, j.lr);
+    store.write32(j.desc_addr + 52, j.eps);
+    store.write32(j.desc_addr + 56, j.seed);
+    store.write64(j.desc_addr + 64, j.grad_addr);
+    store.write64(j.desc_addr + 72, j.rows_addr);
+    store.write64(j.desc_addr + 80, j.state_addr);
+    j.min_version = model.acked[j.table_id];
+    j.doorbell_cycle = cycle;
+    if (j.fields_valid(1) && d.valid() && d.fmt < TbFmtInt8) begin
+      model.plan_grad(j, model.versions[j.table_id][j.min_version]);
+      foreach (j.plan.status[s])
+        if (!(j.plan.status[s] inside {SegSkip, SegAfterStop})) begin
+          store.add_row_window(j.plan.row_addr[s], row_bytes);
+          if (j.optimizer == 1) store.add_row_window(j.plan.state_addr[s], 4);
+        end
+      if (grad_as_patch)
+        foreach (j.plan.status[s])
+          if (j.plan.status[s] == SegUpdate) begin
+            mrb_patch patch = new();
+            patch.addr = j.plan.row_addr[s];
+            patch.old_data = j.plan.old_row[s];
+            patch.new_data = j.plan.new_row[s];
+            patch.lock_cycle = cycle;
+            model.patches.push_back(patch);
+            j.grad_patches.push_back(patch);
+          end
+    end
+    sb.expect_job(j);
+    producer[j.queue]++;
+    reg_write(queue_reg(j.queue, QDoorbell), 32'(producer[j.queue]), start_now);
   endtask
 
   task automatic job(input mrb_job j, input bit start_now = 0);

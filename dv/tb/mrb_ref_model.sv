@@ -224,6 +224,95 @@ package mrb_ref_pkg;
     return 32'(fp_pack(0, (quo << 1) | 128'(rem != 0), -101, 8, 23));
   endfunction
 
+  function automatic bit [31:0] f32_sub(bit [31:0] a, bit [31:0] b);
+    return f32_add(a, {~b[31], b[30:0]});
+  endfunction
+
+  function automatic bit [31:0] f32_div(bit [31:0] a, bit [31:0] b);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    fp_parts_t y = fp_unpack(64'(b), 8, 23);
+    bit s = x.sign ^ y.sign;
+    bit [127:0] num;
+    bit [127:0] quo;
+    bit [127:0] rem;
+    if (x.cls == ClsNaN || y.cls == ClsNaN) return TbFp32QNaN;
+    if ((x.cls == ClsInf && y.cls == ClsInf) || (x.cls == ClsZero && y.cls == ClsZero)) return TbFp32QNaN;
+    if (x.cls == ClsInf || y.cls == ClsZero) return {s, 8'hff, 23'h0};
+    if (x.cls == ClsZero || y.cls == ClsInf) return {s, 31'h0};
+    // 64 extra quotient bits leave a sticky bit well below the rounding point
+    num = x.mag << 64;
+    quo = num / y.mag;
+    rem = num % y.mag;
+    return 32'(fp_pack(s, (quo << 1) | 128'(rem != 0), x.exp2 - y.exp2 - 65, 8, 23));
+  endfunction
+
+  function automatic bit [127:0] isqrt128(bit [127:0] n);
+    bit [127:0] root = 0;
+    bit [127:0] bit_val = 128'd1 << 126;
+    while (bit_val > n) bit_val = bit_val >> 2;
+    while (bit_val != 0) begin
+      if (n >= root + bit_val) begin
+        n = n - (root + bit_val);
+        root = (root >> 1) + bit_val;
+      end else root = root >> 1;
+      bit_val = bit_val >> 2;
+    end
+    return root;
+  endfunction
+
+  function automatic bit [31:0] f32_sqrt(bit [31:0] a);
+    fp_parts_t x = fp_unpack(64'(a), 8, 23);
+    bit [127:0] m;
+    bit [127:0] root;
+    int e;
+    if (x.cls == ClsNaN) return TbFp32QNaN;
+    if (x.cls == ClsZero) return a;
+    if (x.sign) return TbFp32QNaN;
+    if (x.cls == ClsInf) return a;
+    m = x.mag;
+    e = x.exp2;
+    if (e % 2 != 0) begin
+      m = m << 1;
+      e = e - 1;
+    end
+    m = m << 100;
+    e = e - 100;
+    root = isqrt128(m);
+    return 32'(fp_pack(0, (root << 1) | 128'(root * root != m), e / 2 - 1, 8, 23));
+  endfunction
+
+  // random number of element i of a row for stochastic rounding
+  function automatic bit [15:0] sr_random(bit [31:0] seed, longint unsigned row, int i);
+    bit [31:0] h = seed ^ (32'(row) * 32'h9E37_79B9) ^ (32'(i) * 32'h85EB_CA6B);
+    if (h == 0) h = 1;
+    repeat (16) h = (h >> 1) ^ (h[0] ? 32'h8020_0003 : 32'h0);
+    return h[15:0];
+  endfunction
+
+  function automatic bit [15:0] f2b_stochastic(bit [31:0] x, bit [15:0] r);
+    bit [31:0] sum;
+    if (x[30:23] == 8'hff && x[22:0] != 0) return TbBf16QNaN;
+    sum = {1'b0, x[30:0]} + 32'(r);
+    return {x[31], sum[30:16]};
+  endfunction
+
+  // sum of squares of a gradient: blocks of 16 as balanced trees, then the block sums in order
+  function automatic bit [31:0] sum_squares(bit [31:0] g[]);
+    bit [31:0] total = 0;
+    int blocks = (g.size() + 15) / 16;
+    for (int k = 0; k < blocks; k++) begin
+      bit [31:0] level[16];
+      for (int i = 0; i < 16; i++) begin
+        int n = 16 * k + i;
+        level[i] = n < g.size() ? f32_mul(g[n], g[n]) : 32'h0;
+      end
+      for (int width = 8; width >= 1; width = width / 2)
+        for (int i = 0; i < width; i++) level[i] = f32_add(level[2*i], level[2*i+1]);
+      total = k == 0 ? level[0] : f32_add(total, level[0]);
+    end
+    return total;
+  endfunction
+
   function automatic bit [31:0] dequant(int q, bit [15:0] scale, bit [15:0] bias);
     return f32_add(f32_mul(i2f(q), h2f(scale)), h2f(bias));
   endfunction
@@ -304,6 +393,31 @@ package mrb_ref_pkg;
     endfunction
   endclass
 
+  typedef enum int {
+    SegUpdate,
+    SegSkip,
+    SegGradError,
+    SegReadError,
+    SegWriteError,
+    SegAfterStop
+  } seg_status_e;
+
+  // what a gradient job does to each row, worked out when its doorbell is written
+  class mrb_grad_plan;
+    seg_status_e status[$];
+    longint unsigned row_addr[$];
+    longint unsigned state_addr[$];
+    bit [7:0] old_row[$][];
+    bit [7:0] new_row[$][];
+    bit [31:0] old_state[$];
+    bit [31:0] new_state[$];
+    int stop_segment = -1;
+    int code;
+    int first_bad = -1;
+  endclass
+
+  typedef class mrb_patch;
+
   class mrb_job;
     int queue;
     int table_id;
@@ -321,6 +435,31 @@ package mrb_ref_pkg;
     int num_bags_field = -1;
     bit [31:0] ctrl_override;
     bit use_ctrl_override;
+
+    // training variant
+    int optimizer;
+    bit [31:0] lr;
+    bit [31:0] eps;
+    bit [31:0] seed;
+    longint seg_rows[$];
+    longint unsigned out_addr;
+    longint unsigned grad_addr;
+    longint unsigned rows_addr;
+    longint unsigned state_addr;
+    int grad_dim;
+    bit [511:0] vec_lines[int];
+    bit [63:0] vec_mask[int];
+    bit bag_werr[int];
+    bit bag_live[int];
+    longint unsigned bag_cycle[int];
+    int writes_in_flight;
+    int lowest_write_error;
+    int lowest_optim_error;
+    bit record_lost;
+    longint unsigned record_cycle;
+    mrb_grad_plan plan;
+    mrb_patch grad_patches[$];
+    longint unsigned unchecked[$];
 
     // placed by the host
     longint unsigned desc_addr;
@@ -355,6 +494,8 @@ package mrb_ref_pkg;
       first_version = -1;
       stop_bag = -1;
       actual_stop = -1;
+      lowest_write_error = -1;
+      lowest_optim_error = -1;
     endfunction
 
     function void add_bag(longint rows[$], bit [31:0] wts[$] = {});
@@ -372,12 +513,18 @@ package mrb_ref_pkg;
     function bit [31:0] ctrl();
       if (use_ctrl_override) return ctrl_override;
       return 32'(op) | (32'(pool) << 4) | (32'(order) << 6) | (32'(oor) << 8) | (32'(idx64) << 10) |
-             (32'(off64) << 11) | (32'(out_fmt) << 12) | (32'(table_id) << 16);
+             (32'(off64) << 11) | (32'(out_fmt) << 12) | (32'(optimizer) << 14) | (32'(table_id) << 16);
     endfunction
 
-    function bit fields_valid();
+    function bit fields_valid(bit train = 0);
       bit [31:0] c = ctrl();
+      if (train && c[3:0] == 2) return c[5:4] != TbPoolMax && c[9:8] != 3 && num_bags() <= (1 << 20);
       return c[3:0] == 1 && c[9:8] != 3 && c[13:12] != 3 && num_bags() <= (1 << 20);
+    endfunction
+
+    // vector size in the output array
+    function longint unsigned out_stride(int dim);
+      return longint'((dim * (out_fmt == TbOutFp32 ? 4 : 2) + 63) / 64 * 64);
     endfunction
 
     function int bag_rows(int b);
@@ -411,6 +558,9 @@ package mrb_ref_pkg;
     mrb_tbl_desc versions[64][$];
     longint acked[64];
     mrb_patch patches[$];
+    bit train;
+    bit [7:0] row_image[longint unsigned][];
+    bit [31:0] state_image[longint unsigned];
 
     function new();
       store = mrb_mem_store::get();
@@ -426,6 +576,122 @@ package mrb_ref_pkg;
         acked[t] = 0;
       end
       patches.delete();
+      row_image.delete();
+      state_image.delete();
+    endfunction
+
+    function void read_bytes(longint unsigned addr, int n, output bit [7:0] bytes[]);
+      bytes = new[n];
+      foreach (bytes[i]) bytes[i] = store.read_byte(addr + i);
+    endfunction
+
+    // segment gradient: WSUM of the gradient vectors in entry order
+    function void grad_of(mrb_job j, int s, int dim, output bit [31:0] g[], output bit read_error);
+      longint unsigned stride = longint'((4 * dim + 63) / 64 * 64);
+      bit first = 1;
+      g = new[dim];
+      read_error = 0;
+      foreach (g[i]) g[i] = 0;
+      for (longint unsigned k = j.offsets[s]; k < j.offsets[s+1]; k++) begin
+        longint unsigned vec = j.grad_addr + longint'(j.indices[k]) * stride;
+        if (store.range_in_error(vec, 4 * dim)) read_error = 1;
+        for (int i = 0; i < dim; i++) begin
+          bit [31:0] term = f32_mul(j.weights[k], store.read32(vec + 4 * i));
+          g[i] = first ? term : f32_add(g[i], term);
+        end
+        first = 0;
+      end
+    endfunction
+
+    // new row bytes and state word of one optimizer step
+    function void optim_step(mrb_job j, mrb_tbl_desc d, longint unsigned row, bit [7:0] old_row[], bit [31:0] g[],
+                             bit [31:0] old_state, output bit [7:0] new_row[], output bit [31:0] new_state);
+      bit [31:0] w[];
+      bit [31:0] f = j.lr;
+      decode_row(d.fmt, d.dim, old_row, w);
+      new_row = new[old_row.size()];
+      new_state = old_state;
+      if (j.optimizer == 1) begin
+        bit [31:0] m = f32_mul(sum_squares(g), f32_recip(d.dim));
+        new_state = f32_add(old_state, m);
+        f = f32_div(j.lr, f32_add(f32_sqrt(new_state), j.eps));
+      end
+      for (int i = 0; i < d.dim; i++) begin
+        bit [31:0] u = f32_mul(f, g[i]);
+        bit [31:0] x = f32_sub(w[i], u);
+        case (d.fmt)
+          TbFmtFp32: for (int b = 0; b < 4; b++) new_row[4*i+b] = x[8*b+:8];
+          TbFmtFp16: {new_row[2*i+1], new_row[2*i]} = f2h(x);
+          default: {new_row[2*i+1], new_row[2*i]} = f2b_stochastic(x, sr_random(j.seed, row, i));
+        endcase
+      end
+    endfunction
+
+    // plan a gradient job against version d, starting from the rows that earlier planned jobs leave
+    function void plan_grad(mrb_job j, mrb_tbl_desc d);
+      mrb_grad_plan plan = new();
+      j.plan = plan;
+      plan.code = CodeNone;
+      for (int s = 0; s < j.num_bags(); s++) begin
+        longint row = j.seg_rows[s];
+        longint unsigned addr;
+        longint unsigned state_addr = j.state_addr + 4 * longint'(row);
+        int n = row_size(d.fmt, d.dim);
+        bit [7:0] old_row[];
+        bit [7:0] new_row[];
+        bit [31:0] old_state;
+        bit [31:0] new_state;
+        bit [31:0] g[];
+        bit grad_error;
+        seg_status_e status = SegUpdate;
+        if (plan.stop_segment >= 0) status = SegAfterStop;
+        else if (row < 0 || longint'(row) >= longint'(d.rows)) begin
+          status = SegSkip;
+          if (j.oor == TbOorAbort) begin
+            plan.stop_segment = s;
+            plan.code = CodeIndexRange;
+            if (plan.first_bad < 0) plan.first_bad = s;
+          end
+        end
+        addr = status == SegUpdate ? d.row_addr(row) : 0;
+        plan.row_addr.push_back(addr);
+        plan.state_addr.push_back(state_addr);
+        if (status != SegUpdate) begin
+          plan.status.push_back(status);
+          plan.old_row.push_back(old_row);
+          plan.new_row.push_back(old_row);
+          plan.old_state.push_back(0);
+          plan.new_state.push_back(0);
+          continue;
+        end
+        if (row_image.exists(addr)) old_row = row_image[addr];
+        else read_bytes(addr, n, old_row);
+        old_state = 0;
+        if (j.optimizer == 1) old_state = state_image.exists(state_addr) ? state_image[state_addr] : store.read32(state_addr);
+        grad_of(j, s, d.dim, g, grad_error);
+        optim_step(j, d, longint'(row), old_row, g, old_state, new_row, new_state);
+        if (grad_error) status = SegGradError;
+        else if (store.range_in_error(addr, n) || (j.optimizer == 1 && store.range_in_error(state_addr, 4)))
+          status = SegReadError;
+        else if (store.write_resp_of(addr, (n + 63) / 64 * 64) != 0 ||
+                 (j.optimizer == 1 && store.write_resp_of(state_addr & ~64'h3f, 64) != 0))
+          status = SegWriteError;
+        if (status == SegGradError || status == SegReadError) begin
+          new_row = old_row;
+          new_state = old_state;
+        end
+        if (status != SegUpdate && plan.first_bad < 0) plan.first_bad = s;
+        if (status == SegGradError && plan.code != CodeIndexRange) plan.code = CodeRowRead;
+        if ((status == SegReadError || status == SegWriteError) && (plan.code == CodeNone))
+          plan.code = CodeOptimMem;
+        plan.status.push_back(status);
+        plan.old_row.push_back(old_row);
+        plan.new_row.push_back(new_row);
+        plan.old_state.push_back(old_state);
+        plan.new_state.push_back(new_state);
+        row_image[addr] = new_row;
+        if (j.optimizer == 1) state_image[state_addr] = new_state;
+      end
     endfunction
 
     function longint latest(int t);
@@ -497,7 +763,7 @@ package mrb_ref_pkg;
 
     function void plan_fixed_stop(mrb_job j, mrb_tbl_desc d);
       j.stop_bag = -1;
-      j.rejected = j.desc_error || !j.fields_valid();
+      j.rejected = j.desc_error || !j.fields_valid(train);
       if (j.rejected) begin
         j.stop_code = j.desc_error ? CodeDescRead : CodeBadDesc;
         return;
@@ -631,6 +897,8 @@ package mrb_ref_pkg;
     mrb_packet dump_packets[$];
     mrb_job dump_jobs[$];
     bit dumping;
+    bit probing;
+    int probe_fails;
 
     function new(mrb_ref_model model);
       this.model = model;
@@ -656,6 +924,10 @@ package mrb_ref_pkg;
     endfunction
 
     function void fail(mrb_job j, string msg);
+      if (probing) begin
+        probe_fails++;
+        return;
+      end
       tb_error($sformatf("queue %0d job tag 0x%0h: %s", j.queue, j.tag, msg));
     endfunction
 
@@ -790,6 +1062,14 @@ package mrb_ref_pkg;
         first_bad = j.lowest_row_error;
         if (done != j.num_bags()) fail(j, $sformatf("record after %0d of %0d vectors", done, j.num_bags()));
       end
+      if (!j.rejected) begin
+        if (code == CodeNone && j.lowest_optim_error >= 0) code = CodeOptimMem;
+        if (code == CodeNone && j.lowest_write_error >= 0) code = CodeOutWrite;
+        if (j.lowest_optim_error >= 0 && (first_bad < 0 || j.lowest_optim_error < first_bad))
+          first_bad = j.lowest_optim_error;
+        if (j.lowest_write_error >= 0 && (first_bad < 0 || j.lowest_write_error < first_bad))
+          first_bad = j.lowest_write_error;
+      end
       if (field[0] != j.tag && !j.desc_error) fail(j, $sformatf("record tag 0x%0h", field[0]));
       if (field[1][7:0] != 8'(code)) fail(j, $sformatf("record error 0x%0h, expected 0x%0h", field[1][7:0], code));
       if (p.error() != (code != 0)) fail(j, $sformatf("record TUSER error %0d with code 0x%0h", p.error(), code));
@@ -809,6 +1089,282 @@ package mrb_ref_pkg;
       end
       for (int i = 6; i < 16; i++) if (field[i] != 0) fail(j, $sformatf("record word %0d not zero", i));
       j.done = 1;
+    endfunction
+  endclass
+
+  // training variant: vectors and records are taken from the writes seen by the memory
+  class mrb_mem_scoreboard extends mrb_scoreboard;
+    longint unsigned cpl_base[16];
+    int cpl_log2[16];
+    bit cpl_set[16];
+    bit [511:0] records[16][$];
+    bit record_ok[16][$];
+    int records_taken[16];
+    int grads_checked;
+    int rows_checked;
+
+    function new(mrb_ref_model model);
+      super.new(model);
+    endfunction
+
+    function void reset();
+      super.reset();
+      foreach (records[q]) begin
+        records[q].delete();
+        record_ok[q].delete();
+        records_taken[q] = 0;
+      end
+    endfunction
+
+    function int record_queue(longint unsigned addr);
+      for (int q = 0; q < 16; q++)
+        if (cpl_set[q] && addr >= cpl_base[q] && addr < cpl_base[q] + (longint'(64) << cpl_log2[q])) return q;
+      return -1;
+    endfunction
+
+    function int job_dim(mrb_job j);
+      return model.versions[j.table_id][j.min_version].dim;
+    endfunction
+
+    function mrb_job output_job(longint unsigned addr);
+      foreach (pending[q, i]) begin
+        mrb_job j = pending[q][i];
+        if (j.op == 1 && j.out_addr != 0 && addr >= j.out_addr &&
+            addr < j.out_addr + longint'(j.num_bags()) * j.out_stride(job_dim(j)))
+          return j;
+      end
+      return null;
+    endfunction
+
+    function bit bag_full(mrb_job j, int b);
+      int dim = job_dim(j);
+      longint unsigned stride = j.out_stride(dim);
+      int bytes = dim * out_bytes(j.out_fmt);
+      int first = int'(longint'(b) * stride / 64);
+      for (int k = 0; k * 64 < bytes; k++) begin
+        int tail = bytes - 64 * k;
+        bit [63:0] want = tail >= 64 ? '1 : (64'd1 << tail) - 1;
+        if (!j.vec_mask.exists(first + k) || j.vec_mask[first+k] != want) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void write_event(wr_event_t e);
+      for (int k = 0; k < e.beats; k++) begin
+        longint unsigned addr = e.addr + 64 * k;
+        int q = record_queue(addr);
+        mrb_job j;
+        if (q >= 0) begin
+          if (e.beats != 1) tb_error($sformatf("queue %0d: record written by a burst of %0d beats", q, e.beats));
+          if (k == 0) record_event(q, e);
+          continue;
+        end
+        j = output_job(addr);
+        if (j != null) vector_event(j, addr, e, k);
+      end
+    endfunction
+
+    function void vector_event(mrb_job j, longint unsigned addr, wr_event_t e, int k);
+      longint unsigned stride = j.out_stride(job_dim(j));
+      int line = int'((addr - j.out_addr) / 64);
+      int b = int'((addr - j.out_addr) / stride);
+      if (!e.done) begin
+        j.writes_in_flight++;
+        return;
+      end
+      j.writes_in_flight--;
+      j.bag_cycle[b] = e.cycle;
+      if (e.resp != 0) begin
+        j.bag_werr[b] = 1;
+        return;
+      end
+      if (!j.vec_lines.exists(line)) begin
+        j.vec_lines[line] = '0;
+        j.vec_mask[line] = '0;
+      end
+      for (int i = 0; i < 64; i++) if (e.strb[k][i]) j.vec_lines[line][8*i+:8] = e.data[k][8*i+:8];
+      j.vec_mask[line] |= e.strb[k];
+      if (!j.bag_live.exists(b) && bag_full(j, b)) begin
+        j.bag_live[b] = 1;
+        j.next_bag++;
+        vectors_checked++;
+      end
+    endfunction
+
+    function void record_event(int q, wr_event_t e);
+      mrb_job j;
+      longint unsigned slot;
+      if (pending[q].size() == 0) begin
+        tb_error($sformatf("queue %0d: record write at 0x%0h with no job pending", q, e.addr));
+        return;
+      end
+      j = pending[q][0];
+      if (!e.done) begin
+        if (j.writes_in_flight != 0)
+          fail(j, $sformatf("record issued while %0d vector beats still wait for their B response", j.writes_in_flight));
+        return;
+      end
+      slot = cpl_base[q] + 64 * longint'(j.ring_index % (1 << cpl_log2[q]));
+      if (e.addr != slot) fail(j, $sformatf("record written at 0x%0h, its entry is at 0x%0h", e.addr, slot));
+      if (e.strb[0] != '1) fail(j, $sformatf("record written with WSTRB 0x%0h", e.strb[0]));
+      j.record_cycle = e.cycle;
+      foreach (j.grad_patches[i]) begin
+        j.grad_patches[i].released = 1;
+        j.grad_patches[i].release_cycle = e.cycle;
+      end
+      records[q].push_back(e.data[0]);
+      record_ok[q].push_back(e.resp == 0);
+      if (e.resp != 0) j.record_lost = 1;
+      else if (j.op == 2) begin
+        j.planned = 1;
+        j.rejected = !j.fields_valid(1);
+        check_grad(j, e.data[0]);
+      end else begin
+        if (!j.planned) model.plan_job(j, model.versions[j.table_id][j.min_version]);
+        else replay_lookup(j, e.data[0]);
+      end
+      void'(pending[q].pop_front());
+      jobs_done[q]++;
+    endfunction
+
+    function bit row_error_any(mrb_job j, int b);
+      for (longint v = j.min_version; v <= model.latest(j.table_id); v++)
+        if (model.versions[j.table_id][v].valid() &&
+            model.eval_bag(j, b, model.versions[j.table_id][v], 0, 0).row_error) return 1;
+      return 0;
+    endfunction
+
+    // vectors in bag order from the captured writes, then the record, through the stream checks
+    function void replay_lookup(mrb_job j, bit [511:0] record);
+      int dim = job_dim(j);
+      int bytes = dim * out_bytes(j.out_fmt);
+      longint unsigned stride = j.out_stride(dim);
+      int bags_done = int'(record[159:128]);
+      int saved = vectors_checked;
+      int count = bags_done < j.num_bags() ? bags_done : j.num_bags();
+      mrb_packet rec = new();
+      j.next_bag = 0;
+      if (bags_done > j.num_bags()) fail(j, $sformatf("record bags_done %0d above %0d bags", bags_done, j.num_bags()));
+      foreach (j.vec_mask[line])
+        if (longint'(line) * 64 / stride >= longint'(bags_done)) begin
+          fail(j, $sformatf("vector of bag %0d written, record bags_done %0d", longint'(line) * 64 / stride, bags_done));
+          break;
+        end
+      if (j.rejected) count = 0;
+      for (int b = 0; b < count; b++) begin
+        mrb_packet p = new();
+        int first = int'(longint'(b) * stride / 64);
+        bit flag;
+        if (j.bag_werr.exists(b)) begin
+          if (j.lowest_write_error < 0 || b < j.lowest_write_error) j.lowest_write_error = b;
+          j.next_bag++;
+          continue;
+        end
+        p.tid = j.queue;
+        p.done_cycle = j.bag_cycle.exists(b) ? j.bag_cycle[b] : j.record_cycle;
+        for (int k = 0; k * 64 < bytes; k++) begin
+          int tail = bytes - 64 * k;
+          p.data.push_back(j.vec_lines.exists(first + k) ? j.vec_lines[first+k] : '0);
+          p.keep.push_back(tail >= 64 ? '1 : (64'd1 << tail) - 1);
+        end
+        // memory of a vector in error is undefined, so a bag that may be in error and does not match counts as one
+        flag = !bag_full(j, b) || (j.stop_dispatched && b == j.stop_bag);
+        if (!flag && ((j.stop_bag >= 0 && j.stop_dispatched && b >= j.stop_lo) || row_error_any(j, b))) begin
+          p.user = 24'(b) << 2;
+          probing = 1;
+          probe_fails = 0;
+          match_candidates(j, b, p);
+          probing = 0;
+          flag = probe_fails != 0;
+        end
+        p.user = (24'(b) << 2) | (24'(flag) << 1);
+        check_vector(j, p);
+      end
+      vectors_checked = saved;
+      rec.tid = j.queue;
+      rec.data.push_back(record);
+      rec.keep.push_back('1);
+      rec.user = (24'(record[39:32] != 0) << 1) | 24'h1;
+      check_record(j, rec);
+    endfunction
+
+    // record and memory of a gradient job against its plan
+    function void check_grad(mrb_job j, bit [511:0] record);
+      mrb_tbl_desc d = model.versions[j.table_id][j.min_version];
+      mrb_grad_plan plan = j.plan;
+      int code;
+      int first_bad;
+      bit [31:0] field[16];
+      grads_checked++;
+      for (int i = 0; i < 16; i++) field[i] = record[32*i+:32];
+      if (j.rejected || !d.valid() || d.fmt >= TbFmtInt8 || plan == null) begin
+        code = CodeBadDesc;
+        first_bad = -2;
+      end else begin
+        code = plan.code;
+        first_bad = plan.first_bad;
+      end
+      if (field[0] != j.tag) fail(j, $sformatf("record tag 0x%0h", field[0]));
+      if (field[1][7:0] != 8'(code)) fail(j, $sformatf("record error 0x%0h, expected 0x%0h", field[1][7:0], code));
+      if (field[1][15:8] != {4'(j.queue), 4'h0}) fail(j, $sformatf("record byte 5 is 0x%0h", field[1][15:8]));
+      if (field[1][23:16] != 8'(2)) fail(j, $sformatf("record op byte 0x%0h, expected 2", field[1][23:16]));
+      if (field[1][31:24] != 0) fail(j, "record byte 7 not zero");
+      if (field[2] != 32'(j.ring_index & 16'hffff)) fail(j, $sformatf("record ring index %0d, expected %0d", field[2], j.ring_index));
+      for (int i = 6; i < 16; i++) if (field[i] != 0) fail(j, $sformatf("record word %0d not zero", i));
+      if (first_bad == -2) begin
+        if (field[3] != 0 && field[3] != NoBag) fail(j, $sformatf("rejected gradient job first bad bag 0x%0h", field[3]));
+        return;
+      end
+      if (field[3] != (first_bad < 0 ? NoBag : 32'(first_bad)))
+        fail(j, $sformatf("record first bad bag 0x%0h, expected 0x%0h", field[3], first_bad < 0 ? NoBag : first_bad));
+      if (plan.stop_segment >= 0) begin
+        if (field[4] < 32'(plan.stop_segment) || field[4] > 32'(j.num_bags()))
+          fail(j, $sformatf("record bags_done %0d after a stop at segment %0d", field[4], plan.stop_segment));
+      end else if (field[4] != 32'(j.num_bags()))
+        fail(j, $sformatf("record bags_done %0d, %0d segments", field[4], j.num_bags()));
+      if (longint'(field[5]) < j.min_version || longint'(field[5]) > model.latest(j.table_id))
+        fail(j, $sformatf("record version %0d outside %0d to %0d", field[5], j.min_version, model.latest(j.table_id)));
+      check_grad_memory(j, d);
+    endfunction
+
+    function bit later_update(mrb_job j, longint unsigned addr);
+      foreach (pending[q, i])
+        if (pending[q][i] != j && pending[q][i].op == 2 && pending[q][i].plan != null)
+          foreach (pending[q][i].plan.row_addr[s]) if (pending[q][i].plan.row_addr[s] == addr) return 1;
+      return 0;
+    endfunction
+
+    function void check_grad_memory(mrb_job j, mrb_tbl_desc d);
+      mrb_grad_plan plan = j.plan;
+      int n = row_size(d.fmt, d.dim);
+      bit last_use[longint unsigned];
+      // only the last segment of a row in this job shows in memory
+      for (int s = plan.status.size() - 1; s >= 0; s--) begin
+        longint unsigned addr = plan.row_addr[s];
+        if (plan.status[s] inside {SegSkip, SegAfterStop} || last_use.exists(addr)) continue;
+        last_use[addr] = 1;
+        if (addr inside {j.unchecked}) continue;
+        if (later_update(j, addr)) continue;
+        rows_checked++;
+        for (int i = 0; i < n; i++) begin
+          bit [7:0] seen = model.store.read_byte(addr + i);
+          bit [7:0] want = plan.new_row[s][i];
+          if (seen == want || (plan.status[s] == SegWriteError && seen == plan.old_row[s][i])) continue;
+          fail(j, $sformatf("segment %0d row %0d byte %0d: 0x%0h, expected 0x%0h (old 0x%0h)", s, j.seg_rows[s], i,
+                            seen, want, plan.old_row[s][i]));
+          break;
+        end
+        if (j.optimizer == 1) begin
+          bit [31:0] seen = model.store.read32(plan.state_addr[s]);
+          bit [31:0] want = plan.new_state[s];
+          bit [31:0] old = plan.old_state[s];
+          bit bad = 0;
+          for (int b = 0; b < 4; b++)
+            if (seen[8*b+:8] != want[8*b+:8] && !(plan.status[s] == SegWriteError && seen[8*b+:8] == old[8*b+:8])) bad = 1;
+          if (bad) fail(j, $sformatf("segment %0d row %0d state 0x%0h, expected 0x%0h (old 0x%0h)", s, j.seg_rows[s], seen,
+                                     want, old));
+        end
+      end
     endfunction
   endclass
 

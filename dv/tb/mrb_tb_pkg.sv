@@ -42,6 +42,8 @@ package mrb_tb_pkg;
   localparam int CodeBadDesc = 8'h07;
   localparam int CodeShapeChange = 8'h08;
   localparam int CodeBadOffsets = 8'h09;
+  localparam int CodeOptimMem = 8'h0a;
+  localparam int CodeOutWrite = 8'h0b;
 
   // run state
   int unsigned error_count;

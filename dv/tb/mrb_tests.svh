@@ -766,46 +766,7 @@
 
     // read-beat slots used per port, BF16 dim 128, P = 32, 4M rows, 16 queues
     task test_perf_bf16(input int order);
-      mrb_tbl_desc d;
-      real target = order == TbOrderArrival ? 0.90 : 0.75;
-      int bags = 150;
-      longint unsigned warm;
-      void'($value$plusargs("PERF_BAGS=%d", bags));
-      start_block();
-      for (int p = 0; p < 2; p++) begin
-        mem[p].latency = 400;
-        mem[p].jitter = 16;
-        mem[p].arready_pct = 100;
-        mem[p].rgap_pct = 0;
-        mem[p].interleave_pct = 30;
-      end
-      sink.mode = mrb_stream_sink::ReadyAlways;
-      make_table(20, TbFmtBf16, 128, 4_194_304, 0, d, 0);
-      setup_queues(16, 5);
-      for (int q = 0; q < 16; q++) begin
-        mrb_job j = new();
-        j.queue = q;
-        j.table_id = 20;
-        j.pool = TbPoolSum;
-        j.order = order;
-        j.out_fmt = TbOutBf16;
-        j.tag = q;
-        for (int b = 0; b < bags; b++) begin
-          longint rows[$];
-          for (int i = 0; i < 32; i++) rows.push_back(longint'($urandom % 4_194_304));
-          j.add_bag(rows);
-        end
-        u_host.job(j);
-      end
-      warm = cycle;
-      while (mem[0].beats_total + mem[1].beats_total < 4000 && cycle - warm < 200_000) @(posedge clk);
-      for (int p = 0; p < 2; p++) mem[p].start_window();
-      while (sb.vectors_checked < 16 * bags * 3 / 4 && cycle - warm < 2_000_000) @(posedge clk);
-      for (int p = 0; p < 2; p++) mem[p].measuring = 0;
-      $display("port0_util=%0.2f port1_util=%0.2f (target %0.2f, window %0d cycles)", mem[0].utilization(),
-               mem[1].utilization(), target, mem[0].cycles_window);
-      drain(3_000_000);
-      check_completion_counts();
+      measure_read_slots(TbFmtBf16, 128, order, order == TbOrderArrival ? 0.90 : 0.75);
     endtask
 
     // error responses on descriptor, offset, index and weight reads
@@ -864,8 +825,8 @@
       case (name)
         "model_selftest": test_model_selftest();
         "smoke": test_smoke();
-      "regs": test_regs();
-      "pause": test_pause();
+        "regs": test_regs();
+        "pause": test_pause();
         "dims": test_dims();
         "queues16": test_queues16();
         "empty_bags": test_empty_bags();
@@ -891,6 +852,16 @@
         "model_dump": test_model_dump();
         "perf_arrival_bf16": test_perf_bf16(TbOrderArrival);
         "perf_determ_bf16": test_perf_bf16(TbOrderDeterministic);
+        "perf_int8": test_perf_int8();
+        "perf_int4": test_perf_int4();
+        "commit_load": test_commit_load();
+        "sched_priority": test_sched_priority();
+        "sched_weights": test_sched_weights();
+        "sched_change": test_sched_change();
+        "commit_mshr": test_commit_mshr();
+        "patch_evict": test_patch_evict();
+        "repeat_row": test_repeat_row();
+        "slverr_commit": test_slverr_commit();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask

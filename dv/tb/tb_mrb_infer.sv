@@ -114,6 +114,7 @@ module tb_mrb_infer;
   // tests as methods of a class, so the compiler gets one function per test instead of one huge coroutine
   class mrb_suite;
 `include "mrb_tests.svh"
+`include "mrb_tests_load.svh"
   endclass
 
   mrb_suite suite;

@@ -1,0 +1,640 @@
+    // row reads accepted on the AR channels, per watched address range
+    typedef struct {
+      longint unsigned lo;
+      longint unsigned hi;
+      int reads;
+      longint unsigned first_cycle;
+      longint unsigned last_cycle;
+    } read_range_t;
+
+    read_range_t read_ranges[$];
+    bit read_watch_on;
+
+    task automatic watch_reads();
+      forever begin
+        @(posedge clk);
+        if (rst_n !== 1'b1) continue;
+        for (int p = 0; p < NumPorts; p++) begin
+          longint unsigned addr;
+          if (mem_req[p].ar_valid !== 1'b1 || mem_rsp[p].ar_ready !== 1'b1) continue;
+          addr = longint'(mem_req[p].ar.addr);
+          foreach (read_ranges[i]) begin
+            if (addr < read_ranges[i].lo || addr >= read_ranges[i].hi) continue;
+            if (read_ranges[i].reads == 0) read_ranges[i].first_cycle = cycle;
+            read_ranges[i].reads++;
+            read_ranges[i].last_cycle = cycle;
+          end
+        end
+      end
+    endtask
+
+    task automatic watch_range(input longint unsigned lo, input longint unsigned bytes, output int index);
+      read_range_t range;
+      range.lo = lo;
+      range.hi = lo + bytes;
+      read_ranges.push_back(range);
+      index = read_ranges.size() - 1;
+      if (!read_watch_on) begin
+        read_watch_on = 1;
+        fork
+          watch_reads();
+        join_none
+      end
+    endtask
+
+    // memory and sink as in the throughput targets
+    function void target_memory(int latency = 400);
+      for (int p = 0; p < 2; p++) begin
+        mem[p].latency = latency;
+        mem[p].jitter = 16;
+        mem[p].arready_pct = 100;
+        mem[p].rgap_pct = 0;
+        mem[p].interleave_pct = 30;
+      end
+      sink.mode = mrb_stream_sink::ReadyAlways;
+    endfunction
+
+    function mrb_job uniform_job(int q, int t, longint unsigned rows, int bags, int rows_lo, int rows_hi,
+                                 int order = TbOrderArrival, int pool = TbPoolSum);
+      mrb_job j = new();
+      j.queue = q;
+      j.table_id = t;
+      j.pool = pool;
+      j.order = order;
+      j.out_fmt = TbOutBf16;
+      j.tag = $urandom;
+      for (int b = 0; b < bags; b++) begin
+        longint picks[$];
+        int n = urand_range(rows_lo, rows_hi);
+        for (int i = 0; i < n; i++) picks.push_back(longint'({$urandom, $urandom} % rows));
+        j.add_bag(picks);
+      end
+      return j;
+    endfunction
+
+    function mrb_job clone_job(mrb_job j);
+      mrb_job c = new();
+      c.queue = j.queue;
+      c.table_id = j.table_id;
+      c.pool = j.pool;
+      c.order = j.order;
+      c.oor = j.oor;
+      c.out_fmt = j.out_fmt;
+      c.idx64 = j.idx64;
+      c.off64 = j.off64;
+      c.tag = j.tag;
+      c.offsets = j.offsets;
+      c.indices = j.indices;
+      c.weights = j.weights;
+      return c;
+    endfunction
+
+    function longint rows_out(mrb_job j);
+      return longint'(j.offsets[j.next_bag] - j.offsets[0]);
+    endfunction
+
+    function int bags_left(mrb_job j);
+      return j.num_bags() - j.next_bag;
+    endfunction
+
+    // a new version of table t in fresh memory with its own contents
+    task stage_fresh(input int t, input mrb_tbl_desc d, output mrb_tbl_desc next);
+      next = d.copy();
+      next.base = table_heap + 64 * urand_range(0, 63);
+      table_heap = (next.base + next.rows * longint'(next.stride) + 4095) & ~64'hfff;
+      void'(store.add_region(next.base, next.rows, next.stride, next.dim, next.fmt, 0, {$urandom, $urandom}));
+      u_host.tbl_stage(t, next);
+    endtask
+
+    task commit_fresh(input int t, input mrb_tbl_desc d, output mrb_tbl_desc next, output longint version);
+      stage_fresh(t, d, next);
+      u_host.tbl_commit(t, version);
+    endtask
+
+    // read-beat slots used per port, pooling factor 32 over 4M rows, 16 queues
+    task measure_read_slots(input int fmt, input int dim, input int order, input real target);
+      mrb_tbl_desc d;
+      int bags = 150;
+      longint unsigned warm;
+      int min_window = 20_000;
+      void'($value$plusargs("PERF_BAGS=%d", bags));
+      start_block();
+      target_memory();
+      make_table(20, fmt, dim, 4_194_304, 0, d, 0);
+      setup_queues(16, 5);
+      for (int q = 0; q < 16; q++) begin
+        mrb_job j = uniform_job(q, 20, d.rows, bags, 32, 32, order);
+        j.tag = q;
+        u_host.job(j);
+      end
+      warm = cycle;
+      while (mem[0].beats_total + mem[1].beats_total < 4000 && cycle - warm < 200_000) @(posedge clk);
+      if (mem[0].beats_total + mem[1].beats_total < 4000) tb_error("no read traffic to measure");
+      for (int p = 0; p < 2; p++) mem[p].start_window();
+      while (sb.vectors_checked < 16 * bags * 3 / 4 && cycle - warm < 2_000_000) @(posedge clk);
+      for (int p = 0; p < 2; p++) mem[p].measuring = 0;
+      $display("port0_util=%0.2f port1_util=%0.2f (target %0.2f, window %0d cycles, stride %0d)",
+               mem[0].utilization(), mem[1].utilization(), target, mem[0].cycles_window, d.stride);
+      if (mem[0].cycles_window < min_window)
+        tb_error($sformatf("measured over %0d cycles, at least %0d needed", mem[0].cycles_window, min_window));
+      for (int p = 0; p < 2; p++)
+        if (mem[p].utilization() < target)
+          tb_error($sformatf("port %0d used %0.1f%% of read-beat slots, target %0.1f%%", p,
+                             100.0 * mem[p].utilization(), 100.0 * target));
+      drain(3_000_000);
+      check_completion_counts();
+    endtask
+
+    task test_perf_int8();
+      measure_read_slots(TbFmtInt8, 128, TbOrderArrival, 0.90);
+    endtask
+
+    // INT4 rows are compute-bound at half a port's bandwidth, so the target is 90% of that half
+    task test_perf_int4();
+      measure_read_slots(TbFmtInt4, 128, TbOrderArrival, 0.45);
+    endtask
+
+    // other tables keep their rate while one table is committed and patched
+    task test_commit_load();
+      mrb_tbl_desc shared[3];
+      mrb_tbl_desc hot_table;
+      mrb_job plan[15];
+      mrb_job hot_plan[$];
+      int gaps[$];
+      real rate[2][15];
+      int window = 40_000;
+      int bags = 70;
+      longint hot_row = 4242;
+      int commits = 0;
+      void'($value$plusargs("LOAD_BAGS=%d", bags));
+      void'($value$plusargs("LOAD_WINDOW=%d", window));
+
+      for (int run = 0; run < 2; run++) begin
+        mrb_job jobs[15];
+        mrb_job after_ack[$];
+        longint ack_version[$];
+        int start_bags[15];
+        longint unsigned beats_at_start = mem[0].beats_total + mem[1].beats_total;
+        bit measuring = 1;
+        if (run == 1) apply_reset();
+        start_block();
+        target_memory();
+
+        // tables, loaded again after the reset
+        if (run == 0) begin
+          for (int i = 0; i < 3; i++) make_table(20 + i, TbFmtBf16, 128, 4_194_304, 0, shared[i], 0);
+          make_table(7, TbFmtBf16, 128, 65_536, 0, hot_table, 0);
+          for (int q = 0; q < 15; q++) plan[q] = uniform_job(q, 20 + q % 3, shared[q%3].rows, bags, 32, 32);
+          for (int k = 0; k < window / 1500 + 4; k++) begin
+            mrb_job j = uniform_job(15, 7, hot_table.rows, 6, 8, 32);
+            for (int b = 0; b < j.num_bags(); b++) begin
+              for (longint unsigned i = j.offsets[b]; i < j.offsets[b+1]; i++)
+                if (j.indices[i] == hot_row) j.indices[i] = hot_row + 1;
+              j.indices[j.offsets[b]] = hot_row;
+            end
+            hot_plan.push_back(j);
+            gaps.push_back(urand_range(1200, 1800));
+          end
+        end else begin
+          longint version;
+          for (int i = 0; i < 3; i++) u_host.tbl_load(20 + i, shared[i], version);
+          u_host.tbl_load(7, hot_table, version);
+        end
+        setup_queues(16, 5);
+        for (int q = 0; q < 15; q++) begin
+          jobs[q] = clone_job(plan[q]);
+          u_host.job(jobs[q]);
+        end
+
+        while (mem[0].beats_total + mem[1].beats_total - beats_at_start < 4000) @(posedge clk);
+        foreach (jobs[q]) start_bags[q] = jobs[q].next_bag;
+        fork
+          begin
+            repeat (window) @(posedge clk);
+            measuring = 0;
+            foreach (jobs[q]) begin
+              rate[run][q] = real'(rows_out(jobs[q]) - 32 * start_bags[q]) / real'(window);
+              if (bags_left(jobs[q]) < 8)
+                tb_error($sformatf("queue %0d ran out of bags inside the window (run %0d)", q, run));
+            end
+          end
+          begin
+            mrb_tbl_desc current = hot_table;
+            foreach (hot_plan[k]) begin
+              mrb_job j = clone_job(hot_plan[k]);
+              repeat (gaps[k]) @(posedge clk);
+              if (!measuring) break;
+              if (run == 1) begin
+                mrb_tbl_desc next;
+                longint version;
+                commit_fresh(7, current, next, version);
+                current = next;
+                commits++;
+                u_host.job(j);
+                after_ack.push_back(j);
+                ack_version.push_back(version);
+                if (k % 3 == 1) begin
+                  bit [7:0] data[] = new[row_size(current.fmt, current.dim)];
+                  foreach (data[i]) data[i] = (i % 2 == 1) ? 8'h3f : 8'($urandom);
+                  u_host.row_patch(7, hot_row, data);
+                end
+              end else u_host.job(j);
+            end
+          end
+        join
+        drain(3_000_000);
+        check_completion_counts();
+        foreach (after_ack[i])
+          if (after_ack[i].first_version < ack_version[i])
+            tb_error($sformatf("job posted after the acknowledge of version %0d read version %0d", ack_version[i],
+                               after_ack[i].first_version));
+      end
+
+      if (commits < 10) tb_error($sformatf("only %0d commits inside the window", commits));
+      for (int q = 0; q < 15; q++) begin
+        real kept = rate[0][q] == 0.0 ? 0.0 : rate[1][q] / rate[0][q];
+        tb_note($sformatf("queue %0d: %0.4f rows per cycle alone, %0.4f under commits, %0.1f%% kept", q, rate[0][q],
+                          rate[1][q], 100.0 * kept));
+        if (kept < 0.85) tb_error($sformatf("queue %0d kept %0.1f%% of its rate during commits, at least 85%% required",
+                                            q, 100.0 * kept));
+      end
+      tb_note($sformatf("%0d commits, worst acknowledge %0d cycles after the COMMIT write", commits,
+                        u_host.commit_worst));
+    endtask
+
+    // each queue's share of rows against its share of the weights
+    function void check_shares(string what, int queues[$], int weights[$], longint rows[$], real tolerance);
+      longint total = 0;
+      int weight_sum = 0;
+      foreach (queues[i]) begin
+        total += rows[i];
+        weight_sum += weights[i];
+      end
+      if (total == 0) begin
+        tb_error($sformatf("%s: no rows in the window", what));
+        return;
+      end
+      foreach (queues[i]) begin
+        real share = real'(rows[i]) / real'(total);
+        real expected = real'(weights[i]) / real'(weight_sum);
+        tb_note($sformatf("%s: queue %0d weight %0d, %0d rows, share %0.3f, expected %0.3f", what, queues[i], weights[i],
+                          rows[i], share, expected));
+        if (share < expected * (1.0 - tolerance) || share > expected * (1.0 + tolerance))
+          tb_error($sformatf("%s: queue %0d took %0.3f of the rows, weight share %0.3f, tolerance %0.0f%%", what,
+                             queues[i], share, expected, 100.0 * tolerance));
+      end
+    endfunction
+
+    // rows output by the listed jobs over a window that closes early when a job runs low
+    task measure_rows(input mrb_job jobs[$], input int length, input int min_length, output longint rows[$]);
+      longint start[$];
+      longint unsigned opened = cycle;
+      rows.delete();
+      foreach (jobs[i]) start.push_back(rows_out(jobs[i]));
+      while (cycle - opened < length) begin
+        bit low = 0;
+        @(posedge clk);
+        foreach (jobs[i]) if (bags_left(jobs[i]) < 130) low = 1;
+        if (low) break;
+      end
+      if (cycle - opened < min_length)
+        tb_error($sformatf("window closed after %0d cycles, %0d needed", cycle - opened, min_length));
+      foreach (jobs[i]) rows.push_back(rows_out(jobs[i]) - start[i]);
+    endtask
+
+    // the target traffic keeps the ports busy, so every queue has a bag waiting at each grant
+    task sched_table(output mrb_tbl_desc d);
+      target_memory();
+      make_table(40, TbFmtBf16, 128, 4_194_304, 0, d, 0);
+    endtask
+
+    // strict priority: nothing of a lower level leaves while a higher level has bags to dispatch
+    task test_sched_priority();
+      mrb_tbl_desc d;
+      mrb_job high;
+      mrb_job middle;
+      mrb_job low;
+      bit seen_middle = 0;
+      bit seen_low = 0;
+      int slots = 128;
+      start_block();
+      sched_table(d);
+      u_host.queue_setup(0, 4, 3, 1, 0);
+      u_host.queue_setup(1, 4, 2, 1, 0);
+      u_host.queue_setup(2, 4, 0, 1, 0);
+      high = uniform_job(0, 40, d.rows, 400, 32, 32);
+      middle = uniform_job(1, 40, d.rows, 100, 32, 32);
+      low = uniform_job(2, 40, d.rows, 40, 32, 32);
+      u_host.job(high);
+      while (high.next_bag < 50) @(posedge clk);
+      u_host.job(low);
+      u_host.job(middle);
+      while (!(seen_middle && seen_low) && sb.outstanding() != 0) begin
+        @(posedge clk);
+        if (!seen_middle && middle.next_bag > 0) begin
+          seen_middle = 1;
+          tb_note($sformatf("level 2 first vector with %0d level 3 bags not yet output", bags_left(high)));
+          if (bags_left(high) > slots)
+            tb_error($sformatf("level 2 bag output while level 3 still had %0d bags, more than the %0d slots",
+                               bags_left(high), slots));
+        end
+        if (!seen_low && low.next_bag > 0) begin
+          seen_low = 1;
+          tb_note($sformatf("level 0 first vector with %0d level 3 and %0d level 2 bags not yet output",
+                            bags_left(high), bags_left(middle)));
+          if (bags_left(high) + bags_left(middle) > slots)
+            tb_error($sformatf("level 0 bag output while levels 3 and 2 still had %0d bags, more than the %0d slots",
+                               bags_left(high) + bags_left(middle), slots));
+        end
+      end
+      drain(2_000_000);
+      check_completion_counts();
+    endtask
+
+    // row shares follow the weights within one level, for bags of different sizes
+    task test_sched_weights();
+      mrb_tbl_desc d;
+      mrb_job jobs[$];
+      longint rows[$];
+      int weights[$] = '{1, 2, 4, 7};
+      int sizes_lo[$] = '{32, 8, 12, 16};
+      int sizes_hi[$] = '{32, 40, 12, 16};
+      int counts[$] = '{330, 390, 880, 750};
+      start_block();
+      sched_table(d);
+      for (int q = 0; q < 4; q++) u_host.queue_setup(q, 4, 1, weights[q], 0);
+      for (int q = 0; q < 4; q++) jobs.push_back(uniform_job(q, 40, d.rows, counts[q], sizes_lo[q], sizes_hi[q]));
+      foreach (jobs[q]) u_host.job(jobs[q]);
+
+      // vectors leave a full set of slots thousands of cycles after their grant, so skip the first fill
+      repeat (15_000) @(posedge clk);
+      measure_rows(jobs, 25_000, 10_000, rows);
+      check_shares("weights 1:2:4:7", '{0, 1, 2, 3}, weights, rows, 0.10);
+      drain(2_000_000);
+      check_completion_counts();
+    endtask
+
+    // pause, resume and reweight one queue while three others run
+    task test_sched_change();
+      mrb_tbl_desc d;
+      mrb_job jobs[$];
+      mrb_job others[$];
+      longint rows[$];
+      int weights[$] = '{1, 2, 2, 3};
+      int sizes_lo[$] = '{24, 8, 16, 20};
+      int sizes_hi[$] = '{24, 40, 16, 20};
+      int counts[$] = '{630, 630, 880, 730};
+      int at_pause;
+      int settle = 8000;
+      int length = 10_000;
+      longint unsigned quiet_since;
+      start_block();
+      sched_table(d);
+      for (int q = 0; q < 4; q++) u_host.queue_setup(q, 4, 0, weights[q], 0);
+      for (int q = 0; q < 4; q++) jobs.push_back(uniform_job(q, 40, d.rows, counts[q], sizes_lo[q], sizes_hi[q]));
+      for (int q = 0; q < 3; q++) others.push_back(jobs[q]);
+      foreach (jobs[q]) u_host.job(jobs[q]);
+      repeat (15_000) @(posedge clk);
+      measure_rows(jobs, length, 4000, rows);
+      check_shares("all running", '{0, 1, 2, 3}, weights, rows, 0.10);
+
+      // bags granted before the pause still leave, at most one per slot
+      u_host.queue_pause(3, 1, 0, weights[3]);
+      at_pause = jobs[3].next_bag;
+      quiet_since = cycle;
+      while (cycle - quiet_since < 3000 && jobs[3].next_bag - at_pause <= 128) begin
+        int seen = jobs[3].next_bag;
+        @(posedge clk);
+        if (jobs[3].next_bag != seen) quiet_since = cycle;
+      end
+      if (jobs[3].next_bag - at_pause > 128)
+        tb_error($sformatf("paused queue output %0d bags after the pause", jobs[3].next_bag - at_pause));
+      tb_note($sformatf("paused queue output %0d bags after the pause", jobs[3].next_bag - at_pause));
+      at_pause = jobs[3].next_bag;
+      repeat (settle - 3000) @(posedge clk);
+      measure_rows(others, length, 4000, rows);
+      check_shares("queue 3 paused", '{0, 1, 2}, '{1, 2, 2}, rows, 0.10);
+      if (jobs[3].next_bag != at_pause)
+        tb_error($sformatf("paused queue output %0d bags long after the pause", jobs[3].next_bag - at_pause));
+
+      u_host.queue_pause(3, 0, 0, weights[3]);
+      repeat (settle) @(posedge clk);
+      measure_rows(jobs, length, 4000, rows);
+      check_shares("queue 3 resumed", '{0, 1, 2, 3}, weights, rows, 0.10);
+
+      weights[3] = 6;
+      u_host.queue_pause(3, 0, 0, weights[3]);
+      repeat (settle) @(posedge clk);
+      measure_rows(jobs, length, 4000, rows);
+      check_shares("queue 3 reweighted", '{0, 1, 2, 3}, weights, rows, 0.10);
+      drain(2_000_000);
+      check_completion_counts();
+    endtask
+
+    // commit while allocating fills of the old version are in flight
+    task test_commit_mshr();
+      mrb_tbl_desc d;
+      mrb_tbl_desc current;
+      mrb_job late[$];
+      longint late_version[$];
+      logic [31:0] hits;
+      logic [31:0] merged;
+      int hot = 16;
+      start_block();
+      for (int p = 0; p < 2; p++) begin
+        mem[p].latency = 800;
+        mem[p].jitter = 64;
+      end
+      make_table(30, TbFmtFp32, 32, 256, 0, d, 0);
+      current = d;
+      setup_queues(8, 4);
+      for (int round = 0; round < 6; round++) begin
+        int range;
+        int reads_before;
+        mrb_tbl_desc next;
+        longint version;
+        watch_range(current.base, current.rows * longint'(current.stride), range);
+        for (int q = 0; q < 4; q++) u_host.job(uniform_job(q, 30, hot, 24, 4, 12, q % 2 == 0 ? TbOrderArrival : TbOrderDeterministic));
+
+        // the second touch of a hot row allocates, so wait past one read per hot row
+        reads_before = read_ranges[range].reads;
+        while (read_ranges[range].reads < hot + 4 + round % 3) @(posedge clk);
+        if (mem[0].outstanding + mem[1].outstanding == 0) tb_note("no read outstanding at the commit");
+        commit_fresh(30, current, next, version);
+        current = next;
+        for (int q = 4; q < 8; q++) begin
+          mrb_job j = uniform_job(q, 30, hot, 16, 4, 12, q % 2 == 0 ? TbOrderArrival : TbOrderDeterministic);
+          u_host.job(j);
+          late.push_back(j);
+          late_version.push_back(version);
+        end
+        repeat (urand_range(0, 600)) @(posedge clk);
+      end
+      drain(2_000_000);
+      check_completion_counts();
+      foreach (late[i])
+        if (late[i].first_version < late_version[i])
+          tb_error($sformatf("job posted after the acknowledge of version %0d read version %0d", late_version[i],
+                             late[i].first_version));
+      u_host.read_counter(5, hits);
+      u_host.read_counter(7, merged);
+      tb_note($sformatf("rows served from the cache %0d, merged into fills %0d", hits, merged));
+      if (hits == 0 && merged == 0) tb_error("no row was served from the cache or merged, so no fill allocated");
+    endtask
+
+    // rows whose lines share one cache set, for set pressure
+    function void rows_in_set(int t, int rows, int set, int count, ref longint picked[$]);
+      int width = $clog2(MrbDefaultCfg.cache_sets);
+      picked.delete();
+      for (int r = 0; r < rows && picked.size() < count; r++)
+        if (int'(mrb_cache_pkg::base_set(6'(t), 32'(r), width)) == set) picked.push_back(r);
+    endfunction
+
+    // row patch to a line of a set under eviction pressure
+    task test_patch_evict();
+      mrb_tbl_desc d;
+      logic [31:0] hits;
+      int rows = 1 << 16;
+      int first_set = int'($urandom % MrbDefaultCfg.cache_sets);
+      start_block();
+      make_table(31, TbFmtFp32, 32, rows, 0, d, 0);
+      setup_queues(6, 4);
+      for (int round = 0; round < 3; round++) begin
+        longint set_rows[$];
+        longint target;
+        int set = (first_set + 37 * round) % MrbDefaultCfg.cache_sets;
+        rows_in_set(31, rows, set, 24, set_rows);
+        if (set_rows.size() < 24) begin
+          tb_error($sformatf("only %0d rows of table 31 fall in set %0d", set_rows.size(), set));
+          break;
+        end
+        target = set_rows.pop_front();
+        fork
+          begin
+            for (int wave = 0; wave < 4; wave++) begin
+              for (int q = 0; q < 4; q++) begin
+                mrb_job j = new();
+                j.queue = q;
+                j.table_id = 31;
+                j.order = q % 2 == 0 ? TbOrderArrival : TbOrderDeterministic;
+                j.out_fmt = TbOutFp32;
+                j.tag = $urandom;
+                // the patched row once per bag, so each bag reads it old or new
+                for (int b = 0; b < 20; b++) begin
+                  longint picks[$];
+                  int n = urand_range(3, 10);
+                  picks.push_back(target);
+                  for (int i = 0; i < n; i++) picks.push_back(set_rows[$urandom % set_rows.size()]);
+                  picks.shuffle();
+                  j.add_bag(picks);
+                end
+                u_host.job(j);
+              end
+              repeat (urand_range(300, 900)) @(posedge clk);
+            end
+          end
+          begin
+            bit [7:0] data[] = new[row_size(d.fmt, d.dim)];
+            repeat (urand_range(1200, 2500)) @(posedge clk);
+            foreach (data[i]) data[i] = (i % 4 == 3) ? 8'h41 : 8'($urandom);
+            u_host.row_patch(31, target, data);
+          end
+        join
+        for (int q = 4; q < 6; q++) begin
+          mrb_job j = new();
+          j.queue = q;
+          j.table_id = 31;
+          j.order = TbOrderDeterministic;
+          j.tag = $urandom;
+          for (int b = 0; b < 8; b++) j.add_bag({target, set_rows[b], set_rows[b+8]});
+          u_host.job(j);
+        end
+        drain();
+      end
+      check_completion_counts();
+      u_host.read_counter(5, hits);
+      tb_note($sformatf("rows served from the cache %0d", hits));
+      if (hits == 0) tb_error("no row was served from the cache, so the set saw no allocation");
+    endtask
+
+    // one row 65,535 times in a bag, SUM and MEAN in both orders
+    task test_repeat_row();
+      mrb_tbl_desc d;
+      max_cycles = 6_000_000;
+      start_block();
+      make_table(3, TbFmtFp32, 16, 64, 0, d);
+      setup_queues(4);
+      for (int q = 0; q < 4; q++) begin
+        mrb_job j = new();
+        longint picks[$];
+        longint row = $urandom % 64;
+        j.queue = q;
+        j.table_id = 3;
+        j.pool = q < 2 ? TbPoolSum : TbPoolMean;
+        j.order = q % 2 == 0 ? TbOrderDeterministic : TbOrderArrival;
+        j.out_fmt = TbOutFp32;
+        j.tag = $urandom;
+        for (int i = 0; i < 65535; i++) picks.push_back(row);
+        j.add_bag(picks);
+        j.add_bag({row, row});
+        u_host.job(j);
+      end
+      drain(5_500_000);
+      check_completion_counts();
+      if (sb.vectors_checked != 8) tb_error($sformatf("%0d vectors checked, 8 expected", sb.vectors_checked));
+    endtask
+
+    // SLVERR inside a burst while the same table is committed
+    task test_slverr_commit();
+      mrb_tbl_desc d;
+      mrb_tbl_desc current;
+      mrb_job first_failed;
+      mrb_job posted[$];
+      longint bad_rows[$] = '{77, 200};
+      int bad_offsets[$] = '{64, 320};
+      start_block();
+      for (int p = 0; p < 2; p++) mem[p].jitter = 8;
+      make_table(32, TbFmtFp32, 128, 1024, 0, d, 0);
+      current = d;
+      setup_queues(3, 4);
+      for (int round = 0; round < 3; round++) begin
+        int range;
+        mrb_tbl_desc next;
+        longint version;
+        mrb_job j = new();
+        // beat 1 of the first burst and beat 1 of the second burst
+        foreach (bad_rows[i]) store.add_error(current.row_addr(bad_rows[i]) + bad_offsets[i], 64, AxiRespSlvErr);
+        watch_range(current.row_addr(bad_rows[0]), 64, range);
+        j.queue = 0;
+        j.table_id = 32;
+        j.order = round % 2 == 0 ? TbOrderDeterministic : TbOrderArrival;
+        j.tag = 32'h5e1e_0000 + round;
+        for (int b = 0; b < 40; b++) begin
+          longint picks[$];
+          for (int i = 0; i < 6; i++) picks.push_back(longint'($urandom % 1024));
+          foreach (picks[i]) if (picks[i] == bad_rows[0] || picks[i] == bad_rows[1]) picks[i] = 500;
+          if (b % 7 == 3) picks[b%6] = bad_rows[b%2];
+          j.add_bag(picks);
+        end
+        u_host.job(j);
+        posted.push_back(j);
+        u_host.job(uniform_job(1, 32, current.rows, 20, 1, 8));
+
+        // commit so that the error beat returns while the commit is taken
+        stage_fresh(32, current, next);
+        while (read_ranges[range].reads == 0) @(posedge clk);
+        repeat (mem[0].latency - urand_range(0, 12)) @(posedge clk);
+        u_host.tbl_commit(32, version);
+        current = next;
+        u_host.job(uniform_job(2, 32, current.rows, 20, 1, 8));
+        drain();
+      end
+      check_completion_counts();
+      foreach (posted[i])
+        if (posted[i].lowest_row_error >= 0) begin
+          first_failed = posted[i];
+          break;
+        end
+      if (first_failed == null) tb_error("no bag read a row that returned SLVERR");
+      else expect_error_regs(0, CodeRowRead, first_failed.lowest_row_error, first_failed.tag);
+    endtask

@@ -1,0 +1,8 @@
+-Idv/tb
+dv/tb/mrb_tb_pkg.sv
+dv/tb/mrb_axi_mem.sv
+dv/tb/mrb_stream_sink.sv
+dv/tb/mrb_ref_model.sv
+dv/tb/mrb_host.sv
+dv/tb/tb_mrb_train.sv
+dv/tb/mrb_tb_exit.cpp
