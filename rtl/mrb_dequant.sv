@@ -17,6 +17,9 @@ module mrb_dequant
   localparam int unsigned ScaleSigWidth = 11;
   localparam int unsigned Stages = 2 + FpAddStages;
   localparam int unsigned HalfBytes = DataBytes / 2;
+  localparam int unsigned BufferDepth = 16;
+  localparam int unsigned BufferPtrWidth = $clog2(BufferDepth);
+  localparam int unsigned CreditWidth = $clog2(BufferDepth + 1);
 
   typedef logic [ProductWidth-1:0] product_t;
 
@@ -54,12 +57,28 @@ module mrb_dequant
     return position;
   endfunction
 
+  typedef logic [BufferPtrWidth-1:0] buffer_ptr_t;
+  typedef logic [CreditWidth-1:0] credit_t;
+
   logic [Stages-1:0] valid_q;
   meta_t meta_q[Stages];
-  logic advance;
   logic second_half_q;
   logic take_half;
   logic is_int4;
+  logic push;
+  logic pop;
+  logic space_q;
+  credit_t occupancy_q;
+  credit_t occupancy_d;
+
+  // output buffer
+  deq_out_t finished;
+  logic buffer_write;
+  logic buffer_read;
+  logic out_valid_q;
+  buffer_ptr_t write_ptr_q;
+  buffer_ptr_t read_ptr_q;
+  credit_t stored_q;
 
   lane_t [Lanes-1:0] lane_d;
   lane_t [Lanes-1:0] lane_q;
@@ -72,11 +91,27 @@ module mrb_dequant
   fp32_t [Lanes-1:0] addend_b_d;
   fp32_t [Lanes-1:0] result;
 
-  // the whole pipe stalls while its output is held
-  assign advance   = !valid_q[Stages-1] || out_ready;
-  assign is_int4   = in.fmt == FmtInt4;
-  assign take_half = in_valid && advance && is_int4;
-  assign in_ready  = advance && (!is_int4 || second_half_q);
+  // The lanes never stall. A beat enters only with a free buffer entry
+  // reserved for it, so out_ready reaches the buffer pointers and the
+  // credit count but no lane register.
+  assign is_int4     = in.fmt == FmtInt4;
+  assign push        = in_valid && space_q;
+  assign pop         = out_valid_q && out_ready;
+  assign take_half   = push && is_int4;
+  assign in_ready    = space_q && (!is_int4 || second_half_q);
+
+  // credits
+  assign occupancy_d = occupancy_q + credit_t'(push) - credit_t'(pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_q <= '0;
+      space_q     <= 1'b1;
+    end else begin
+      occupancy_q <= occupancy_d;
+      space_q     <= occupancy_d != credit_t'(BufferDepth);
+    end
+  end
 
   // int4 beats leave as two halves of 64 elements
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,12 +124,13 @@ module mrb_dequant
 
   // unpack lanes and form the integer products
   always_comb begin
-    logic        [ScaleSigWidth-1:0] scale_sig;
-    logic        [              7:0] byte_value;
-    logic        [              3:0] nibble;
-    logic        [              7:0] quant;
-    logic        [              7:0] quant_magnitude;
-    int unsigned                     byte_index;
+    logic [ScaleSigWidth-1:0] scale_sig;
+    logic [              7:0] byte_value;
+    logic [              7:0] low_byte;
+    logic [              7:0] high_byte;
+    logic [              3:0] nibble;
+    logic [              7:0] quant;
+    logic [              7:0] quant_magnitude;
     scale_sig = {in.scale[14:10] != '0, in.scale[9:0]};
 
     scale_d.exponent = in.scale[14:10] == '0 ? 5'd1 : in.scale[14:10];
@@ -103,8 +139,9 @@ module mrb_dequant
     scale_d.bias = fp16_to_fp32(in.bias);
 
     for (int lane = 0; lane < Lanes; lane++) begin
-      byte_index = (is_int4 && second_half_q ? HalfBytes : 0) + lane / 2;
-      byte_value = in.data[8*byte_index+:8];
+      low_byte = in.data[8*(lane/2)+:8];
+      high_byte = in.data[8*(HalfBytes+lane/2)+:8];
+      byte_value = is_int4 && second_half_q ? high_byte : low_byte;
       nibble = lane % 2 == 0 ? byte_value[3:0] : byte_value[7:4];
       quant = is_int4 ? {{4{nibble[3]}}, nibble} : in.data[8*lane+:8];
       quant_magnitude = quant[7] ? 8'(-quant) : quant;
@@ -163,7 +200,7 @@ module mrb_dequant
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     mrb_fp_add u_add (
         .clk   (clk),
-        .enable(advance),
+        .enable(1'b1),
         .a     (addend_a_q[lane]),
         .b     (addend_b_q[lane]),
         .sum   (result[lane])
@@ -174,34 +211,65 @@ module mrb_dequant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-    end else if (advance) begin
-      valid_q <= {valid_q[Stages-2:0], in_valid};
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], push};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      meta_q[0] <= meta_d;
-      for (int stage = 1; stage < Stages; stage++) meta_q[stage] <= meta_q[stage-1];
-      lane_q <= lane_d;
-      scale_q <= scale_d;
-      addend_a_q <= addend_a_d;
-      addend_b_q <= addend_b_d;
+    meta_q[0] <= meta_d;
+    for (int stage = 1; stage < Stages; stage++) meta_q[stage] <= meta_q[stage-1];
+    lane_q <= lane_d;
+    scale_q <= scale_d;
+    addend_a_q <= addend_a_d;
+    addend_b_q <= addend_b_d;
+  end
+
+  always_comb begin
+    finished.slot = meta_q[Stages-1].slot;
+    finished.seq = meta_q[Stages-1].seq;
+    finished.last = meta_q[Stages-1].last;
+    finished.error = meta_q[Stages-1].error;
+    finished.first_elem = meta_q[Stages-1].first_elem;
+    finished.lanes = meta_q[Stages-1].lanes;
+    finished.weight = meta_q[Stages-1].weight;
+    finished.value = result;
+  end
+
+  // The buffer output is the RAM read port itself, which holds its data
+  // until the next read.
+  assign buffer_write = valid_q[Stages-1];
+  assign buffer_read  = stored_q != '0 && (!out_valid_q || out_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      stored_q    <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (buffer_write) write_ptr_q <= write_ptr_q + 1'b1;
+      if (buffer_read) read_ptr_q <= read_ptr_q + 1'b1;
+      stored_q <= stored_q + credit_t'(buffer_write) - credit_t'(buffer_read);
+      if (buffer_read) out_valid_q <= 1'b1;
+      else if (out_ready) out_valid_q <= 1'b0;
     end
   end
 
-  assign out_valid = valid_q[Stages-1];
+  mrb_ram_1r1w #(
+      .Width($bits(deq_out_t)),
+      .Depth(BufferDepth)
+  ) u_buffer (
+      .clk         (clk),
+      .read_enable (buffer_read),
+      .read_addr   (read_ptr_q),
+      .rdata       (out),
+      .write_enable(buffer_write),
+      .write_addr  (write_ptr_q),
+      .wdata       (finished)
+  );
 
-  always_comb begin
-    out.slot = meta_q[Stages-1].slot;
-    out.seq = meta_q[Stages-1].seq;
-    out.last = meta_q[Stages-1].last;
-    out.error = meta_q[Stages-1].error;
-    out.first_elem = meta_q[Stages-1].first_elem;
-    out.lanes = meta_q[Stages-1].lanes;
-    out.weight = meta_q[Stages-1].weight;
-    out.value = result;
-  end
+  assign out_valid = out_valid_q;
 
 `ifndef SYNTHESIS
   mrb_dequant_in_stable :
@@ -218,6 +286,15 @@ module mrb_dequant
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
       {out.slot, out.seq, out.last, out.lanes}
   ));
+  mrb_dequant_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupancy_q <= credit_t'(BufferDepth) &&
+      occupancy_q == stored_q + credit_t'(out_valid_q) + credit_t'($countones(
+      valid_q
+  )));
+  mrb_dequant_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write |-> stored_q != credit_t'(BufferDepth) || buffer_read);
   mrb_dequant_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out.lanes inside {
     7'd16, 7'd32, 7'd64

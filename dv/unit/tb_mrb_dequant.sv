@@ -11,6 +11,8 @@ module tb_mrb_dequant;
 
   localparam int unsigned DefaultBeats = 40_000;
   localparam int unsigned WatchdogCycles = 2000;
+  localparam int unsigned StreamBeats = 2000;
+  localparam int unsigned StreamSlack = 32;
 
   typedef struct {
     deq_out_t beat;
@@ -263,6 +265,39 @@ module tb_mrb_dequant;
     end
   endtask
 
+  // a steady stream with the output always ready must move one beat per cycle
+  task automatic stream();
+    int unsigned start_received;
+    int unsigned start_sent;
+    int unsigned seen;
+    int unsigned cycles;
+    start_received = received;
+    cycles = 0;
+    out_ready = 1'b1;
+    in_valid = 1'b1;
+    in = random_beat();
+    if (in.fmt == FmtInt4) in.fmt = FmtInt8;
+    start_sent = sent;
+    seen = sent;
+    while (received - start_received < StreamBeats) begin
+      @(negedge clk);
+      cycles++;
+      if (sent - start_sent >= StreamBeats) begin
+        in_valid = 1'b0;
+      end else if (sent != seen) begin
+        seen = sent;
+        in   = random_beat();
+        if (in.fmt == FmtInt4) in.fmt = FmtInt8;
+      end
+      if (cycles > StreamBeats + StreamSlack) begin
+        $fatal(1, "FAIL tb_mrb_dequant: %0d of %0d beats in %0d cycles", received - start_received,
+               StreamBeats, cycles);
+      end
+    end
+    in_valid = 1'b0;
+    $display("stream: %0d beats in %0d cycles", StreamBeats, cycles);
+  endtask
+
   // directed: scale and bias edge cases on fixed data
   task automatic send_one(input deq_in_t beat);
     int unsigned target;
@@ -333,6 +368,8 @@ module tb_mrb_dequant;
     rst_n = 1'b1;
 
     directed();
+    drain();
+    stream();
 
     drive(beats / 2, 1'b0);
 
