@@ -23,7 +23,7 @@ package mrb_pkg;
   localparam int unsigned MaxTables = 64;
   localparam int unsigned MaxQueues = 16;
   localparam int unsigned MaxSlotsPerPipe = 64;
-  localparam int unsigned MaxCountEntries = 320;
+  localparam int unsigned MaxCountEntries = 324;
   localparam int unsigned MaxReadIds = 256;
   localparam int unsigned MaxWriteIds = 64;
   localparam int unsigned MaxOptimRows = 128;
@@ -93,7 +93,8 @@ package mrb_pkg;
       optim_beats: 1024
   };
 
-  // the training variant keeps a count entry per optimizer row in progress too
+  // the training variant keeps a count entry per optimizer row in progress and per
+  // skipped gradient bag waiting in the optimizer's four-entry completion queue
   localparam mrb_cfg_t MrbTrainCfg = '{
       num_tables: 64,
       num_queues: 16,
@@ -111,7 +112,7 @@ package mrb_pkg;
       miss_filter: 16,
       row_locks: 128,
       hold_entries: 160,
-      count_entries: 320,
+      count_entries: 324,
       index_chunks: 256,
       input_fifo_beats: 16,
       write_ids: 64,

@@ -1,7 +1,8 @@
 module mrb_tblver
   import mrb_pkg::*;
 #(
-    parameter mrb_cfg_t Cfg = MrbDefaultCfg
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter int unsigned ReleaseLanes = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,43 +23,66 @@ module mrb_tblver
     input table_t snap_table,
     output tbl_snapshot_t snap,
     input logic snap_take,
-    input logic [NumPorts-1:0] count_release_valid,
-    input count_idx_t [NumPorts-1:0] count_release_idx,
+    input logic [ReleaseLanes-1:0] count_release_valid,
+    input count_idx_t [ReleaseLanes-1:0] count_release_idx,
     input table_t [NumPorts-1:0] mark_table,
     output version_t [NumPorts-1:0] mark_version
 );
 
   localparam int unsigned NumTables = Cfg.num_tables;
   localparam int unsigned NumEntries = Cfg.count_entries;
+  localparam int unsigned EntryWidth = $clog2(NumEntries);
   localparam int unsigned BagCountWidth = 12;
   localparam int unsigned AckBound = 64;
   localparam int unsigned AckWaitWidth = $clog2(AckBound + 1);
 
   typedef logic [BagCountWidth-1:0] bag_total_t;
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [NumEntries-1:0] entry_mask_t;
+
+  function automatic entry_mask_t entry_bit(input entry_t entry);
+    entry_mask_t mask;
+    mask = '0;
+    mask[entry] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic entry_t first_entry(input entry_mask_t mask);
+    entry_t entry;
+    entry = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (mask[e]) entry = entry_t'(e);
+    end
+    return entry;
+  endfunction
 
   // per table
   tbl_desc_t active_q[NumTables];
   version_t version_q[NumTables];
   version_t retired_q[NumTables];
-  count_idx_t current_q[NumTables];
-  count_idx_t head_q[NumTables];
+  entry_t current_q[NumTables];
+  entry_t head_q[NumTables];
   logic [NumTables-1:0] staged_q;
 
   // per count entry
   bag_total_t count_q[NumEntries];
   bag_total_t count_d[NumEntries];
-  count_idx_t prev_q[NumEntries];
-  count_idx_t next_q[NumEntries];
+  entry_t prev_q[NumEntries];
+  entry_t next_q[NumEntries];
   table_t owner_q[NumEntries];
-  logic [NumEntries-1:0] superseded_q;
-  logic [NumEntries-1:0] free_q;
+  entry_mask_t superseded_q;
+  entry_mask_t free_q;
+  entry_mask_t dead_q;
+  entry_mask_t dies;
 
   // commit pipeline
   logic commit_start;
   logic commit_fire;
   logic commit_pending_q;
   table_t commit_table_q;
-  count_idx_t commit_tail_q;
+  entry_t commit_tail_q;
+  bag_total_t tail_count_q;
+  bag_total_t tail_count;
   logic commit_staged_q;
   logic bypass_valid_q;
   tbl_desc_t bypass_desc_q;
@@ -67,31 +91,34 @@ module mrb_tblver
   version_t commit_next_version;
   logic commit_retag;
   logic commit_alloc;
-  count_idx_t commit_head;
-  count_idx_t alloc_idx;
-  logic alloc_found;
+  entry_t commit_head;
+  entry_t alloc_idx_q;
+  logic alloc_found_q;
+  entry_mask_t alloc_candidates;
   logic commit_ack_q;
   table_t commit_ack_table_q;
   version_t commit_version_q;
 
-  // releases and unlinking
-  count_idx_t take_idx;
-  logic release_twice;
-  logic [NumPorts-1:0] die;
-  logic [NumPorts-1:0] unlink_valid_q;
-  count_idx_t [NumPorts-1:0] unlink_idx_q;
-  table_t [NumPorts-1:0] unlink_table;
-  logic [NumPorts-1:0] unlink_first;
-  logic [NumPorts-1:0] unlink_head;
-  logic [NumPorts-1:0] unlink_after_other;
-  count_idx_t [NumPorts-1:0] unlink_left;
-  count_idx_t [NumPorts-1:0] unlink_right;
+  // takes and releases
+  entry_t take_idx;
+  entry_mask_t take_hits;
+  entry_t [ReleaseLanes-1:0] release_idx;
+  entry_mask_t [ReleaseLanes-1:0] release_hits;
+
+  // unlinking, one dead entry per cycle
+  entry_mask_t unlink_candidates;
+  logic unlink_valid_q;
+  entry_t unlink_idx_q;
+  table_t unlink_table;
+  logic unlink_head;
+  entry_t unlink_left;
+  entry_t unlink_right;
 
   // watermark refresh
-  logic [NumPorts-1:0] refresh_valid;
-  logic [NumPorts-1:0] refresh_valid_q;
-  table_t [NumPorts-1:0] refresh_table_q;
-  version_t [NumPorts-1:0] refresh_version;
+  logic refresh_valid;
+  logic refresh_valid_q;
+  table_t refresh_table_q;
+  version_t refresh_version;
   logic watermark_to_new;
   logic retire_event_q;
   logic advance;
@@ -99,7 +126,7 @@ module mrb_tblver
   // snapshot and info reads
   assign snap.desc = active_q[snap_table];
   assign snap.version = version_q[snap_table];
-  assign snap.count_idx = current_q[snap_table];
+  assign snap.count_idx = count_idx_t'(current_q[snap_table]);
   assign info_version = version_q[info_table];
   assign info_retired = retired_q[info_table];
   assign info_desc = active_q[info_table];
@@ -126,11 +153,48 @@ module mrb_tblver
       .wdata       (stage_desc)
   );
 
-  // commit handshake, shadow read then copy
+  // count updates, decoded once per port
+  assign take_idx  = current_q[snap_table];
+  assign take_hits = snap_take ? entry_bit(take_idx) : '0;
+
+  for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
+    assign release_idx[lane]  = entry_t'(count_release_idx[lane]);
+    assign release_hits[lane] = count_release_valid[lane] ? entry_bit(release_idx[lane]) : '0;
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      count_d[e] = count_q[e] + bag_total_t'(take_hits[e]);
+      for (int lane = 0; lane < ReleaseLanes; lane++) begin
+        count_d[e] = count_d[e] - bag_total_t'(release_hits[lane][e]);
+      end
+    end
+  end
+
+  // A superseded entry dies when its count reaches zero. The test is local
+  // to the entry, so no release index is decoded twice.
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      dies[e] = superseded_q[e] && count_q[e] != '0 && count_d[e] == '0;
+    end
+  end
+
+  // commit handshake, shadow read then copy; a commit that needs an entry
+  // waits for one to show in the allocation register
   assign commit_start = commit_valid && !commit_pending_q;
-  assign commit_ready = commit_pending_q;
-  assign commit_fire = commit_valid && commit_pending_q;
+  assign commit_fire = commit_valid && commit_ready;
   assign commit_next_version = version_q[commit_table_q] + 1'b1;
+
+  // the old entry's count after this cycle, from the count held at the start
+  always_comb begin
+    tail_count = tail_count_q + bag_total_t'(snap_take && take_idx == commit_tail_q);
+    for (int lane = 0; lane < ReleaseLanes; lane++) begin
+      tail_count = tail_count - bag_total_t'(count_release_valid[lane] &&
+                                             release_idx[lane] == commit_tail_q);
+    end
+  end
+
+  assign commit_ready = commit_pending_q && (alloc_found_q || tail_count == '0);
 
   always_comb begin
     if (stage_valid && stage_table == commit_table_q) begin
@@ -144,109 +208,50 @@ module mrb_tblver
     end
   end
 
-  // count updates
-  assign take_idx = current_q[snap_table];
-
-  always_comb begin
-    for (int e = 0; e < NumEntries; e++) begin
-      count_d[e] = count_q[e];
-      if (snap_take && take_idx == count_idx_t'(e)) count_d[e] = count_d[e] + 1'b1;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (count_release_valid[p] && count_release_idx[p] == count_idx_t'(e)) begin
-          count_d[e] = count_d[e] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // a superseded entry that reaches zero dies
-  assign release_twice = count_release_valid[0] && count_release_valid[1] &&
-      count_release_idx[0] == count_release_idx[1];
-  assign die[0] = count_release_valid[0] && superseded_q[count_release_idx[0]] &&
-      count_d[count_release_idx[0]] == '0;
-  assign die[1] = count_release_valid[1] && !release_twice &&
-      superseded_q[count_release_idx[1]] && count_d[count_release_idx[1]] == '0;
-
-  // free entry for a commit
-  always_comb begin
-    alloc_idx   = '0;
-    alloc_found = 1'b0;
-    for (int e = NumEntries - 1; e >= 0; e--) begin
-      if (free_q[e]) begin
-        alloc_idx   = count_idx_t'(e);
-        alloc_found = 1'b1;
-      end
-    end
-  end
-
   // An old version with no bags keeps its entry, retagged with the new version.
   // Freeing it and allocating another in the same cycle would need one entry
   // more than the pool holds when every slot has a superseded bag.
-  assign commit_retag = commit_fire && count_d[commit_tail_q] == '0;
+  assign commit_retag = commit_fire && tail_count == '0;
   assign commit_alloc = commit_fire && !commit_retag;
 
-  // unlink dead entries, one cycle after they die
-  always_comb begin
-    for (int i = 0; i < NumPorts; i++) begin
-      unlink_table[i] = owner_q[unlink_idx_q[i]];
-      unlink_first[i] = head_q[unlink_table[i]] == unlink_idx_q[i];
-      unlink_after_other[i] = unlink_valid_q[NumPorts-1-i] && !unlink_first[i] &&
-          prev_q[unlink_idx_q[i]] == unlink_idx_q[NumPorts-1-i];
-      unlink_head[i] = unlink_first[i] ||
-          (unlink_after_other[i] && head_q[unlink_table[i]] == unlink_idx_q[NumPorts-1-i]);
-      unlink_left[i] = unlink_after_other[i] ? prev_q[unlink_idx_q[NumPorts-1-i]] :
-          prev_q[unlink_idx_q[i]];
-      unlink_right[i] = (unlink_valid_q[NumPorts-1-i] &&
-          next_q[unlink_idx_q[i]] == unlink_idx_q[NumPorts-1-i]) ?
-          next_q[unlink_idx_q[NumPorts-1-i]] : next_q[unlink_idx_q[i]];
-    end
-  end
+  // registered allocation, leaving out the entry taken in this cycle
+  assign alloc_candidates = free_q & ~(commit_alloc ? entry_bit(alloc_idx_q) : '0);
 
-  // head of the committing table after this cycle's unlinks
-  always_comb begin
-    commit_head = head_q[commit_table_q];
-    for (int i = 0; i < NumPorts; i++) begin
-      if (unlink_valid_q[i] && unlink_head[i] && unlink_table[i] == commit_table_q) begin
-        commit_head = unlink_right[i];
-      end
-    end
-  end
+  // unlink the lowest dead entry, leaving out the one unlinked in this cycle
+  assign unlink_candidates = dead_q & ~(unlink_valid_q ? entry_bit(unlink_idx_q) : '0);
+
+  assign unlink_table = owner_q[unlink_idx_q];
+  assign unlink_head = head_q[unlink_table] == unlink_idx_q;
+  assign unlink_left = prev_q[unlink_idx_q];
+  assign unlink_right = next_q[unlink_idx_q];
+
+  // head of the committing table after this cycle's unlink
+  assign commit_head = unlink_valid_q && unlink_head && unlink_table == commit_table_q ?
+      unlink_right : head_q[commit_table_q];
 
   assign watermark_to_new = commit_retag && commit_head == commit_tail_q;
 
   // A new head's version is read from the version store and lands a cycle
   // later. A retag of that same entry in this cycle writes the watermark
   // directly instead, because the store would return the old version.
-  always_comb begin
-    for (int i = 0; i < NumPorts; i++) begin
-      refresh_valid[i] = unlink_valid_q[i] && unlink_head[i] &&
-          !(commit_retag && unlink_right[i] == commit_tail_q);
-    end
-  end
+  assign refresh_valid = unlink_valid_q && unlink_head &&
+      !(commit_retag && unlink_right == commit_tail_q);
 
-  for (genvar i = 0; i < NumPorts; i++) begin : g_version
-    mrb_ram_1r1w #(
-        .Width($bits(version_t)),
-        .Depth(NumEntries)
-    ) u_version (
-        .clk         (clk),
-        .read_enable (refresh_valid[i]),
-        .read_addr   (unlink_right[i]),
-        .rdata       (refresh_version[i]),
-        .write_enable(commit_fire),
-        .write_addr  (commit_alloc ? alloc_idx : commit_tail_q),
-        .wdata       (commit_next_version)
-    );
-  end
+  mrb_ram_1r1w #(
+      .Width($bits(version_t)),
+      .Depth(NumEntries)
+  ) u_version (
+      .clk         (clk),
+      .read_enable (refresh_valid),
+      .read_addr   (unlink_right),
+      .rdata       (refresh_version),
+      .write_enable(commit_fire),
+      .write_addr  (commit_alloc ? alloc_idx_q : commit_tail_q),
+      .wdata       (commit_next_version)
+  );
 
-  always_comb begin
-    advance = watermark_to_new;
-    for (int i = 0; i < NumPorts; i++) begin
-      if (refresh_valid_q[i] && refresh_version[i] != retired_q[refresh_table_q[i]]) begin
-        advance = 1'b1;
-      end
-    end
-  end
+  assign advance = watermark_to_new ||
+      (refresh_valid_q && refresh_version != retired_q[refresh_table_q]);
 
   // commit control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,6 +259,7 @@ module mrb_tblver
       commit_pending_q   <= 1'b0;
       commit_table_q     <= '0;
       commit_tail_q      <= '0;
+      tail_count_q       <= '0;
       commit_staged_q    <= 1'b0;
       bypass_valid_q     <= 1'b0;
       bypass_desc_q      <= '0;
@@ -262,14 +268,23 @@ module mrb_tblver
       commit_version_q   <= '0;
       staged_q           <= '0;
       retire_event_q     <= 1'b0;
+      alloc_idx_q        <= '0;
+      alloc_found_q      <= 1'b0;
     end else begin
-      commit_pending_q <= commit_start;
+      commit_pending_q <= commit_start || (commit_pending_q && !commit_fire);
       if (commit_start) begin
         commit_table_q  <= commit_table;
         commit_tail_q   <= current_q[commit_table];
+        tail_count_q    <= count_d[current_q[commit_table]];
         commit_staged_q <= staged_q[commit_table];
         bypass_valid_q  <= stage_valid && stage_table == commit_table;
         bypass_desc_q   <= stage_desc;
+      end else begin
+        tail_count_q <= tail_count;
+        if (stage_valid && stage_table == commit_table_q) begin
+          bypass_valid_q <= 1'b1;
+          bypass_desc_q  <= stage_desc;
+        end
       end
       commit_ack_q <= commit_fire;
       if (commit_fire) begin
@@ -278,6 +293,8 @@ module mrb_tblver
       end
       if (stage_valid) staged_q[stage_table] <= 1'b1;
       retire_event_q <= advance;
+      alloc_idx_q    <= first_entry(alloc_candidates);
+      alloc_found_q  <= alloc_candidates != '0;
     end
   end
 
@@ -288,23 +305,19 @@ module mrb_tblver
         active_q[t]  <= '0;
         version_q[t] <= '0;
         retired_q[t] <= '0;
-        current_q[t] <= count_idx_t'(t);
-        head_q[t]    <= count_idx_t'(t);
+        current_q[t] <= entry_t'(t);
+        head_q[t]    <= entry_t'(t);
       end
     end else begin
       if (commit_fire) begin
         active_q[commit_table_q]  <= commit_desc;
         version_q[commit_table_q] <= commit_next_version;
       end
-      if (commit_alloc) current_q[commit_table_q] <= alloc_idx;
-      for (int i = 0; i < NumPorts; i++) begin
-        if (unlink_valid_q[i] && unlink_head[i]) head_q[unlink_table[i]] <= unlink_right[i];
-      end
+      if (commit_alloc) current_q[commit_table_q] <= alloc_idx_q;
+      if (unlink_valid_q && unlink_head) head_q[unlink_table] <= unlink_right;
 
-      // the retag is newer than any refresh landing in the same cycle
-      for (int i = 0; i < NumPorts; i++) begin
-        if (refresh_valid_q[i]) retired_q[refresh_table_q[i]] <= refresh_version[i];
-      end
+      // the retag is newer than a refresh landing in the same cycle
+      if (refresh_valid_q) retired_q[refresh_table_q] <= refresh_version;
       if (watermark_to_new) retired_q[commit_table_q] <= commit_next_version;
     end
   end
@@ -320,36 +333,33 @@ module mrb_tblver
         free_q[e]  <= e >= NumTables;
       end
       superseded_q    <= '0;
-      unlink_valid_q  <= '0;
+      dead_q          <= '0;
+      unlink_valid_q  <= 1'b0;
       unlink_idx_q    <= '0;
-      refresh_valid_q <= '0;
+      refresh_valid_q <= 1'b0;
       refresh_table_q <= '0;
     end else begin
       for (int e = 0; e < NumEntries; e++) begin
         count_q[e] <= count_d[e];
       end
 
-      for (int i = 0; i < NumPorts; i++) begin
-        if (die[i]) free_q[count_release_idx[i]] <= 1'b1;
-      end
-      unlink_valid_q <= die;
-      unlink_idx_q   <= count_release_idx;
+      // a dead entry returns to the pool once its neighbours are linked
+      dead_q <= (dead_q | dies) & ~(unlink_valid_q ? entry_bit(unlink_idx_q) : '0);
+      unlink_valid_q <= unlink_candidates != '0;
+      unlink_idx_q <= first_entry(unlink_candidates);
 
-      for (int i = 0; i < NumPorts; i++) begin
-        if (unlink_valid_q[i]) begin
-          if (!unlink_head[i]) next_q[unlink_left[i]] <= unlink_right[i];
-          prev_q[unlink_right[i]] <= unlink_left[i];
-        end
+      if (unlink_valid_q) begin
+        free_q[unlink_idx_q] <= 1'b1;
+        if (!unlink_head) next_q[unlink_left] <= unlink_right;
+        prev_q[unlink_right] <= unlink_left;
       end
 
-      // a dead entry may be reused while its unlink is still in progress;
-      // the unlink reads its old links and writes only its neighbours
       if (commit_alloc) begin
-        free_q[alloc_idx]           <= 1'b0;
-        owner_q[alloc_idx]          <= commit_table_q;
-        prev_q[alloc_idx]           <= commit_tail_q;
-        next_q[commit_tail_q]       <= alloc_idx;
-        superseded_q[alloc_idx]     <= 1'b0;
+        free_q[alloc_idx_q]         <= 1'b0;
+        owner_q[alloc_idx_q]        <= commit_table_q;
+        prev_q[alloc_idx_q]         <= commit_tail_q;
+        next_q[commit_tail_q]       <= alloc_idx_q;
+        superseded_q[alloc_idx_q]   <= 1'b0;
         superseded_q[commit_tail_q] <= 1'b1;
       end
 
@@ -372,11 +382,20 @@ module mrb_tblver
   end
 
   initial begin
-    assert (NumPorts == 2)
-    else $fatal(1, "mrb_tblver: two release ports expected");
+    assert (ReleaseLanes >= 1)
+    else $fatal(1, "mrb_tblver: no release lane");
     assert (NumEntries >= NumTables + NumPorts * Cfg.slots_per_pipe)
     else $fatal(1, "mrb_tblver: count pool smaller than tables plus slots");
   end
+
+  function automatic bag_total_t releases_to(input entry_t entry);
+    bag_total_t total;
+    total = '0;
+    for (int lane = 0; lane < ReleaseLanes; lane++) begin
+      total = total + bag_total_t'(count_release_valid[lane] && release_idx[lane] == entry);
+    end
+    return total;
+  endfunction
 
   mrb_tblver_commit_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,33 +409,39 @@ module mrb_tblver
   assert property (@(posedge clk) disable iff (!rst_n) commit_fire |=> commit_ack);
   mrb_tblver_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ack_wait_q < AckWaitWidth'(AckBound - 2));
+  // the pool never holds a commit back
   mrb_tblver_pool_not_exhausted :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_alloc |-> alloc_found);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_pending_q |-> commit_ready);
+  mrb_tblver_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_alloc |-> alloc_found_q && free_q[alloc_idx_q]);
   mrb_tblver_table_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!stage_valid || 32'(stage_table) < NumTables) &&
       (!commit_valid || 32'(commit_table) < NumTables) && 32'(snap_table) < NumTables);
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_release_check
+  for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release_check
     mrb_tblver_release_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-        count_release_valid[p] |-> !free_q[count_release_idx[p]]);
+        count_release_valid[lane] |-> !free_q[release_idx[lane]] && !dead_q[release_idx[lane]]);
     mrb_tblver_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        count_release_valid[p] |->
-        count_q[count_release_idx[p]] >= BagCountWidth'(count_release_valid[0] &&
-        count_release_idx[0] == count_release_idx[p]) + BagCountWidth'(count_release_valid[1] &&
-        count_release_idx[1] == count_release_idx[p]));
-    mrb_tblver_no_double_free :
-    assert property (@(posedge clk) disable iff (!rst_n) die[p] |-> !free_q[count_release_idx[p]]);
+        count_release_valid[lane] |-> count_q[release_idx[lane]] >= releases_to(
+        release_idx[lane]
+    ));
   end
 
+  mrb_tblver_dies_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (dies & (dead_q | free_q)) == '0);
+  mrb_tblver_unlink_dead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlink_valid_q |-> dead_q[unlink_idx_q] && !free_q[unlink_idx_q]);
   mrb_tblver_take_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       snap_take |-> !free_q[take_idx] && count_q[take_idx] != '1);
   mrb_tblver_alloc_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_alloc |-> count_q[alloc_idx] == '0);
-
+  assert property (@(posedge clk) disable iff (!rst_n) commit_alloc |-> count_q[alloc_idx_q] == '0);
   for (genvar t = 0; t < NumTables; t++) begin : g_table_check
     version_t retired_prev_q;
 

@@ -5,7 +5,12 @@ module tb_mrb_tblver;
   localparam int NumTables = Cfg.num_tables;
   localparam int NumEntries = Cfg.count_entries;
   localparam int MaxInflight = NumPorts * Cfg.slots_per_pipe;
-  localparam int Lag = 2;
+  // A watermark follows its oldest live version within BaseLag cycles, plus
+  // one cycle for every version that died in the last DeathWindow cycles,
+  // because the unit unlinks dead versions one per cycle.
+  localparam int BaseLag = 4;
+  localparam int DeathWindow = 64;
+  localparam int HistoryDepth = 256;
   localparam int AckLimit = 64;
   localparam int CycleLimit = 300000;
 
@@ -72,14 +77,16 @@ module tb_mrb_tblver;
   int seen_pair = 0;
   int seen_retag_head = 0;
   int seen_full = 0;
+  int unlinked_at[int];
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int i = 0; i < NumPorts; i++) begin
-        if (dut.commit_alloc && dut.unlink_valid_q[i] && dut.unlink_idx_q[i] == dut.alloc_idx) begin
-          seen_reuse++;
-        end
+      if (dut.commit_alloc && unlinked_at.exists(
+              int'(dut.alloc_idx_q)
+          ) && cycle - unlinked_at[int'(dut.alloc_idx_q)] < 4) begin
+        seen_reuse++;
       end
-      if (dut.unlink_valid_q == 2'b11 && (dut.unlink_after_other != '0)) seen_pair++;
+      if (dut.unlink_valid_q) unlinked_at[int'(dut.unlink_idx_q)] = cycle;
+      if (dut.unlink_valid_q && dut.dead_q[dut.unlink_right]) seen_pair++;
       if (dut.watermark_to_new) seen_retag_head++;
       if (dut.free_q == '0) seen_full++;
     end
@@ -100,7 +107,11 @@ module tb_mrb_tblver;
   int bag_count[longint];
   int key_entry[longint];
   longint entry_key[int];
-  version_t history[NumTables][Lag+1];
+  version_t history[NumTables][HistoryDepth];
+  int history_pos;
+  int deaths[DeathWindow];
+  int recent_deaths;
+  int dead_this_cycle;
 
   // stimulus state
   int seed;
@@ -149,12 +160,16 @@ module tb_mrb_tblver;
       active[t]  = '0;
       shadow[t]  = '0;
       superseded[t].delete();
-      for (int h = 0; h <= Lag; h++) history[t][h] = '0;
+      for (int h = 0; h < HistoryDepth; h++) history[t][h] = '0;
     end
-    expect_ack   = 1'b0;
+    expect_ack = 1'b0;
     commit_fired = 1'b0;
-    commit_wait  = 0;
-    focus_seen   = 1'b0;
+    commit_wait = 0;
+    focus_seen = 1'b0;
+    history_pos = 0;
+    deaths = '{default: 0};
+    recent_deaths = 0;
+    dead_this_cycle = 0;
   endtask
 
   task automatic drive_idle();
@@ -218,6 +233,7 @@ module tb_mrb_tblver;
       if (found < 0) fail("model lost a superseded version");
       superseded[bag.table_id].delete(found);
       drop_key(key);
+      dead_this_cycle++;
     end
   endtask
 
@@ -227,6 +243,7 @@ module tb_mrb_tblver;
     version_t high;
     table_t   tables[3];
     version_t seen  [3];
+    int       lag;
 
     if (commit_ack !== expect_ack) fail("commit_ack pulse missing or extra");
     if (expect_ack) begin
@@ -246,9 +263,11 @@ module tb_mrb_tblver;
       tables[p+1] = mark_table[p];
       seen[p+1]   = mark_version[p];
     end
+    lag = BaseLag + recent_deaths;
+    if (lag >= HistoryDepth) fail("watermark stalled behind unlinks");
     for (int i = 0; i < 3; i++) begin
-      high = history[tables[i]][0];
-      low  = history[tables[i]][Lag];
+      high = history[tables[i]][history_pos];
+      low  = history[tables[i]][(history_pos+HistoryDepth-lag)%HistoryDepth];
       if (!not_older(seen[i], high)) fail("watermark ahead of the oldest live version");
       if (!not_older(low, seen[i])) fail("watermark lags too far");
     end
@@ -302,10 +321,12 @@ module tb_mrb_tblver;
       expect_ack_version = current[commit_table];
     end
 
-    for (int t = 0; t < NumTables; t++) begin
-      for (int h = Lag; h > 0; h--) history[t][h] = history[t][h-1];
-      history[t][0] = true_watermark(t);
-    end
+    history_pos = (history_pos + 1) % HistoryDepth;
+    for (int t = 0; t < NumTables; t++) history[t][history_pos] = true_watermark(t);
+
+    recent_deaths += dead_this_cycle - deaths[cycle%DeathWindow];
+    deaths[cycle%DeathWindow] = dead_this_cycle;
+    dead_this_cycle = 0;
   endtask
 
   // random stimulus for one cycle; releases are chosen and removed here
