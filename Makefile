@@ -1,6 +1,7 @@
 VARIANT ?= infer
 SEED ?= 1
 TEST ?=
+UNITS ?= 1
 JOBS ?= $(shell nproc)
 
 TOP := mrb_$(VARIANT)
@@ -10,7 +11,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-VARIANTS := infer
+VARIANTS := infer train
 
 .PHONY: all lint lint-verilator lint-slang lint-header elab test perf mutants model synth clean
 
@@ -34,15 +35,30 @@ lint-slang:
 	  $(SLANG) -q -f rtl/mrb_$$variant.f --top mrb_$$variant --error-limit 20 -Werror || exit 1; \
 	done
 
+# the RAM wrappers instantiate the platform's SRAM macros when synthesized, so elaboration
+# takes them as black boxes from their liberty files
+MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib \
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_*.lib)
+ELAB_MACROS = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);)
+
+# the variants elaborate side by side
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for variant in $(VARIANTS); do \
+	@pids=; \
+	for variant in $(VARIANTS); do \
 	  echo "elab: yosys mrb_$$variant"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/mrb_$$variant.log -p "read_slang -f rtl/mrb_$$variant.f --top mrb_$$variant; tcl syn/elab.tcl" || exit 1; \
-	done
+	  (TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/mrb_$$variant.log -p "$(ELAB_MACROS) \
+	    read_slang -f rtl/mrb_$$variant.f --top mrb_$$variant; tcl syn/elab.tcl" >/dev/null 2>&1 || \
+	    { echo "elab: mrb_$$variant failed, see $(BUILD)/elab/mrb_$$variant.log"; exit 1; }) & \
+	  pids="$$pids $$!"; \
+	done; \
+	status=0; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	exit $$status
 
 test:
-	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
+	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) UNITS=$(UNITS) \
+	  bash dv/run_tests.sh
 
 perf:
 	@for test in perf_arrival_bf16 perf_determ_bf16; do \
@@ -67,8 +83,9 @@ FLOW_HOME ?= /opt/orfs/flow
 UNIT ?= $(TOP)
 SYN_CORES ?= 3
 SYN_BUILD := $(BUILD)/syn/$(UNIT)
+SYN_LEVELS ?= 3
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) FILE_LIST=$(CURDIR)/$(FILELIST) \
 	WORK_HOME=$(CURDIR)/$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
 
 synth:
@@ -77,7 +94,7 @@ synth:
 	@echo "synth: $(UNIT) on asap7, log in $(SYN_BUILD)/flow.log"
 	@$(SYN_FLOW) synth > $(SYN_BUILD)/flow.log 2>&1 || { tail -20 $(SYN_BUILD)/flow.log; exit 1; }
 	@$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/unit_timing.tcl \
-	  UNIT_REPORT=$(CURDIR)/$(SYN_BUILD)/report.txt >> $(SYN_BUILD)/flow.log 2>&1 || \
+	  UNIT_REPORT=$(CURDIR)/$(SYN_BUILD)/report.txt UNIT_LEVELS=$(SYN_LEVELS) >> $(SYN_BUILD)/flow.log 2>&1 || \
 	  { tail -20 $(SYN_BUILD)/flow.log; exit 1; }
 	@bash syn/unit_summary.sh $(SYN_BUILD)/report.txt $(UNIT)
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Builds and runs the unit and top-level tests listed in dv/tests and prints one result line per test.
+# The unit tests do not depend on the variant, so UNITS=0 leaves them out of a second variant's run.
 set -u
 
 variant=${VARIANT:-infer}
@@ -7,7 +8,12 @@ seed=${SEED:-1}
 only=${TEST:-}
 jobs=${JOBS:-4}
 build=${BUILD:-build}
+units=${UNITS:-1}
 top=mrb_${variant}
+case "$variant" in
+  infer) tb_sources=dv/tb/sources.f ;;
+  *) tb_sources=dv/tb/sources_$variant.f ;;
+esac
 results=$build/test/results
 logs=$build/test/logs
 mkdir -p "$results" "$logs"
@@ -44,14 +50,22 @@ run_one() {
 
 selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
 
-# top-level testbench, built alongside the unit tests
+# top-level testbench, built once per variant alongside the unit tests
 tops=$(grep -vE '^\s*(#|$)' "dv/tests/$variant.list" 2>/dev/null || true)
 tb=tb_$top
 top_build=
-if [ -n "$tops" ] && { [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; }; then
+if [ ! -f "rtl/$top.f" ]; then
+  echo "FAIL $top: no file list rtl/$top.f" >"$results/$top"
+elif [ -z "$tops" ] || [ ! -f "$tb_sources" ]; then
+  # a variant without top-level tests fails instead of passing on its unit tests alone
+  if [ -z "$only" ] || [ "$only" = "$tb" ]; then
+    echo "FAIL $tb: no top-level tests (dv/tests/$variant.list empty or $tb_sources missing)" \
+      >"$results/$tb"
+  fi
+elif [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
   mkdir -p "$build/unit/$tb"
   # shellcheck disable=SC2046
-  verilator "${vflags[@]}" -j 4 $(cat dv/tb/sources.f) --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
+  verilator "${vflags[@]}" -j 4 $(cat "$tb_sources") --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
     >"$logs/build_$tb.log" 2>&1 &
   top_build=$!
 fi
@@ -59,6 +73,7 @@ fi
 # unit tests: name and extra sources per line
 while read -r name sources; do
   case "$name" in ''|\#*) continue ;; esac
+  [ "$units" = 1 ] || continue
   selected "$name" || continue
   # shellcheck disable=SC2086
   (build_unit "$name" $sources; run_one "$name" "$build/unit/$name/obj/V$name" "$seed") &

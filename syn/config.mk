@@ -17,10 +17,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# the RAM wrappers are not mapped to fakeram yet, so a unit holding one over
-# SYNTH_MEMORY_MAX_BITS is measured with SYNTH_MOCK_LARGE_MEMORIES=1, which
-# cuts the array to one row and drops the paths into and out of it
-export SYNTH_MOCK_LARGE_MEMORIES ?= 0
+# the RAM wrappers map arrays over 4,096 bits onto these macros
+macros := fakeram7_128x64 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# every module keeps its own hierarchy, so the report can give area per unit
+export SYNTH_HIERARCHICAL ?= 1
 
 # corners
 export CORNER = WC

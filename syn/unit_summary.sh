@@ -5,7 +5,8 @@ report=$1
 unit=$2
 
 # every section must be present, in order
-expected=("summary" "constraint check" "worst endpoints" "worst paths" "worst internal paths" "hold" "area" "end")
+expected=("summary" "constraint check" "worst endpoints" "worst start and end points" "worst paths"
+  "worst internal paths" "hold" "area" "units" "end")
 mapfile -t found < <(sed -n 's/^== //p' "$report")
 if [[ "${found[*]}" != "${expected[*]}" ]]; then
   echo "synth: $unit report sections are '${found[*]}', expected '${expected[*]}'" >&2
@@ -21,6 +22,14 @@ fi
 wns=${BASH_REMATCH[1]}
 cells=${BASH_REMATCH[3]}
 echo "$line"
+section() { sed -n "/^== $1\$/,/^== /p" "$report" | sed '1d;$d'; }
+section "worst start and end points" | grep -E '^\S+\s+\S+\s+-?[0-9.]+\s*$' | head -20
+units=$(section "units" | sed '1d')
+if [[ -z "$units" ]]; then
+  echo "synth: $unit report has no unit rows" >&2
+  exit 1
+fi
+section "units"
 
 # any finding of check_setup (unclocked register, missing port delay,
 # unconstrained endpoint, loop) fails the run rather than passing it

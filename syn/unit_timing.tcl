@@ -45,6 +45,10 @@ heading $report "worst endpoints"
 report_checks -path_delay max -corner $corner -group_path_count 20 \
   -endpoint_path_count 1 -format end -digits 1 >> $report
 
+heading $report "worst start and end points"
+report_checks -path_delay max -corner $corner -group_path_count 40 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -format summary -digits 1 >> $report
+
 heading $report "worst paths"
 report_checks -path_delay max -corner $corner -group_path_count 5 \
   -endpoint_path_count 1 -format full_clock_expanded -fields {fanout cap slew} \
@@ -64,5 +68,36 @@ sta::redirect_file_append_begin $report
 report_design_area
 report_cell_usage
 sta::redirect_file_end
+
+# cells and area per hierarchy level, macros included, from the flat instance names
+heading $report "units"
+set levels $::env(UNIT_LEVELS)
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+array set unit_cells {}
+array set unit_area {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set inst_area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set path [lrange [split [$inst getName] /] 0 end-1]
+  set scopes [list $unit]
+  for {set depth 1} {$depth <= [llength $path] && $depth <= $levels} {incr depth} {
+    lappend scopes "$unit/[join [lrange $path 0 [expr {$depth - 1}]] /]"
+  }
+  foreach scope $scopes {
+    if {![info exists unit_cells($scope)]} {
+      set unit_cells($scope) 0
+      set unit_area($scope) 0.0
+    }
+    incr unit_cells($scope)
+    set unit_area($scope) [expr {$unit_area($scope) + $inst_area}]
+  }
+}
+set channel [open $report a]
+puts $channel [format "%-60s %10s %14s" scope cells area_um2]
+foreach scope [lsort [array names unit_cells]] {
+  puts $channel [format "%-60s %10d %14.1f" $scope $unit_cells($scope) $unit_area($scope)]
+}
+close $channel
 
 heading $report "end"
