@@ -73,6 +73,32 @@ module mrb_core
   logic snap_take;
   logic [NumPorts-1:0] count_release_valid;
   count_idx_t [NumPorts-1:0] count_release_idx;
+
+  // output writes and the gradient hand-off
+  logic [NumPorts-1:0] vec_run_valid;
+  write_run_t [NumPorts-1:0] vec_run;
+  logic [NumPorts-1:0] vec_run_ready;
+  logic [NumPorts-1:0] vec_beat_valid;
+  write_beat_t [NumPorts-1:0] vec_beat;
+  logic [NumPorts-1:0] vec_beat_ready;
+  logic [NumPorts-1:0] vec_done_valid;
+  write_done_t [NumPorts-1:0] vec_done;
+  logic [NumPorts-1:0] rec_run_valid;
+  write_run_t [NumPorts-1:0] rec_run;
+  logic [NumPorts-1:0] rec_run_ready;
+  logic [NumPorts-1:0] rec_beat_valid;
+  write_beat_t [NumPorts-1:0] rec_beat;
+  logic [NumPorts-1:0] rec_beat_ready;
+  logic [NumPorts-1:0] rec_done_valid;
+  write_done_t [NumPorts-1:0] rec_done;
+  logic grad_valid;
+  grad_vec_t grad;
+  logic grad_ready;
+  logic grad_beat_valid;
+  acc_beat_t grad_beat;
+  logic grad_beat_ready;
+  logic grad_done_valid;
+  grad_done_t grad_done;
   logic [ReleaseLanes-1:0] release_valid;
   count_idx_t [ReleaseLanes-1:0] release_idx;
   table_t [NumPorts-1:0] mark_table;
@@ -246,7 +272,8 @@ module mrb_core
   );
 
   mrb_fetch #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .Train(Train)
   ) u_fetch (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -318,6 +345,12 @@ module mrb_core
       .mark_version       (mark_version)
   );
 
+  logic opt_lock_valid;
+  opt_lock_cmd_t opt_lock;
+  logic opt_lock_ready;
+  logic opt_ack_valid;
+  opt_lock_ack_t opt_ack;
+
   mrb_rowlock #(
       .Cfg(Cfg)
   ) u_rowlock (
@@ -328,11 +361,11 @@ module mrb_core
       .lock_cmd_ready (lock_cmd_ready),
       .lock_ack       (lock_ack),
       .release_ack    (release_ack),
-      .opt_cmd_valid  (1'b0),
-      .opt_cmd        ('0),
-      .opt_cmd_ready  (),
-      .opt_lock_ack   (),
-      .opt_release_ack(),
+      .opt_lock_valid (opt_lock_valid),
+      .opt_lock       (opt_lock),
+      .opt_lock_ready (opt_lock_ready),
+      .opt_ack_valid  (opt_ack_valid),
+      .opt_ack        (opt_ack),
       .req_valid      (issue_valid),
       .req            (issue),
       .req_ready      (issue_ready),
@@ -494,6 +527,7 @@ module mrb_core
 
   mrb_out #(
       .Cfg         (Cfg),
+      .Train       (Train),
       .stream_req_t(stream_req_t),
       .stream_rsp_t(stream_rsp_t)
   ) u_out (
@@ -520,35 +554,57 @@ module mrb_core
       .count_release_idx  (count_release_idx),
       .job_done_valid     (job_done_valid),
       .job_done           (job_done),
-      .stream_beat_event  (stream_beat_event)
+      .stream_beat_event  (stream_beat_event),
+      .queue_cfg          (queue_cfg),
+      .vec_run_valid      (vec_run_valid),
+      .vec_run            (vec_run),
+      .vec_run_ready      (vec_run_ready),
+      .vec_beat_valid     (vec_beat_valid),
+      .vec_beat           (vec_beat),
+      .vec_beat_ready     (vec_beat_ready),
+      .vec_done_valid     (vec_done_valid),
+      .vec_done           (vec_done),
+      .rec_run_valid      (rec_run_valid),
+      .rec_run            (rec_run),
+      .rec_run_ready      (rec_run_ready),
+      .rec_beat_valid     (rec_beat_valid),
+      .rec_beat           (rec_beat),
+      .rec_beat_ready     (rec_beat_ready),
+      .rec_done_valid     (rec_done_valid),
+      .rec_done           (rec_done),
+      .grad_valid         (grad_valid),
+      .grad               (grad),
+      .grad_ready         (grad_ready),
+      .grad_beat_valid    (grad_beat_valid),
+      .grad_beat          (grad_beat),
+      .grad_beat_ready    (grad_beat_ready),
+      .grad_done_valid    (grad_done_valid),
+      .grad_done          (grad_done)
   );
 
   // version count releases, the optimizer on the last lane
   assign release_valid[NumPorts-1:0] = count_release_valid;
   assign release_idx[NumPorts-1:0] = count_release_idx;
 
-  // vector and record writes are not yet driven by the output unit
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_out_write;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // vector and record write clients
   for (genvar port = 0; port < NumPorts; port++) begin : g_out_write
-    assign wr_run_valid[port][WriteVector] = 1'b0;
-    assign wr_run[port][WriteVector] = '0;
-    assign wr_beat_valid[port][WriteVector] = 1'b0;
-    assign wr_beat[port][WriteVector] = '0;
-    assign wr_run_valid[port][WriteRecord] = 1'b0;
-    assign wr_run[port][WriteRecord] = '0;
-    assign wr_beat_valid[port][WriteRecord] = 1'b0;
-    assign wr_beat[port][WriteRecord] = '0;
+    assign wr_run_valid[port][WriteVector] = vec_run_valid[port];
+    assign wr_run[port][WriteVector] = vec_run[port];
+    assign wr_beat_valid[port][WriteVector] = vec_beat_valid[port];
+    assign wr_beat[port][WriteVector] = vec_beat[port];
+    assign vec_run_ready[port] = wr_run_ready[port][WriteVector];
+    assign vec_beat_ready[port] = wr_beat_ready[port][WriteVector];
+    assign vec_done_valid[port] = wr_done_valid[port][WriteVector];
+    assign vec_done[port] = wr_done[port][WriteVector];
+    assign wr_run_valid[port][WriteRecord] = rec_run_valid[port];
+    assign wr_run[port][WriteRecord] = rec_run[port];
+    assign wr_beat_valid[port][WriteRecord] = rec_beat_valid[port];
+    assign wr_beat[port][WriteRecord] = rec_beat[port];
+    assign rec_run_ready[port] = wr_run_ready[port][WriteRecord];
+    assign rec_beat_ready[port] = wr_beat_ready[port][WriteRecord];
+    assign rec_done_valid[port] = wr_done_valid[port][WriteRecord];
+    assign rec_done[port] = wr_done[port][WriteRecord];
   end
-
-  assign unused_out_write = ^{wr_run_ready[0][WriteVector], wr_run_ready[0][WriteRecord],
-      wr_run_ready[1][WriteVector], wr_run_ready[1][WriteRecord], wr_beat_ready[0][WriteVector],
-      wr_beat_ready[0][WriteRecord], wr_beat_ready[1][WriteVector], wr_beat_ready[1][WriteRecord],
-      wr_done_valid[0][WriteVector], wr_done_valid[0][WriteRecord], wr_done_valid[1][WriteVector],
-      wr_done_valid[1][WriteRecord], wr_done[0][WriteVector], wr_done[0][WriteRecord],
-      wr_done[1][WriteVector], wr_done[1][WriteRecord]};
 
   // optimizer of the training variant
   if (Train) begin : g_optim
@@ -569,12 +625,6 @@ module mrb_core
     logic [NumPorts-1:0] state_done_valid;
     write_done_t [NumPorts-1:0] state_done;
     /* verilator lint_off UNUSEDSIGNAL */
-    logic lock_valid;
-    opt_lock_cmd_t lock;
-    logic grad_ready;
-    logic grad_beat_ready;
-    logic grad_done_valid;
-    grad_done_t grad_done;
     /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_port
@@ -596,7 +646,6 @@ module mrb_core
       assign state_done[port] = wr_done[port][WriteOptState];
     end
 
-    // gradients and row locks are tied off until mrb_out and mrb_rowlock carry them
     mrb_optim #(
         .Cfg(Cfg)
     ) u_optim (
@@ -604,17 +653,17 @@ module mrb_core
         .rst_n              (rst_sync_n),
         .bag_valid          (bag_valid),
         .bag                (bag),
-        .grad_valid         (1'b0),
-        .grad               ('0),
+        .grad_valid         (grad_valid),
+        .grad               (grad),
         .grad_ready         (grad_ready),
-        .grad_beat_valid    (1'b0),
-        .grad_beat          ('0),
+        .grad_beat_valid    (grad_beat_valid),
+        .grad_beat          (grad_beat),
         .grad_beat_ready    (grad_beat_ready),
-        .lock_valid         (lock_valid),
-        .lock               (lock),
-        .lock_ready         (1'b0),
-        .lock_ack_valid     (1'b0),
-        .lock_ack           ('0),
+        .lock_valid         (opt_lock_valid),
+        .lock               (opt_lock),
+        .lock_ready         (opt_lock_ready),
+        .lock_ack_valid     (opt_ack_valid),
+        .lock_ack           (opt_ack),
         .read_valid         (opt_read_valid),
         .read               (opt_read),
         .read_ready         (opt_read_ready),
@@ -645,11 +694,19 @@ module mrb_core
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_optim;
     assign unused_optim = ^{opt_read_ready, opt_beat_valid, opt_beat, wr_run_ready, wr_beat_ready,
-        wr_done_valid, wr_done};
+        wr_done_valid, wr_done, grad_valid, grad, grad_beat_valid, grad_beat, opt_lock_ready,
+        opt_ack_valid, opt_ack};
     /* verilator lint_on UNUSEDSIGNAL */
+
+    assign opt_lock_valid = 1'b0;
+    assign opt_lock = '0;
 
     assign opt_read_valid = '0;
     assign opt_read = '0;
+    assign grad_ready = 1'b0;
+    assign grad_beat_ready = 1'b0;
+    assign grad_done_valid = 1'b0;
+    assign grad_done = '0;
     for (genvar port = 0; port < NumPorts; port++) begin : g_port
       assign wr_run_valid[port][WriteOptRow] = 1'b0;
       assign wr_run[port][WriteOptRow] = '0;

@@ -2,11 +2,16 @@ module tb_mrb_rowlock;
   import mrb_pkg::*;
 
   localparam mrb_cfg_t Cfg = MrbDefaultCfg;
-  localparam int NumClients = 2;
   localparam int NumSlots = Cfg.slots_per_pipe;
+  localparam int NumTickets = Cfg.optim_rows;
+  localparam int Host = -1;
+  localparam int Nobody = -2;
   localparam int AtOnce = 12;
   localparam int AgeLimit = 400;
-  localparam int CycleLimit = 400000;
+  localparam int CycleLimit = 600000;
+  localparam int HostShare = 32;
+  localparam int OptShare = Cfg.row_locks - HostShare;
+  localparam int GhostWindow = 4000;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -16,11 +21,11 @@ module tb_mrb_rowlock;
   logic lock_cmd_ready;
   logic lock_ack;
   logic release_ack;
-  logic opt_cmd_valid;
-  lock_cmd_t opt_cmd;
-  logic opt_cmd_ready;
-  logic opt_lock_ack;
-  logic opt_release_ack;
+  logic opt_lock_valid;
+  opt_lock_cmd_t opt_lock;
+  logic opt_lock_ready;
+  logic opt_ack_valid;
+  opt_lock_ack_t opt_ack;
   logic [NumPorts-1:0] req_valid;
   row_req_t [NumPorts-1:0] req;
   logic [NumPorts-1:0] req_ready;
@@ -49,11 +54,11 @@ module tb_mrb_rowlock;
       .lock_cmd_ready (lock_cmd_ready),
       .lock_ack       (lock_ack),
       .release_ack    (release_ack),
-      .opt_cmd_valid  (opt_cmd_valid),
-      .opt_cmd        (opt_cmd),
-      .opt_cmd_ready  (opt_cmd_ready),
-      .opt_lock_ack   (opt_lock_ack),
-      .opt_release_ack(opt_release_ack),
+      .opt_lock_valid (opt_lock_valid),
+      .opt_lock       (opt_lock),
+      .opt_lock_ready (opt_lock_ready),
+      .opt_ack_valid  (opt_ack_valid),
+      .opt_ack        (opt_ack),
       .req_valid      (req_valid),
       .req            (req),
       .req_ready      (req_ready),
@@ -91,35 +96,42 @@ module tb_mrb_rowlock;
   } tracked_t;
 
   typedef enum {
-    KeyFree,
-    KeyLocking,
-    KeyLocked,
-    KeyReleasing
-  } key_state_e;
+    LockerIdle,
+    LockerOffer,
+    LockerWaitLock,
+    LockerHeld,
+    LockerWaitRelease
+  } locker_state_e;
 
-  typedef enum {
-    ClientIdle,
-    ClientWaitLock,
-    ClientWaitRelease
-  } client_phase_e;
+  // one lock holder: the host or an optimizer ticket
+  typedef struct {
+    locker_state_e state;
+    lock_op_e      op;
+    longint        key;
+    int            accept_cycle;
+    logic          at_once;
+    int            hold_until;
+    logic          inval_seen;
+    logic          done_seen;
+    logic          deferrable;
+  } locker_t;
 
   tracked_t tracked[longint];
   longint undelivered[NumPorts][$];
-  key_state_e key_state[longint];
-  int last_release[longint];
   int park_balance[NumPorts][NumSlots];
 
-  client_phase_e client_phase[NumClients];
-  lock_cmd_t client_cmd[NumClients];
-  logic client_offer[NumClients];
-  int client_accept_cycle[NumClients];
-  logic client_at_once[NumClients];
-  int client_hold_until[NumClients];
-  longint client_keys[NumClients][$];
-  logic client_inval_seen[NumClients];
-  logic client_done_seen[NumClients];
-  int inval_owner = 0;
+  // per row: lockers in acceptance order, the one granted, and its grant cycles
+  int key_queue[longint][$];
+  int key_granted[longint];
+  int key_grants[longint][$];
+  int last_release[longint];
+  int opt_release_cycles[$];
 
+  locker_t host;
+  longint host_keys[$];
+  locker_t ticket[NumTickets];
+  int opt_offer;
+  int inval_owner;
   logic inval_outstanding;
   int inval_done_at;
   logic inval_done_given;
@@ -130,12 +142,22 @@ module tb_mrb_rowlock;
   int p_req;
   int p_ready;
   int p_cmd;
+  int p_direct;
+  int opt_limit;
   int hold_cycles;
   int passed_count;
   int parked_count;
-  int lock_count;
+  int host_locks;
+  int opt_locks;
+  int contended_grants;
+  int max_wait;
   logic requests_on;
   logic fill_locks;
+  logic fill_one_row;
+  longint fill_key;
+  logic host_manual;
+  int opt_budget;
+  logic hot_row;
   logic draining;
   logic [NumPorts-1:0] req_taken;
 
@@ -148,27 +170,25 @@ module tb_mrb_rowlock;
     return (longint'(table_id) << 32) | longint'(row);
   endfunction
 
-  function automatic key_state_e state_of(longint key);
-    return key_state.exists(key) ? key_state[key] : KeyFree;
+  function automatic int granted_to(longint key);
+    return key_granted.exists(key) ? key_granted[key] : Nobody;
   endfunction
 
-  // host uses tables 0 and 1, the optimizer tables 2 and 3
-  function automatic lock_cmd_t random_lock(int client);
-    lock_cmd_t command;
-    command.op = LockOpLock;
-    command.table_id = table_t'(2 * client + $urandom_range(1));
-    command.row = row_t'($urandom_range(5));
-    return command;
+  function automatic longint random_key();
+    if (hot_row) return key_of(table_t'(0), row_t'(0));
+    return key_of(table_t'($urandom_range(3)), row_t'($urandom_range(5)));
   endfunction
 
   function automatic row_req_t random_request();
     row_req_t request;
+    longint   key;
     request = '0;
     request.slot = slot_t'($urandom_range(NumSlots - 1));
     request.seq = seq_t'($urandom());
-    if ($urandom_range(4) != 0) begin
-      request.table_id = table_t'($urandom_range(3));
-      request.row = row_t'($urandom_range(5));
+    if ($urandom_range(4) != 0 || hot_row) begin
+      key = random_key();
+      request.table_id = table_t'(key >> 32);
+      request.row = row_t'(key);
     end else begin
       request.table_id = table_t'($urandom_range(63));
       request.row = row_t'($urandom());
@@ -179,33 +199,43 @@ module tb_mrb_rowlock;
     request.dim = dim_t'(8 * (1 + $urandom_range(63)));
     request.beats = beat_count_t'(1 + $urandom_range(31));
     request.weight = $urandom();
+    request.direct = $urandom_range(99) < p_direct;
     next_id++;
     return request;
   endfunction
 
+  function automatic string who(int id);
+    return id == Host ? "host" : $sformatf("ticket %0d", id);
+  endfunction
+
   task automatic model_reset();
     tracked.delete();
-    key_state.delete();
+    key_queue.delete();
+    key_granted.delete();
+    key_grants.delete();
     last_release.delete();
+    opt_release_cycles.delete();
     for (int p = 0; p < NumPorts; p++) begin
       undelivered[p].delete();
       for (int s = 0; s < NumSlots; s++) park_balance[p][s] = 0;
     end
-    for (int c = 0; c < NumClients; c++) begin
-      client_phase[c] = ClientIdle;
-      client_offer[c] = 1'b0;
-      client_keys[c].delete();
-      client_hold_until[c] = 0;
+    host.state = LockerIdle;
+    host.hold_until = 0;
+    host_keys.delete();
+    for (int t = 0; t < NumTickets; t++) begin
+      ticket[t].state = LockerIdle;
+      ticket[t].hold_until = 0;
     end
+    opt_offer = -1;
     inval_outstanding = 1'b0;
-    inval_done_given  = 1'b0;
+    inval_done_given = 1'b0;
   endtask
 
   task automatic drive_idle();
     lock_cmd_valid = 1'b0;
     lock_cmd = '0;
-    opt_cmd_valid = 1'b0;
-    opt_cmd = '0;
+    opt_lock_valid = 1'b0;
+    opt_lock = '0;
     req_valid = '0;
     req = '0;
     checked_ready = '0;
@@ -214,6 +244,30 @@ module tb_mrb_rowlock;
     inval_ready = 1'b0;
     inval_done = 1'b0;
   endtask
+
+  function automatic int free_ticket();
+    int start;
+    int busy;
+    busy = 0;
+    for (int t = 0; t < NumTickets; t++) busy += ticket[t].state != LockerIdle;
+    if (busy >= opt_limit) return -1;
+    start = $urandom_range(NumTickets - 1);
+    for (int i = 0; i < NumTickets; i++) begin
+      if (ticket[(start+i)%NumTickets].state == LockerIdle) return (start + i) % NumTickets;
+    end
+    return -1;
+  endfunction
+
+  function automatic int held_ticket(logic any_time);
+    int start;
+    start = $urandom_range(NumTickets - 1);
+    for (int i = 0; i < NumTickets; i++) begin
+      int t;
+      t = (start + i) % NumTickets;
+      if (ticket[t].state == LockerHeld && (any_time || cycle >= ticket[t].hold_until)) return t;
+    end
+    return -1;
+  endfunction
 
   // stimulus for one cycle
   task automatic drive_cycle();
@@ -244,41 +298,53 @@ module tb_mrb_rowlock;
       end
     end
 
-    // lock clients
-    for (int c = 0; c < NumClients; c++) begin
-      logic quiet;
-      quiet = (draining || (fill_locks && c == 0)) && client_keys[c].size() == 0;
-      if (client_phase[c] == ClientIdle && !client_offer[c] && cycle >= client_hold_until[c] &&
-          !quiet && $urandom_range(
-              99
-          ) < p_cmd) begin
-        lock_cmd_t command;
-        if (fill_locks && c == 1) begin
-          command.op = LockOpLock;
-          command.table_id = 6'd2;
-          command.row = row_t'(1000 + client_keys[c].size());
-        end else if (client_keys[c].size() != 0 && ($urandom_range(
-                1
-            ) == 1 || fill_locks || draining)) begin
-          int which;
-          which = $urandom_range(client_keys[c].size() - 1);
-          command.op = LockOpRelease;
-          command.table_id = table_t'(client_keys[c][which] >> 32);
-          command.row = row_t'(client_keys[c][which]);
-        end else if ($urandom_range(7) == 0) begin
-          command = random_lock(c);
-          command.op = LockOpRelease;
-        end else begin
-          command = random_lock(c);
+    // host: one command at a time
+    if (host.state == LockerIdle && cycle >= host.hold_until && !fill_locks && !host_manual &&
+        !(draining && host_keys.size() == 0) && $urandom_range(99) < p_cmd) begin
+      if (host_keys.size() != 0 && ($urandom_range(1) == 1 || draining)) begin
+        host.op  = LockOpRelease;
+        host.key = host_keys[$urandom_range(host_keys.size() - 1)];
+      end else begin
+        host.op  = $urandom_range(7) == 0 ? LockOpRelease : LockOpLock;
+        host.key = random_key();
+      end
+      host.state = LockerOffer;
+    end
+    lock_cmd_valid = host.state == LockerOffer;
+    lock_cmd = '{op: host.op, table_id: table_t'(host.key >> 32), row: row_t'(host.key)};
+
+    // optimizer: many tickets, one command offered at a time
+    if (opt_offer < 0 && $urandom_range(99) < p_cmd) begin
+      int t;
+      t = held_ticket(draining);
+      if (t >= 0 && ($urandom_range(1) == 1 || draining)) begin
+        ticket[t].op = LockOpRelease;
+      end else if (!draining) begin
+        t = opt_budget == 0 ? -1 : free_ticket();
+        if (t >= 0 && opt_budget > 0) opt_budget--;
+        if (t >= 0) begin
+          ticket[t].op  = LockOpLock;
+          if (fill_one_row) ticket[t].key = fill_key;
+          else if (fill_locks) ticket[t].key = key_of(6'd2, row_t'(1000 + t));
+          else ticket[t].key = random_key();
         end
-        client_cmd[c]   = command;
-        client_offer[c] = 1'b1;
+      end else begin
+        t = -1;
+      end
+      if (t >= 0) begin
+        ticket[t].state = LockerOffer;
+        opt_offer = t;
       end
     end
-    lock_cmd_valid = client_offer[0];
-    lock_cmd = client_cmd[0];
-    opt_cmd_valid = client_offer[1];
-    opt_cmd = client_cmd[1];
+    opt_lock_valid = opt_offer >= 0;
+    if (opt_offer >= 0) begin
+      opt_lock = '{
+          op: ticket[opt_offer].op,
+          table_id: table_t'(ticket[opt_offer].key >> 32),
+          row: row_t'(ticket[opt_offer].key),
+          ticket: opt_ticket_t'(opt_offer)
+      };
+    end
 
     // cache side of the invalidation
     inval_ready = $urandom_range(2) != 0;
@@ -289,86 +355,169 @@ module tb_mrb_rowlock;
     end
   endtask
 
-  task automatic check_delivered_before(int client, longint key);
+  task automatic check_delivered_before(int accept_cycle, longint key);
     foreach (tracked[id]) begin
-      if (tracked[id].passed && !tracked[id].delivered) begin
+      if (tracked[id].passed && !tracked[id].delivered && !tracked[id].request.direct) begin
         if (key_of(tracked[id].request.table_id, tracked[id].request.row) == key) begin
           fail("lock acknowledged while a request of its row is undelivered");
         end
-        if (tracked[id].passed_cycle < client_accept_cycle[client]) begin
-          fail("lock acknowledged before the older requests were delivered");
-        end
+      end
+      if (tracked[id].passed && !tracked[id].delivered &&
+          tracked[id].passed_cycle < accept_cycle) begin
+        fail("lock acknowledged before the older requests were delivered");
       end
     end
   endtask
 
+  // a held request never waits through two grants of its row
+  task automatic check_wait_bound(longint key);
+    foreach (tracked[id]) begin
+      if (!tracked[id].passed &&
+          key_of(tracked[id].request.table_id, tracked[id].request.row) == key) begin
+        int later;
+        later = 0;
+        foreach (key_grants[key][g]) later += key_grants[key][g] > tracked[id].accept_cycle;
+        if (later >= 2) fail("held request overtaken by a later lock of its row");
+      end
+    end
+  endtask
+
+  function automatic locker_t get_locker(int id);
+    return id == Host ? host : ticket[id];
+  endfunction
+
+  task automatic put_locker(int id, locker_t value);
+    if (id == Host) host = value;
+    else ticket[id] = value;
+  endtask
+
+  task automatic granted(int id);
+    locker_t locker;
+    longint key;
+    locker = get_locker(id);
+    key = locker.key;
+    if (locker.state != LockerWaitLock) fail($sformatf("unexpected lock ack for %s", who(id)));
+    if (locker.at_once) begin
+      if (cycle - locker.accept_cycle > AtOnce) fail("lock of a locked row not acknowledged at once");
+    end else begin
+      int place;
+      place = -1;
+      if (key_queue.exists(key)) begin
+        foreach (key_queue[key][i]) if (place < 0 && key_queue[key][i] == id) place = i;
+      end
+      if (place < 0) fail($sformatf("%s granted without a lock request", who(id)));
+      // a host lock may pass optimizer locks that can still be waiting for a share entry
+      for (int i = 0; i < place; i++) begin
+        int ahead;
+        ahead = key_queue[key][i];
+        if (id != Host || ahead == Host || !ticket[ahead].deferrable) begin
+          fail($sformatf("%s granted out of request order", who(id)));
+        end
+      end
+      key_queue[key].delete(place);
+      key_queue[key].push_front(id);
+      if (granted_to(key) != Nobody) begin
+        fail($sformatf("%s granted while %s holds the row", who(id), who(granted_to(key))));
+      end
+      check_delivered_before(locker.accept_cycle, key);
+      key_granted[key] = id;
+      key_grants[key].push_back(cycle);
+      check_wait_bound(key);
+      if (cycle - locker.accept_cycle > 50) contended_grants++;
+      if (id == Host) host_keys.push_back(key);
+    end
+    locker.state = LockerHeld;
+    locker.hold_until = cycle + $urandom_range(hold_cycles);
+    put_locker(id, locker);
+    if (id == Host) begin
+      host.state = LockerIdle;
+      host_locks++;
+    end else begin
+      opt_locks++;
+    end
+  endtask
+
+  task automatic released(int id);
+    locker_t locker;
+    longint key;
+    locker = get_locker(id);
+    key = locker.key;
+    if (locker.state != LockerWaitRelease) fail($sformatf("unexpected release ack for %s", who(id)));
+    if (locker.at_once) begin
+      if (cycle - locker.accept_cycle > AtOnce) fail("release of a free row not at once");
+    end else begin
+      if (!locker.inval_seen || !locker.done_seen) begin
+        fail("release acknowledged before the invalidation completed");
+      end
+      if (granted_to(key) != id) fail("release of a row not held");
+      void'(key_queue[key].pop_front());
+      key_granted[key] = Nobody;
+      last_release[key] = cycle;
+      if (id != Host) opt_release_cycles.push_back(cycle);
+      if (id == Host) begin
+        foreach (host_keys[i]) begin
+          if (host_keys[i] == key) begin
+            host_keys.delete(i);
+            break;
+          end
+        end
+      end
+    end
+    locker.state = LockerIdle;
+    put_locker(id, locker);
+  endtask
+
+  task automatic accepted(int id);
+    locker_t locker;
+    longint key;
+    locker = get_locker(id);
+    key = locker.key;
+    locker.accept_cycle = cycle;
+    locker.inval_seen = 1'b0;
+    locker.done_seen = 1'b0;
+    if (locker.op == LockOpLock) begin
+      locker.state   = LockerWaitLock;
+      locker.at_once = id == Host && granted_to(key) == Host;
+      locker.deferrable = 1'b0;
+      if (id != Host) begin
+        int occupied;
+        while (opt_release_cycles.size() != 0 && cycle - opt_release_cycles[0] > GhostWindow) begin
+          void'(opt_release_cycles.pop_front());
+        end
+        occupied = opt_release_cycles.size();
+        for (int t = 0; t < NumTickets; t++) begin
+          occupied += t != id && ticket[t].state inside {LockerWaitLock, LockerHeld, LockerWaitRelease};
+        end
+        locker.deferrable = occupied >= OptShare;
+      end
+      if (!locker.at_once) key_queue[key].push_back(id);
+    end else begin
+      locker.state   = LockerWaitRelease;
+      locker.at_once = id == Host && granted_to(key) != Host;
+    end
+    put_locker(id, locker);
+  endtask
+
   // outputs and transfers of this cycle, after the inputs settle
   task automatic observe();
-    logic [NumClients-1:0] lock_acks;
-    logic [NumClients-1:0] release_acks;
-    lock_acks = {opt_lock_ack, lock_ack};
-    release_acks = {opt_release_ack, release_ack};
-
     if (hold_event != park_valid) fail("hold_event differs from park_valid");
 
     // acknowledges first: a release acknowledged now frees its row for this cycle
-    for (int c = 0; c < NumClients; c++) begin
-      longint key;
-      key = key_of(client_cmd[c].table_id, client_cmd[c].row);
-      if (lock_acks[c]) begin
-        if (client_phase[c] != ClientWaitLock) fail("unexpected lock_ack");
-        if (client_at_once[c] && cycle - client_accept_cycle[c] > AtOnce) begin
-          fail("lock of a locked row not acknowledged at once");
-        end
-        if (!client_at_once[c]) check_delivered_before(c, key);
-        if (state_of(key) != KeyLocked) client_keys[c].push_back(key);
-        key_state[key] = KeyLocked;
-        client_phase[c] = ClientIdle;
-        client_hold_until[c] = cycle + $urandom_range(hold_cycles);
-        lock_count++;
-      end
-      if (release_acks[c]) begin
-        if (client_phase[c] != ClientWaitRelease) fail("unexpected release_ack");
-        if (client_at_once[c]) begin
-          if (cycle - client_accept_cycle[c] > AtOnce) fail("release of a free row not at once");
-        end else begin
-          if (!client_inval_seen[c] || !client_done_seen[c]) begin
-            fail("release acknowledged before the invalidation completed");
-          end
-          key_state[key] = KeyFree;
-          last_release[key] = cycle;
-          foreach (client_keys[c][i]) begin
-            if (client_keys[c][i] == key) begin
-              client_keys[c].delete(i);
-              break;
-            end
-          end
-        end
-        client_phase[c] = ClientIdle;
-      end
+    if (lock_ack) granted(Host);
+    if (release_ack) released(Host);
+    if (opt_ack_valid) begin
+      if (opt_ack.op == LockOpLock) granted(int'(opt_ack.ticket));
+      else if (opt_ack.op == LockOpRelease) released(int'(opt_ack.ticket));
+      else fail("bad optimizer acknowledge");
     end
 
     // command handshakes
-    for (int c = 0; c < NumClients; c++) begin
-      logic   ready;
-      longint key;
-      ready = c == 0 ? lock_cmd_ready : opt_cmd_ready;
-      key   = key_of(client_cmd[c].table_id, client_cmd[c].row);
-      if (client_offer[c] && ready) begin
-        client_offer[c] = 1'b0;
-        client_accept_cycle[c] = cycle;
-        client_inval_seen[c] = 1'b0;
-        client_done_seen[c] = 1'b0;
-        if (client_cmd[c].op == LockOpLock) begin
-          client_phase[c]   = ClientWaitLock;
-          client_at_once[c] = state_of(key) == KeyLocked;
-          if (!client_at_once[c]) key_state[key] = KeyLocking;
-        end else begin
-          client_phase[c]   = ClientWaitRelease;
-          client_at_once[c] = state_of(key) != KeyLocked;
-          if (!client_at_once[c]) key_state[key] = KeyReleasing;
-        end
-      end
+    if (lock_cmd_valid && lock_cmd_ready) begin
+      accepted(Host);
+    end
+    if (opt_lock_valid && opt_lock_ready) begin
+      accepted(opt_offer);
+      opt_offer = -1;
     end
 
     // invalidation
@@ -377,25 +526,23 @@ module tb_mrb_rowlock;
     end
     if (inval_valid && inval_ready) begin
       int owner;
-      longint key;
-      key   = key_of(inval.table_id, inval.row);
-      owner = -1;
-      for (int c = 0; c < NumClients; c++) begin
-        if (client_phase[c] == ClientWaitRelease && !client_at_once[c] && key_of(
-                client_cmd[c].table_id, client_cmd[c].row
-            ) == key) begin
-          owner = c;
-        end
-      end
-      if (owner < 0) fail("invalidation of a row nobody releases");
-      client_inval_seen[owner] = 1'b1;
-      client_done_seen[owner] = inval_done;
+      locker_t locker;
+      owner = granted_to(key_of(inval.table_id, inval.row));
+      if (owner == Nobody) fail("invalidation of a row nobody holds");
+      locker = get_locker(owner);
+      if (locker.state != LockerWaitRelease) fail("invalidation of a row not being released");
+      locker.inval_seen = 1'b1;
+      locker.done_seen = inval_done;
+      put_locker(owner, locker);
       inval_owner = owner;
       inval_outstanding = !inval_done;
       inval_done_given = inval_done;
       inval_done_at = cycle + $urandom_range(20);
     end else if (inval_done) begin
-      client_done_seen[inval_owner] = 1'b1;
+      locker_t locker;
+      locker = get_locker(inval_owner);
+      locker.done_seen = 1'b1;
+      put_locker(inval_owner, locker);
       inval_outstanding = 1'b0;
       inval_done_given = 1'b1;
     end
@@ -418,7 +565,6 @@ module tb_mrb_rowlock;
       if (checked_valid[p] && checked_ready[p]) begin
         longint id;
         row_req_t expected;
-        key_state_e state;
         id = longint'(checked[p].addr);
         if (!tracked.exists(id)) fail("checked request never issued");
         if (tracked[id].passed) fail("request passed twice");
@@ -426,12 +572,13 @@ module tb_mrb_rowlock;
         expected = tracked[id].request;
         expected.epoch = checked[p].epoch;
         if (checked[p] != expected) fail("request payload changed");
-        state = state_of(key_of(checked[p].table_id, checked[p].row));
-        if (state == KeyLocked || state == KeyReleasing) fail("request of a locked row passed");
+        if (!checked[p].direct && granted_to(key_of(checked[p].table_id, checked[p].row)) != Nobody)
+          fail("request of a locked row passed");
         tracked[id].passed = 1'b1;
         tracked[id].passed_cycle = cycle;
         tracked[id].epoch = checked[p].epoch;
         tracked[id].due = cycle + 1 + $urandom_range(40);
+        if (cycle - tracked[id].accept_cycle > max_wait) max_wait = cycle - tracked[id].accept_cycle;
         undelivered[p].push_back(id);
         passed_count++;
       end
@@ -458,9 +605,8 @@ module tb_mrb_rowlock;
           key   = key_of(tracked[id].request.table_id, tracked[id].request.row);
           since = tracked[id].accept_cycle;
           if (last_release.exists(key) && last_release[key] > since) since = last_release[key];
-          if (!tracked[id].passed && state_of(
-                  key
-              ) == KeyFree && cycle - since > AgeLimit * 100 / p_ready) begin
+          if (!tracked[id].passed && granted_to(key) == Nobody &&
+              cycle - since > AgeLimit * 100 / p_ready) begin
             fail("request not released after its row was unlocked");
           end
         end
@@ -480,6 +626,54 @@ module tb_mrb_rowlock;
     rst_n = 1'b1;
   endtask
 
+  function automatic logic lockers_busy();
+    if (host.state != LockerIdle || host_keys.size() != 0) return 1'b1;
+    for (int t = 0; t < NumTickets; t++) if (ticket[t].state != LockerIdle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int held_count();
+    int count;
+    count = 0;
+    for (int t = 0; t < NumTickets; t++) count += ticket[t].state == LockerHeld;
+    return count;
+  endfunction
+
+  function automatic int count_tickets(locker_state_e state);
+    int count;
+    count = 0;
+    for (int t = 0; t < NumTickets; t++) count += ticket[t].state == state;
+    return count;
+  endfunction
+
+  // wait until the host command in flight is acknowledged
+  task automatic wait_host(int limit, string what);
+    int guard;
+    guard = 0;
+    while (host.state != LockerIdle && host.state != LockerHeld) begin
+      guard++;
+      if (guard > limit) fail($sformatf("%s not acknowledged within %0d cycles", what, limit));
+      run_cycles(1);
+    end
+  endtask
+
+  task automatic host_command(lock_op_e op, longint key, int limit, string what);
+    host.op = op;
+    host.key = key;
+    host.state = LockerOffer;
+    wait_host(limit, what);
+  endtask
+
+  // no request of the row accepted before the cycle may still be waiting
+  task automatic check_none_waiting(longint key, int cutoff, string what);
+    foreach (tracked[id]) begin
+      if (!tracked[id].passed && tracked[id].accept_cycle < cutoff && !tracked[id].request.direct &&
+          key_of(tracked[id].request.table_id, tracked[id].request.row) == key) begin
+        fail(what);
+      end
+    end
+  endtask
+
   // stop new work, release every lock and wait for every request to drain
   task automatic drain_all();
     int guard;
@@ -489,17 +683,14 @@ module tb_mrb_rowlock;
     guard = 0;
     while (1) begin
       logic busy;
-      busy = 1'b0;
+      busy = lockers_busy();
       for (int p = 0; p < NumPorts; p++) begin
         busy |= (req_valid[p] && !req_taken[p]) || undelivered[p].size() != 0;
-      end
-      for (int c = 0; c < NumClients; c++) begin
-        busy |= client_phase[c] != ClientIdle || client_offer[c] || client_keys[c].size() != 0;
       end
       foreach (tracked[id]) busy |= !tracked[id].passed;
       if (!busy) break;
       guard++;
-      if (guard > 20000) fail("requests or locks did not drain");
+      if (guard > 40000) fail("requests or locks did not drain");
       p_cmd = 50;
       hold_cycles = 0;
       run_cycles(1);
@@ -522,15 +713,25 @@ module tb_mrb_rowlock;
     next_id = 1;
     passed_count = 0;
     parked_count = 0;
-    lock_count = 0;
+    host_locks = 0;
+    opt_locks = 0;
+    contended_grants = 0;
+    max_wait = 0;
     requests_on = 1'b1;
     fill_locks = 1'b0;
+    fill_one_row = 1'b0;
+    fill_key = 0;
+    host_manual = 1'b0;
+    opt_budget = -1;
+    hot_row = 1'b0;
     draining = 1'b0;
+    p_direct = 3;
+    opt_limit = 16;
     drive_idle();
     model_reset();
     repeat (3) @(negedge clk);
 
-    // first cycle after reset: a request on each pipe and a lock
+    // first cycle after reset: a request on each pipe and a lock from each client
     rst_n = 1'b1;
     cycle++;
     p_req = 100;
@@ -552,24 +753,156 @@ module tb_mrb_rowlock;
     run_cycles(10000);
     drain_all();
 
-    // every lock entry taken by the optimizer; the host lock waits for a free entry
-    fill_locks = 1'b1;
-    p_cmd = 100;
-    hold_cycles = 0;
-    p_req = 60;
+    // one hot row locked again and again by both clients while requests of it wait
+    $display("longest request wait %0d cycles under random locks", max_wait);
+    max_wait = 0;
+    hot_row = 1'b1;
+    opt_limit = NumTickets;
+    p_req = 90;
     p_ready = 80;
-    while (client_keys[1].size() < Cfg.row_locks) run_cycles(1);
-    fill_locks = 1'b0;
-    p_cmd = 0;
-    while (client_phase[0] != ClientIdle || client_offer[0] || client_phase[1] != ClientIdle ||
-           client_offer[1]) begin
-      run_cycles(1);
-    end
-    client_cmd[0]   = random_lock(0);
-    client_offer[0] = 1'b1;
-    run_cycles(200);
-    if (client_phase[0] != ClientWaitLock) fail("host lock did not wait for a free entry");
+    p_cmd = 60;
+    hold_cycles = 10;
+    run_cycles(8000);
     drain_all();
+    hot_row = 1'b0;
+    opt_limit = 16;
+    $display("longest request wait %0d cycles on one hot row", max_wait);
+    max_wait = 0;
+
+    // host holds R, optimizer locks of R fill its share and more wait; a host
+    // lock of Q is still acknowledged, then all optimizer locks go in order
+    begin
+      longint row_r;
+      longint row_q;
+      int locks_before;
+      row_r = key_of(6'd1, row_t'(7));
+      row_q = key_of(6'd1, row_t'(8));
+      host_manual = 1'b1;
+      p_req = 60;
+      p_ready = 80;
+      p_cmd = 0;
+      hold_cycles = 1000000;
+      host_command(LockOpLock, row_r, 400, "host lock of R");
+      opt_limit = NumTickets - 1;
+      opt_budget = NumTickets - 1;
+      fill_one_row = 1'b1;
+      fill_key = row_r;
+      p_cmd = 100;
+      while (count_tickets(LockerWaitLock) < NumTickets - 1) run_cycles(1);
+      run_cycles(200);
+      locks_before = opt_locks;
+      host_command(LockOpLock, row_q, 400, "host lock of Q with the optimizer share full");
+      host_command(LockOpRelease, row_r, 400, "host release of R");
+      hold_cycles = 20;
+      while (opt_locks - locks_before < NumTickets - 1) run_cycles(1);
+      fill_one_row = 1'b0;
+      opt_budget = -1;
+      host_command(LockOpRelease, row_q, 400, "host release of Q");
+      host_manual = 1'b0;
+      drain_all();
+      opt_limit = 16;
+    end
+
+    // host share full: its next lock waits, optimizer locks go on
+    begin
+      int locks_before;
+      host_manual = 1'b1;
+      p_cmd = 0;
+      hold_cycles = 1000000;
+      for (int i = 0; i < HostShare; i++) begin
+        host_command(LockOpLock, key_of(6'd3, row_t'(2000 + i)), 400, "host lock within its share");
+      end
+      host.op = LockOpLock;
+      host.key = key_of(6'd3, row_t'(2000 + HostShare));
+      host.state = LockerOffer;
+      locks_before = opt_locks;
+      p_cmd = 50;
+      hold_cycles = 20;
+      run_cycles(2000);
+      if (host.state != LockerOffer) fail("host lock accepted beyond the host share");
+      if (opt_locks - locks_before < 20) fail("optimizer locks stopped while the host share was full");
+      host.state = LockerIdle;
+      host_manual = 1'b0;
+      do_reset(3);
+    end
+
+    // a host relock of R waits for the ghost of R, whose held requests cannot
+    // re-enter while the output is stalled
+    begin
+      longint row_r;
+      int parked_before;
+      int release_cycle;
+      row_r = key_of(6'd0, row_t'(0));
+      host_manual = 1'b1;
+      hot_row = 1'b1;
+      p_direct = 0;
+      p_cmd = 0;
+      p_req = 0;
+      p_ready = 100;
+      hold_cycles = 1000000;
+      host_command(LockOpLock, row_r, 400, "host lock of R");
+      parked_before = parked_count;
+      p_req = 100;
+      p_ready = 1;
+      run_cycles(100);
+      if (parked_count - parked_before < 20) fail("too few requests held by the host lock");
+      host_command(LockOpRelease, row_r, 400, "host release of R");
+      release_cycle = cycle;
+      host.op = LockOpLock;
+      host.key = row_r;
+      host.state = LockerOffer;
+      run_cycles(300);
+      if (host.state != LockerWaitLock) fail("host relock acknowledged while a ghost of R remains");
+      p_ready = 80;
+      p_req = 0;
+      wait_host(3000, "host relock of R");
+      check_none_waiting(row_r, release_cycle, "held request still waiting at the relock");
+      host_command(LockOpRelease, row_r, 400, "host release of the relock");
+      host_manual = 1'b0;
+      p_req = 80;
+      drain_all();
+    end
+
+    // requests held by a host lock of R all pass before the optimizer lock
+    // chained behind it is granted
+    begin
+      longint row_r;
+      int parked_before;
+      int release_cycle;
+      row_r = key_of(6'd0, row_t'(0));
+      host_manual = 1'b1;
+      p_cmd = 0;
+      p_req = 0;
+      p_ready = 100;
+      hold_cycles = 1000000;
+      host_command(LockOpLock, row_r, 400, "host lock of R");
+      parked_before = parked_count;
+      p_req = 100;
+      p_ready = 30;
+      run_cycles(60);
+      opt_limit = 1;
+      fill_one_row = 1'b1;
+      fill_key = row_r;
+      p_cmd = 100;
+      while (count_tickets(LockerWaitLock) == 0) run_cycles(1);
+      p_cmd = 0;
+      run_cycles(60);
+      if (parked_count - parked_before < 20) fail("too few requests held by the host lock");
+      host_command(LockOpRelease, row_r, 400, "host release of R");
+      release_cycle = cycle;
+      while (count_tickets(LockerHeld) == 0) begin
+        if (cycle - release_cycle > 5000) fail("optimizer lock behind the host not granted");
+        run_cycles(1);
+      end
+      check_none_waiting(row_r, release_cycle, "held request parked again by the next lock");
+      fill_one_row = 1'b0;
+      host_manual = 1'b0;
+      hot_row = 1'b0;
+      p_direct = 3;
+      p_req = 60;
+      drain_all();
+      opt_limit = 16;
+    end
 
     // random traffic with a reset in the middle and a request right after it
     p_req = 80;
@@ -589,8 +922,13 @@ module tb_mrb_rowlock;
     run_cycles(4000);
     drain_all();
 
-    $display("requests passed %0d, parked %0d, locks %0d", passed_count, parked_count, lock_count);
-    if (parked_count < 100 || lock_count < 50) fail("too few holds or locks to be a test");
+    $display("requests passed %0d, parked %0d, host locks %0d, optimizer locks %0d",
+             passed_count, parked_count, host_locks, opt_locks);
+    $display("grants after a wait behind another lock %0d, longest request wait %0d cycles",
+             contended_grants, max_wait);
+    if (parked_count < 100 || host_locks < 50 || opt_locks < 200 || contended_grants < 20) begin
+      fail("too few holds or locks to be a test");
+    end
     $display("PASS tb_mrb_rowlock");
     $finish;
   end
