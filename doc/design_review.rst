@@ -96,7 +96,9 @@ Faults and fixes
      - Each segment's row is checked against the row count of the version
        it uses. Out of range, it is skipped or the job aborts by policy, and
        the row is never locked or written.
-     - no test yet (training variant not built); rule in the specification
+     - top-level ``grad_long`` on ``mrb_train``, a known failure: segments
+       are still limited to 65,535 entries and longer ones are rejected with
+       ``BAD_OFFSETS``
    * - One set with ways 0 to 6 filling and way 7 holding row A. A hit on A
        waits behind replays for over 1,000 cycles. Row B then allocates way
        7, its fill overwrites the line, and A's read returns B's data.
@@ -112,7 +114,9 @@ Faults and fixes
      - medium
      - Gradient segments are exempt from the 65,535 limit, with 36-bit entry
        counts, so every row is one segment and gets one update.
-     - no test yet (training variant not built); rule in the specification
+     - top-level ``grad_long`` on ``mrb_train``, a known failure: segments
+       are still limited to 65,535 entries and longer ones are rejected with
+       ``BAD_OFFSETS``
    * - A bag lists row X 65,535 times and the host locks X for 800 cycles.
        Every request for X is parked, a small hold queue fills and the
        request path stalls for every queue.
@@ -122,6 +126,125 @@ Faults and fixes
        between issue and the lock check.
      - ``tb_mrb_rowlock`` (parking, hold occupancy bound), ``tb_mrb_fetch``
        (no issue from a parked slot); row protocol model
+
+Training variant
+----------------
+
+The plan of the training variant (the specification's section on it and the
+contracts between units) was reviewed in the same way, by a reviewer who had
+only the requirements and that plan. Its faults and their fixes follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The host locks row R, the first step of a patch of several rows. A
+       gradient job has 127 segments on R, and their locks each take an
+       entry behind the host's, so the table is full. The host's lock of row
+       Q waits, so its APB write stalls, the release of R is never sent and
+       the job never completes.
+     - high
+     - The lock table is partitioned. The host holds up to 32 entries and
+       the optimizer 96, each counted from the placement of a lock until its
+       entry is freed. A host lock command is accepted only while the host
+       is below its share. Optimizer locks wait in an intake queue of their
+       own and are placed only while the optimizer is below its share, so a
+       placed lock always finds an entry and releases are never held behind
+       a lock.
+     - ``tb_mrb_rowlock`` (the failing sequence with the optimizer share full, host share full)
+   * - Pipe 0 drains gradient bag G, then lookup bag V. V's vector run is
+       accepted by the port and waits for its beats, which are behind G. The
+       optimizer refuses G's header, because its oldest row waits for its own
+       row write on port 0, held by V's run.
+     - high
+     - ``mrb_out`` takes the drains of a pipe strictly in order. A gradient
+       accumulator's beats are taken only after the optimizer has accepted
+       its header, and the optimizer accepts a header only with buffer space
+       reserved. A vector's run is offered only when that vector is at the
+       head of the drain order, so a run the port has accepted always has
+       its beats flowing.
+     - ``tb_mrb_out_train`` (gradient hand-off with random port stalls); top-level ``grad_race``
+   * - Completion ring of two entries, one record unconsumed. A job is taken
+       in cycle t, and the intake hold, which follows the consumer index a
+       cycle late, is still low, so a third job is taken in cycle t+1 and its
+       record overwrites the unconsumed one.
+     - high
+     - The scheduler applies the hold to its registered ``job_pending``
+       again after the register, against the consumer index that includes
+       the take.
+     - ``tb_mrb_qsched`` (hold masks the registered pending); top-level
+       ``cpl_full``
+   * - The records of jobs N and N+1 of one queue are both in flight, and
+       the B response of N+1 returns first. ``CPL_PRODUCER`` passes a record
+       that is not yet in memory.
+     - medium
+     - A record is written only after the previous record of its queue has
+       its B response, so ``CPL_PRODUCER`` advances in ring order. The
+       specification says so.
+     - ``tb_mrb_out_train`` (record order); the host model's ``CPL_PRODUCER`` check in every ``mrb_train`` test
+   * - A job fails with ``ROW_READ`` at bag 3 and its record write gets
+       SLVERR. ``ERR_STATUS`` could hold either error.
+     - medium
+     - The specification gives the job's own error precedence over the
+       record write error.
+     - top-level ``cpl_decerr``
+   * - A gradient job with pool MEAN, or SUM with weights of 0.5. A design
+       that passes the pool field to the pipe applies 1/n or ignores the
+       weights.
+     - medium
+     - The pool field of a gradient job is ignored except that MAX is
+       rejected, and every segment is a WSUM.
+     - ``tb_mrb_fetch`` (gradient bags), top-level ``grad_reject``
+   * - ``grads`` at an address ending in 0x04. A beat-based read takes the
+       wrong bytes, and the entry width and range check are unstated.
+     - medium
+     - ``grads`` must be 64-byte aligned, entries use their low 32 bits and
+       are not range checked. All three are in the specification.
+     - ``tb_mrb_fetch`` (gradient bags)
+   * - Abort at segment 3 with segments 4 and 5 already dispatched. Whether
+       rows 4 and 5 are written, and what ``bags_done`` counts, is not
+       stated.
+     - medium
+     - Each such segment is updated whole or left untouched, a segment in
+       error is never written, and ``bags_done`` counts the segments
+       dispatched.
+     - top-level ``grad_oor``
+   * - 64 current versions, 128 slots and 128 optimizer rows each hold a
+       distinct superseded version, and a commit arrives. A skipped
+       gradient bag that frees its slot before its count is released would
+       be a 321st holder.
+     - medium
+     - ``MrbTrainCfg`` has 324 count entries: 64 current versions, 128
+       slots, 128 optimizer tickets and 4 skipped gradient bags waiting in
+       the optimizer's completion queue. ``mrb_tblver`` asserts that a
+       commit never finds the pool empty.
+     - ``tb_mrb_tblver``
+   * - ``Cfg.optim_beats`` has no value. A dimension 512 FP32 row needs 32
+       gradient beats and 33 row and state beats, so a smaller buffer
+       refuses the row forever.
+     - medium
+     - ``Cfg.optim_beats`` is 1,024. Half holds gradients and a quarter per
+       port holds rows and state, so the largest row (dimension 512, FP32)
+       always fits, and about 56 rows of dimension 128 FP32 are in progress
+       at once.
+     - ``tb_mrb_optim`` (dimension 512)
+   * - The host releases R and its entry waits for the held reads to
+       re-enter. A lookup that matches that entry acknowledges a relock of R
+       at once, and the host writes the row while a re-entered read takes it.
+     - low
+     - A host relock matches live entries only, never one that is draining
+       its held reads.
+     - ``tb_mrb_rowlock`` (ghost relock)
+   * - A held read re-enters and, if the draining entry's count drops when
+       the read leaves the hold queue, the next lock in the chain can park
+       it again.
+     - low
+     - The count drops when the re-entered read passes the check.
+     - ``tb_mrb_rowlock`` (no second park)
 
 Drain guarantee
 ---------------
@@ -151,6 +274,11 @@ place its data will go is already reserved.
    never fills.
 7. Slots are freed in per-queue dispatch order, and the oldest bag of every
    queue holds its slot, so output drains and slots return.
+8. In ``mrb_train``, gradient-array reads are row reads of a bag that holds
+   its slot, and the optimizer's row and state reads land in buffers that it
+   reserves before it issues them. Writes never wait for a read, because a
+   burst's W beats are offered only once the whole burst is held, and B
+   responses are always accepted.
 
 Every beat that a port returns therefore has a place reserved for it that
 drains without waiting for another read, and every wait ends on an event

@@ -413,6 +413,27 @@ dispatched after every bag of the previous job. Pausing a queue stops the
 dispatch of its bags and takes effect at the next dispatch decision. Jobs
 already dispatched continue.
 
+Queue scheduling
+~~~~~~~~~~~~~~~~
+
+The engine dispatches at most one bag per cycle. At each decision it considers
+the queues that are enabled, not paused, below their cap on bags in flight and
+have their next bag formed (its offsets read), and picks among those only.
+Between priority levels the choice is strict: a queue is picked only when no
+queue of a higher level is eligible at that decision. The scheduler therefore
+never idles while any queue is eligible, and a lower level gets bags whenever
+every higher-level queue is waiting for its next bag to be formed. Within one
+level the choice is deficit round robin charged by rows. The credit of every
+queue of the level is refilled in proportion to its weight when no queue of
+the level that still has work holds credit. A queue that holds credit but
+whose next bag is not yet formed is waited for, at most 64 cycles, before
+the level is refilled without it, and a queue with no work left loses its
+credit. Over an interval in which every queue of the level always has its
+next bag formed, the rows dispatched by each queue are proportional to its
+weight, within one bag per queue. Pausing, resuming or reweighting a queue
+takes effect at the next decision and does not change the credit of the
+other queues.
+
 Job descriptor
 ~~~~~~~~~~~~~~
 
@@ -524,7 +545,9 @@ order, starting from the value of the first row: ``((x0 + x1) + x2) + ...``.
 The result matches the reference model bit for bit. In arrival order the rows
 are combined in the order their data returns, and each element is within
 ``(P + 1) * 2^-24 * sum |x_i|`` of the exact sum, where P is the number of rows
-of the bag. MAX is exact in either order.
+of the bag. Where that interval reaches beyond the largest binary32 value,
+an element may also be the infinity of that sign, because a partial sum in
+some order can overflow. MAX is exact in either order.
 
 The output format converts each element with round to nearest even. FP16
 overflows to infinity and keeps subnormals. NaN becomes 0x7FC0 in BF16 and
@@ -691,9 +714,16 @@ continue, and only bags that need the locked row wait.
 A lock of a row that software has already locked is acknowledged at once. A
 release of a row that software has not locked is acknowledged at once. In
 ``mrb_train`` a lock of a row that the optimizer is updating is acknowledged
-after that update has released it. The engine holds up to 128 locks, shared
-with the optimizer of ``mrb_train``, and a lock command waits while all are
-in use.
+after that update has released it.
+
+Software holds up to 32 locks. A released lock still counts until the reads
+that it held back have been checked again, which takes a few cycles after
+the release acknowledge when no reads are held. A lock command waits, and
+with it the ``LOCK_CMD`` write, while software holds 32 locks, so software
+must never request a 33rd lock before it releases one. A release command
+never waits for a lock entry. In ``mrb_train`` the optimizer has a share of
+96 locks of its own, so an optimizer update never makes a software lock or
+release wait for an entry.
 
 The row protocol was model-checked before its RTL was written (see the
 document Protocol models). The models settled these rules, which hold at the
@@ -769,7 +799,7 @@ Limits
    * - bags in flight
      - 64 per memory port, 128 per queue
    * - row locks
-     - 128
+     - 128, of which 32 are for software and 96 for the optimizer
 
 Training variant
 ----------------
@@ -814,9 +844,11 @@ Each queue has a completion ring with as many 64-byte entries as its job ring
 is written to ``CPL_BASE + (i mod 2^RING_SIZE) * 64``, in the layout of the
 completion record, after every output write of the job has its B response
 (for a gradient job, after its last row update has completed). Records of
-one queue are written in job order. When the record's own B response
-arrives, ``CPL_PRODUCER`` and ``CPL_COUNT`` increment and ``DONE_STATUS``
-bit q is set.
+one queue are written in job order, and the record of a job is written only
+after the previous record of its queue has its B response. When the
+record's own B response arrives, ``CPL_PRODUCER`` and ``CPL_COUNT`` increment
+and ``DONE_STATUS`` bit q is set, so software that sees ``CPL_PRODUCER``
+reach a value can read every record below it.
 
 .. list-table:: Completion ring registers, in the queue register block
    :header-rows: 1
@@ -847,9 +879,10 @@ Write errors
 An SLVERR or DECERR response on an output write puts the job in error with
 ``OUT_WRITE`` and the lowest bag whose write failed. The other vectors of the
 job are written normally and the record follows as usual. An error response
-on a record write sets the queue's ``ERR_STATUS`` to ``OUT_WRITE`` with the
-job's tag and ``ERR_BAG`` 0xFFFFFFFF (unless an earlier error is held), and
-still advances ``CPL_PRODUCER`` and ``CPL_COUNT``. The entry's memory is then
+on a record write still advances ``CPL_PRODUCER`` and ``CPL_COUNT``. The
+queue's ``ERR_STATUS`` then takes the job's own error and bad bag if the job
+failed, and otherwise ``OUT_WRITE`` with ``ERR_BAG`` 0xFFFFFFFF, with the
+job's tag in both cases (unless an earlier error is held). The entry's memory is then
 undefined. When a job has several errors, the code is chosen in this order:
 the descriptor, offset and index checks, then ``ROW_READ``, then
 ``OPTIM_MEM``, then ``OUT_WRITE``. The bad bag reported is always the lowest
@@ -873,7 +906,8 @@ CSR form. A gradient job uses the descriptor fields as follows.
        ctrl bit 11)
    * - ``indices``
      - entry k names the forward bag whose gradient vector it uses (32 or
-       64 bits by ctrl bit 10)
+       64 bits by ctrl bit 10, of which the low 32 bits are used; entries
+       are not range checked)
    * - ``weights``
      - entry k's binary32 weight (1, the WSUM weight, or 1/n for MEAN)
    * - ``rows``
@@ -881,7 +915,8 @@ CSR form. A gradient job uses the descriptor fields as follows.
        of the indices)
    * - ``grads``
      - gradient vector b is ``dim`` binary32 values at ``grads + b * S``,
-       with S = 4 dim rounded up to 64 bytes
+       with S = 4 dim rounded up to 64 bytes; ``grads`` must be 64-byte
+       aligned (bits [5:0] are ignored)
    * - ``state``
      - row-wise Adagrad keeps one binary32 word per row at
        ``state + 4 * row``
@@ -889,13 +924,13 @@ CSR form. A gradient job uses the descriptor fields as follows.
      - learning rate, epsilon and rounding seed
    * - ctrl
      - optimizer (bit 14), index range policy and the index and offset
-       widths are used; order and output format are ignored, and pool must
-       not be MAX
+       widths are used; order and output format are ignored; pool is
+       ignored except that MAX is rejected
 
 A segment may hold up to 2^36 - 1 entries, so every row of a batch is one
 segment and gets exactly one update. The gradient ``g`` of segment s is the
-WSUM of its entries in entry order, bit for bit as a deterministic-order WSUM
-bag gives it before output conversion. Gradient vectors are read straight from
+WSUM of its entries in entry order, whatever the pool field says, bit for
+bit as a deterministic-order WSUM bag gives it before output conversion. Gradient vectors are read straight from
 memory on every use, never from the cache. Segment s counts as bag s for
 error reports, and ``bags_done`` in the record is the number of segments.
 
@@ -909,6 +944,14 @@ the format of the table during the job stops it with ``SHAPE_CHANGE``, and
 the first segment on the new descriptor is its bad bag. An error response on
 a gradient vector read puts the segment in error with ``ROW_READ``. Its row is
 not updated and the job goes on.
+
+When a gradient job stops (abort, ``SHAPE_CHANGE`` or an offset, index or
+weight read error), the segments ahead of the bad one are updated normally
+and the bad one is never written. Each segment after it that was already
+dispatched is either updated normally or left untouched, depending on
+timing, and a segment in error is never written. ``bags_done`` is the number
+of segments dispatched, as it is the number of bags dispatched for a lookup
+job.
 
 Row updates
 ~~~~~~~~~~~
@@ -924,9 +967,16 @@ Each segment's row is updated in these steps:
 5. Once both writes have their B responses, the row's cache lines of every
    version are dropped and the lock is released.
 
-A host row lock and an optimizer update of one row exclude each other. The
-one that locks second is granted after the first releases, and it sees the
-first one's whole write. Two updates of one row are applied one after the
+A host row lock and an optimizer update of one row exclude each other. Locks
+of one row are granted in the order in which they are placed, host or
+optimizer, and at most one lock is placed per cycle. A host lock is placed
+when its command is accepted. An optimizer lock is placed once the optimizer
+holds fewer than 96 locks, in segment order, so a host lock can be placed
+ahead of an earlier update of the row that is still waiting for its share. The one that locks second is granted after the first releases, and it
+sees the first one's whole write. A row read that a lock holds back is
+issued before any later lock of that row is acknowledged, so a row that is
+locked again and again never holds a gather back for more than one lock.
+Two updates of one row are applied one after the
 other, and the second reads the first one's result. Within one queue they
 follow segment order; between queues the order is free. Every gather that
 starts after a gradient job's record has been written sees each updated row
@@ -975,7 +1025,8 @@ Row-wise Adagrad computes, with ``G`` the row's state word:
    ``f = lr ⊘ e`` correctly rounded.
 6. ``u_i = f ⊗ g_i`` and ``w'_i = w_i ⊖ u_i`` for every element.
 
-``G'`` is written as the new state word. The new row element is ``w'_i`` as
+``G'`` is written as the new state word. SGD neither reads nor writes the
+state word. The new row element is ``w'_i`` as
 it is for FP32 rows, rounded to nearest even for FP16 rows (overflow gives
 infinity, a NaN gives 0x7E00), and rounded stochastically for BF16 rows. For
 the stochastic rounding, a NaN gives 0x7FC0. Otherwise, with x the 32 bits of

@@ -4,9 +4,16 @@ Microarchitecture
 Mareeba-EMB is built from eleven units on one clock. Every unit takes the
 configuration struct ``mrb_cfg_t`` as its parameter ``Cfg`` and the types of
 its outer ports as type parameters. The shared types are in ``mrb_pkg``. This
-manual describes the interfaces between the units as the top level
-(``mrb_infer``) wires them. The behaviour seen at the block's ports is in the
-interface specification.
+manual describes the interfaces between the units as ``mrb_core`` wires them.
+The behaviour seen at the block's ports is in the interface specification.
+
+``mrb_core`` holds every unit and has a parameter ``Train``. ``mrb_infer``
+instantiates it with ``Train`` clear and passes on only the AR and R channels
+of its memory ports. ``mrb_train`` instantiates it with ``Train`` set and
+``MrbTrainCfg``, has no stream, and passes on all five channels. The units
+that only the training variant uses (``mrb_optim`` and its sub-units) are
+built under ``Train``, and ``mrb_tblver`` then has a third count release lane
+for the optimizer.
 
 Conventions
 -----------
@@ -40,13 +47,29 @@ Queues and dispatch
 
 ``mrb_regs`` drives ``queue_cfg`` and ``queue_producer`` (the last doorbell
 value) for every queue. ``mrb_qsched`` keeps the consumer index, the count of
-descriptors read, and returns it on ``queue_consumer``.
+descriptors read, and returns it on ``queue_consumer``. In ``mrb_train``,
+``mrb_regs`` also keeps ``CPL_PRODUCER`` (incremented with ``job_done``) and
+``CPL_CONSUMER`` per queue, and raises ``queue_intake_hold[q]`` while
+``queue_consumer[q] - CPL_CONSUMER`` (modulo 2^16) is at least
+``2^ring_log2``. In ``mrb_infer`` the hold is always low.
 
-``job_pending[q]`` is high while queue ``q`` is enabled and its producer and
-consumer differ. ``mrb_fetch`` reads the descriptor at
+``job_pending[q]`` is registered. It is high while queue ``q`` is enabled,
+``queue_intake_hold[q]`` is low and the producer differs from the consumer,
+where the consumer already counts a ``job_take`` of the same cycle, so the
+queue just taken never shows a stale pending job. ``mrb_fetch`` reads the descriptor at
 ``ring_base + (consumer mod 2^ring_log2) * 128`` and pulses ``job_take`` with
 the queue once both beats have arrived, which advances the consumer. Pause
 does not stop descriptor reads.
+
+Each queue holds one taken descriptor ahead of its running job. The read is
+issued as soon as the previous descriptor of the queue has been taken, so it
+overlaps the dispatch of the running job. The descriptor beats are kept in a
+RAM per port, and the taken descriptor is loaded into the queue two cycles
+after the running job's ``job_end`` has been accepted. A queue therefore has
+at most two jobs taken and not ended, and ``job_take`` of a job can come
+before ``job_end`` of the job before it. A stream of one-bag jobs on one
+queue then costs the offset and index reads of each job, about two memory
+latencies, instead of three.
 
 ``offer_valid[q]`` says that queue ``q`` has its next bag formed (offsets
 read, row count known). It stays high until that bag is granted or the job stops. ``offer[q]``
@@ -56,16 +79,63 @@ that pipe, only to a queue whose ``offer_valid`` is high in that cycle and that 
 cap. The slot leaves the free list when ``grant_valid`` and ``grant_ready``
 are both high. ``slot_free`` returns it.
 
+Within the highest level that has an eligible queue, queues in credit are
+served round robin and each grant charges the bag's rows (one for an empty
+bag). The level is refilled by ``weight * 256`` rows per queue, up to twice
+that, only when no queue of the level that has work left (an offer, a pending
+job or bags in flight) holds credit and is below its cap. An eligible queue
+out of credit therefore waits for a queue in credit that is between two
+offers, for at most 64 cycles, after which the level is refilled anyway. A
+queue with no work left drops its credit. A grant withdrawn because its job
+stopped returns its slot and its charge.
+
 In the cycle that ``mrb_fetch`` accepts a grant it drives ``snap_table``,
-reads ``snap`` (combinational from ``mrb_tblver``), pulses ``snap_take``
-(which increments the count entry in ``snap``) and pulses ``bag_valid`` with
-the full bag context. ``mrb_pool`` of ``bag.pipe`` and ``mrb_out`` both take
-the bag.
+reads ``snap`` (combinational from ``mrb_tblver``) and pulses ``snap_take``
+(which increments the count entry in ``snap``). For a lookup bag it pulses
+``bag_valid`` with the full bag context in the same cycle. A gradient bag
+follows later, as described under Gradient bags. ``mrb_pool`` of ``bag.pipe``
+and ``mrb_out`` both take the bag, and no row of a bag is issued or retired
+before its ``bag_valid``. ``bag.table_id`` is the job's table. In
+``mrb_train`` the ``target_addr`` of lookup bag b is ``output + b * S`` with S
+taken from the dimension of the job's first bag, so the bags after a shape
+change keep the job's spacing.
 
 ``job_end`` follows the last ``bag_valid`` of a job and precedes the first bag
 of the next job of the same queue. It carries the number of bags dispatched
 and any error found by ``mrb_fetch`` with the lowest bag it concerns. A job
 rejected before dispatch sends ``job_end`` with no bags.
+
+Gradient bags
+-------------
+
+A gradient job (``mrb_train`` only) is formed like a lookup job, with the
+segment's row read from the ``rows`` array alongside its offsets, one word of
+the index width per segment. The entries of a segment are the bag's rows.
+Each is issued as a row request with ``direct`` set, at
+``grads + index * S`` (S is 4 dim rounded up to 64 bytes, and the low 32 bits
+of the index are used), with format FP32, the table's dimension and the
+entry's weight. Entries are not range checked. The bag is deterministic
+WSUM in the window accounting.
+
+One cycle after the grant the segment's row is checked against ``snap``. The
+first segment must see a usable FP32, BF16 or FP16 descriptor, and later
+segments the dimension and format of the first. A row that is negative, past
+32 bits or not below the snapshot's row count sets ``grad_skip``, and the
+bag's entries then retire as one skip run without being read. Under the abort
+policy the bag is also poisoned and the job stops with ``INDEX_RANGE``.
+
+The bag context of a gradient bag leaves through the row address stage of its
+pipe, which forms ``base + row * stride`` of the snapshot in the cycle that
+the slot unit leaves free for it. ``bag_valid`` therefore follows the grant
+by at least six cycles. While a gradient bag waits for ``bag_valid``,
+``grant_ready`` is low, and its queue offers no further bag until it has
+left, so the bags of one queue leave in bag order. ``job_end`` waits for
+every ``bag_valid`` of its job.
+
+The reorder window's sequence numbers are 16 bits wide, so a segment of more
+than 65,535 entries ends the job with ``BAD_OFFSETS`` before it is
+dispatched. An error response on the ``rows`` array ends the job with
+``OFFSET_READ`` at the segment whose row it held.
 
 Version snapshots
 -----------------
@@ -83,11 +153,13 @@ Row requests
 ------------
 
 ``mrb_fetch`` issues one ``row_req_t`` per cycle per pipe for every index in
-range. Rows under the zero or skip policy, and the remaining rows of a
-poisoned bag, never issue. They are reported on ``retire`` instead, as a run
-of ``count`` rows starting at ``seq``. A request carries the bag's slot, its
-position ``seq`` in the bag, the table, version and row, the row's byte
-address, format, dimension, number of data beats and weight.
+range and every gradient entry. Rows under the zero or skip policy, and the
+remaining rows of a poisoned bag, never issue. They are reported on
+``retire`` instead, as a run of ``count`` rows starting at ``seq``. A request
+carries the bag's slot, its position ``seq`` in the bag, the table, version
+and row, the row's byte address, format, dimension, number of data beats and
+weight. In a deterministic bag only the row at the bag's last ``head`` may
+issue without window space, and ``reserved`` is set on every other row.
 
 ``mrb_rowlock`` passes each request to ``checked`` with ``epoch`` set, or
 parks it in its hold queue when the row is locked. It pulses ``park`` with the
@@ -101,6 +173,110 @@ until every request of the older epoch has been delivered. On release,
 ``mrb_rowlock`` sends ``inval`` and waits for ``inval_done`` before it frees
 the held requests and pulses ``release_ack``.
 
+Row locks
+---------
+
+``mrb_rowlock`` serves two clients: the host (``lock_cmd``, one command at a
+time) and, in ``mrb_train``, the optimizer (``opt_lock`` and ``opt_ack``)
+with up to ``Cfg.optim_rows`` tickets outstanding. Every lock, from either
+client, takes an entry of the ``Cfg.row_locks`` entry table. The entries are
+partitioned: the host may use ``HostLocks`` (32) and the optimizer the
+other 96. A client's count rises when one of its locks is placed in the
+order queue and falls when that entry is freed, so a ghost counts until it
+is freed. A lock is placed only while its client is below its share, so a
+placed lock always finds a vacant entry and the head of the order queue
+never waits for one. Frees are subtracted from the count a cycle late, which
+delays the next placement but never lets the shares overlap.
+
+A host lock is placed when ``lock_cmd`` accepts it, and ``lock_cmd_ready``
+stays low while the host is at its share. Host releases are accepted in any
+state. Optimizer locks are taken off ``opt_lock`` at once into an intake
+FIFO of ``Cfg.optim_rows`` tickets and placed from its head. A lock held on
+the channel would block the releases behind it, and only those releases can
+bring the optimizer back under its share. Releases never wait behind locks,
+so the optimizer can always release the rows it holds. Without the partition,
+optimizer locks chained behind a host lock could fill the table, and the
+host could then neither lock another row nor send the release that lets them
+go on.
+
+Locks enter the table in the order they were placed (one per cycle). The
+entries of one row form a chain: only the oldest blocks requests, and each
+later entry names its predecessor. An entry that starts blocking flips the
+epoch and is acknowledged when the older epoch has drained. A host lock of a row that the host already holds is looked up ahead
+of the order queue and acknowledged at once.
+
+On release the entry is invalidated through ``inval``, stops
+blocking and becomes a ghost that still heads its row's chain. The requests
+held on it become ready and re-enter, round robin over the hold queue. Each
+entry counts the requests parked on it, and the ghost is freed once that
+count is zero. Only then does its successor start blocking, so a held request
+waits for at most one lock of its row and is never parked a second time by
+the next lock of the chain. A host lock of the row looks for a live entry
+only, so a relock while the ghost remains is placed behind it and not
+acknowledged at once. ``direct`` requests pass without the
+check but are counted in the epoch. A two-entry skid per pipe sits between
+the check and ``checked``, so ``checked_ready`` reaches no input ready.
+
+.. list-table:: Optimizer lock channel
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``opt_lock`` op 1
+     - lock ``table_id``, ``row`` for ``ticket`` (accepted in any state)
+   * - ``opt_lock`` op 2
+     - release the row that ``ticket`` holds (accepted in any state)
+   * - ``opt_ack`` op 1
+     - the lock is granted and the row's older reads have delivered
+   * - ``opt_ack`` op 2
+     - the row's lines are invalidated and the lock is released
+
+Optimizer
+---------
+
+``mrb_optim`` (training variant only) snoops ``bag_valid`` and keeps the
+gradient context of every pipe and slot in a RAM. For each gradient header
+from ``mrb_out`` it reads that context, then either accepts the header
+(space reserved) or waits. A skipped bag or a vector in error takes no
+ticket: its beats are dropped and it completes with ``grad_done`` and
+``count_release``.
+
+Every other row takes the next ticket, in order, and contiguous space in two
+rings sized from ``Cfg.optim_beats``: half for gradients, and a quarter per
+port for rows. The gradient beats are written to the gradient ring and, for
+Adagrad, go through the sum of squares (sixteen multipliers, a balanced tree
+of adders and a serial sum per row). The serial sum uses one adder shared by
+five lanes, each lane adding once per pass of the adder pipeline, so five
+rows are summed at once. The mean square ``S * R`` is kept per ticket, with R
+taken from a constant table of 1/dim.
+
+Locks are requested in ticket order. On the lock acknowledge the row and,
+for Adagrad, the state word are read on the bag's port into the row ring.
+A row is ready once it is locked and its row, state and gradient are in. The
+ready row with the lowest ticket enters the factor pipeline (``G + m``,
+square root, ``+ eps``, divide), one row per cycle. SGD rows pass through it
+and keep the learning rate as their factor. The elementwise engine then
+updates sixteen elements per cycle and writes the new row to the port's
+output buffer, whose space it reserves before it starts the row. The port
+writes the row on client ``WriteOptRow`` and the state word on
+``WriteOptState``. When both ``wr_done`` have arrived (or the read failed)
+the lock is released, and its acknowledge produces ``grad_done`` and
+``count_release``. Tickets and ring space are retired in ticket order.
+
+.. list-table:: Optimizer latencies
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - sum of squares, per 16-element block
+     - 23, then 5 per block in the serial sum
+   * - factor (``G + m`` to ``lr / e``)
+     - 56
+   * - elementwise, per group
+     - 9
+   * - ``mrb_fp_sqrt``
+     - 27
+
 Dedup and cache
 ---------------
 
@@ -112,12 +288,52 @@ decides to allocate, and ``fill_done`` ends it (``installed`` low when the
 fill was dropped for an error or an invalidation). Followers are then replayed
 to ``lookup`` with ``lookup_replay`` high.
 
+The key compare takes a stage of its own ahead of the decision, so
+``req_ready`` depends only on a registered match vector. A request is compared
+with every window entry in the first stage and with each ``alloc`` that
+arrives while it waits in the second, where an entry that ends in the same
+cycle no longer matches. A request takes two cycles from ``req`` to
+``lookup``, and each pipe accepts one request per cycle. A request with
+``direct`` set never matches and is never a follower.
+
 ``mrb_cache`` looks up one line per cycle per pipe. A row that hits in every
 line is read out on ``hit`` as ``pipe_beat_t`` beats in row order, with the
-scale and bias attached for quantized rows. A line with reads pending is never
-chosen as a victim. A missing row goes out on ``miss`` to the ``mrb_axim`` of
-its pipe as one ``mem_req_t``. ``deliver`` routes the data to the requesting
-bag and ``fill`` routes it to fill record ``fill_idx``.
+scale and bias attached for quantized rows and ``reserved`` copied from the
+request. A missing row goes out on ``miss`` to the ``mrb_axim`` of its pipe as
+one ``mem_req_t``. ``deliver`` routes the data to the requesting bag and
+``fill`` routes it to fill record ``fill_idx``. ``reserved`` is copied from
+the request. A request with ``direct`` set takes no row slot and reads no tag.
+It goes to ``miss`` with ``deliver`` set and ``fill`` clear in a cycle in which
+no row decision is made, and it is not counted as a hit or a miss.
+
+Either pipe allocates in any way of the set. The victim is a way that has no
+MSHR, is not pinned by a row of either pipe that hit it and has not been read
+out yet, and is not in a way group that the other port is filling in the same
+bank. Among those, a way that is invalid or holds a line whose version is below
+its own table's retire watermark is taken first (lowest way), and otherwise the
+next way from a round-robin pointer. If no way qualifies, the row is fetched
+without allocation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - reason
+   * - The pins of both pipes are matched against the set one stage before the
+       victim choice. The hit decided one cycle earlier on either pipe is added
+       to them.
+     - The full pin match is too long for the victim stage at 400 MHz.
+   * - The data array is 8 banks (by set) of 2 way groups, one single-port RAM
+       each. A group of a bank that has an MSHR of the other port reserved or
+       filling is not a victim candidate. When the two pipes reserve in one
+       group of one bank in the same cycle, pipe 1 gets no MSHR.
+     - Fill beats are never held back, so the two ports' fills must never
+       write one RAM in one cycle. A read waits for the writes of its RAM.
+   * - The cache keeps a copy of the 64 retire watermarks. Lane ``p`` of
+       ``mark_table`` and ``mark_version`` reads table ``2k + p`` in cycle
+       ``k`` of a sweep of 32 cycles.
+     - The copy only steers victim choice. It trails the true watermark by at
+       most one sweep and is never ahead of it.
 
 ``inval`` drops the lines of one row in every version. ``inval_done`` is
 pulsed when no line of the row is valid and no fill of it in flight can still
@@ -126,8 +342,10 @@ install.
 Memory ports
 ------------
 
-``mrb_axim`` owns the port's read IDs. One ID serves one row or one auxiliary
-read for its whole life, so the beats of a row return in order. A row is split
+``mrb_axim`` owns the port's read IDs. One ID serves one row, one auxiliary
+read or one optimizer read for its whole life, so the beats of a read return
+in order. Row misses, auxiliary reads and optimizer reads take IDs round
+robin. A row is split
 into bursts of up to ``Cfg.max_burst_beats`` beats that never cross a 4 KiB
 boundary. For INT8 and INT4 rows the beat that holds the scale and bias is
 read first as a burst of its own. ``beat`` carries the row's data beats to
@@ -135,7 +353,28 @@ the pool in order, with the scale and bias attached and ``error`` set once any
 beat of the row returned SLVERR or DECERR. ``fill`` carries every beat of an
 allocating row to the cache and is always accepted. ``aux_req`` and
 ``aux_beat`` carry descriptor, offset, index and weight reads of up to four
-beats for ``mrb_fetch``, which has reserved space for them.
+beats for ``mrb_fetch``, which has reserved space for them. ``reserved`` of
+the ``mem_req_t`` is copied into every beat of the row. In ``mrb_train``,
+``opt_read`` carries reads of up to 32 beats for ``mrb_optim`` and
+``opt_beat`` returns their beats in order with the read's tag, always
+accepted. As for rows, ``error`` is set on a beat once any beat of the read
+so far returned SLVERR or DECERR.
+
+The write side (``mrb_train``) serves four clients per port, indexed by
+``write_client_e``. A client offers a run on ``wr_run`` (a 64-byte aligned
+address, 1 to 32 beats and a tag), then exactly that many beats on
+``wr_beat`` with their strobes, ``last`` on the final one. The port takes one
+run at a time, round robin over the clients with a run waiting, and cuts it
+into bursts of at most ``Cfg.max_burst_beats`` beats that never cross a 4 KiB
+boundary as its beats arrive. The last beat of a burst takes a free write ID
+(one of ``Cfg.write_ids``) and puts the burst's AW into a four-entry queue.
+Beats wait in a 16-beat buffer and are read out to W only once their whole
+burst is in it, so WVALID never drops inside a burst and W never waits on AW.
+B responses are registered and counted down per run. When the last burst of
+a run has its response, ``wr_done`` is pulsed to the run's client with its
+tag and ``error`` set if any burst of the run got SLVERR or DECERR. Runs
+complete in any order. AW, W and BREADY stay low until the cycle after the
+synchronized reset release, as RREADY does.
 
 Read data is never held back except by ``beat_ready``, which comes from the
 pool's input FIFO.
@@ -144,20 +383,113 @@ Pipes
 -----
 
 ``mrb_pool`` takes port beats and cache beats through a round robin at its
-input. In deterministic order, rows that are not their bag's head wait in the
-reorder window. The window holds ``Cfg.window_rows`` rows and
-``Cfg.window_beats`` beats per pipe, linked per row in one RAM, and drains a
-row once it becomes the head. Because ``pipe_beat_t`` does not yet say whether
-a row was issued with window space, the pool sends no ``head`` updates, so
-``mrb_fetch`` reserves space for every row of a deterministic bag except its
-first, and ``window_release`` returns the space of every such row. Beats go through ``mrb_dequant``, which returns up to 64
-binary32 lanes with the index of the first element, and then to the
-accumulators. ``head`` reports the next position to be summed in a bag, and
-``window_release`` returns window space that ``mrb_fetch`` had reserved.
+input. In deterministic order a beat with ``reserved`` clear belongs to its
+bag's head row and goes straight to the accumulators. A reserved row that
+becomes the head before its first beat arrives does the same. Every other
+reserved row waits in the reorder window, which holds ``Cfg.window_rows`` rows
+and ``Cfg.window_beats`` beats per pipe, linked per row in one RAM, and drains
+a row once it becomes the head. ``window_release`` returns the space of a
+reserved row when its last beat enters the pipe, whichever way it came.
+
+``head`` reports the next position to be summed in a deterministic bag, at
+most one slot per cycle. It always carries the slot's current head, so an
+update that waits behind others is never older than one already sent. A bag's
+``done`` waits until its head has stopped moving and its last update has been
+sent, so no update reaches a slot after it is reused.
+
+Beats go through ``mrb_dequant``, which returns up to 64 binary32 lanes with
+the index of the first element, and then to the accumulators. The weight
+multipliers in front of the accumulators run without an enable, and a beat
+issues to the read-modify-write pipe exactly four cycles after it is accepted.
+A beat that touches a word of one of the four beats accepted before it is
+held at the input, and a drain read that has waited for its bank holds the
+input for one cycle to make a free slot.
 
 ``done`` is pulsed when every row of a bag is accounted for, with the number
 of rows counted for MEAN and the error flag. ``mrb_out`` then asks for the
 accumulator with ``drain`` and receives it on ``acc`` as beats of sixteen
-binary32 lanes. When the last stream beat of the vector is accepted,
+binary32 lanes. The pool queues two drain commands, so the vectors of one pipe
+leave back to back. When the last stream beat of the vector is accepted,
 ``mrb_out`` pulses ``slot_free`` and ``count_release``. After the completion
 record of a job is accepted it pulses ``job_done``.
+
+The MEAN scale of a bag is ``1 / rows`` from ``mrb_fp_recip``, which converts
+the count and divides in ``mrb_fp_div``. A bag starts its division in the
+cycle after its ``done`` at the earliest, one bag per cycle, and its scale
+arrives 21 cycles later. An empty bag divides by infinity and gets a scale of
+zero. MEAN bags therefore leave at the full output rate.
+
+Output writes
+-------------
+
+With ``Train`` set, ``mrb_out`` keeps its per-queue order and its MEAN and
+conversion path, but the packed beats go to the write clients of the ports
+instead of the stream, which is tied idle. A lookup bag's target address
+(``bag.target_addr``) is kept in a RAM by pipe and slot and joins the beat
+one stage after the accumulator beat is taken. At the head of the output
+buffer each vector first offers its run on client ``WriteVector`` of its
+pipe's port, with ``beats`` set to the vector size over 64 bytes, rounded up.
+Its beats follow with strobes on the vector's bytes only. A run takes one of
+64 tags per port, issued in order, and the run waits while the next tag is
+still out. The tag keeps the queue, ``job[0]`` and bag of the run until its
+``wr_done``. ``slot_free`` and ``count_release`` are pulsed one cycle after
+the last beat is accepted.
+
+A gradient bag (``bag.grad``) is drained like a vector but leaves on the
+gradient channel to ``mrb_optim``. A header (``grad_vec_t``, with the pipe,
+slot and the bag's read error) is sent first, then the accumulator beats pass
+through unchanged until ``last``. Its MEAN mode never waits for a scale. The
+slot is freed when the last beat is taken, without ``count_release``, which
+``mrb_optim`` sends. A gradient free uses the other ``slot_free`` lane when a
+vector frees a slot in the same cycle.
+
+Each queue keeps one counter per value of ``job[0]``, raised when a bag of
+that job is selected and lowered by the bag's vector ``wr_done`` or its
+``grad_done``. The counters also collect the lowest bag with a write error
+(``OUT_WRITE``) and with an optimizer error (``OPTIM_MEM``). Once every bag
+of the job held in ``job_end`` has been selected, the job's record becomes
+due, with its code and bad bag so far (descriptor checks, then ``ROW_READ``).
+The record is written on client ``WriteRecord`` of port 0 when its counter
+is zero, one record per queue at a time, to
+``cpl_base + (ring_index mod 2^ring_log2) * 64``. The run tag is the queue.
+The job's ``job_end`` stays held until the record's ``wr_done``, so at most
+two jobs of a queue have bags in flight and ``job[0]`` tells them apart.
+
+.. list-table:: ``job_done`` in the training variant
+   :header-rows: 1
+
+   * - Record write
+     - ``error``
+     - ``first_bad_bag``
+   * - completed
+     - the record's code
+     - the record's bad bag
+   * - error response, record code ``NONE``
+     - ``OUT_WRITE``
+     - 0xFFFFFFFF
+   * - error response, record in error
+     - the record's code
+     - the record's bad bag
+
+Dividers
+--------
+
+``mrb_fp_div`` divides two binary32 operands with one rounding to nearest
+even. Subnormal operands and results are kept, and every NaN result is
+``0x7FC00000``. It accepts one operation per cycle, never stalls, and returns
+each result with its tag exactly 19 cycles after ``in_valid``. A user that can
+refuse results must hold room for every operation in flight before it starts
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``in_valid``, ``a``, ``b``, ``in_tag``
+     - in
+     - operation, quotient ``a / b``, tag of ``TagWidth`` bits
+   * - ``out_valid``, ``result``, ``out_tag``
+     - out
+     - result pulse and the operation's tag
