@@ -72,17 +72,30 @@ module mrb_fetch_job
   localparam int unsigned StopSources = NumPorts + 2;
   localparam int unsigned HeaderCountWidth = 4;
 
+  localparam int unsigned DescDepth = MaxQueues / NumPorts;
+  localparam int unsigned DescAddrWidth = $clog2(DescDepth);
+  localparam int unsigned DescHighWidth = 128 + AddrWidth;
+
   typedef enum logic [2:0] {
-    JobIdle     = 3'd0,
-    JobDescWait = 3'd1,
-    JobTake     = 3'd2,
-    JobCheck    = 3'd3,
-    JobRun      = 3'd4,
-    JobEnd      = 3'd5
+    JobIdle  = 3'd0,
+    JobLoad  = 3'd1,
+    JobCheck = 3'd2,
+    JobRun   = 3'd3,
+    JobEnd   = 3'd4
   } job_state_e;
+
+  // the next descriptor of a queue, read while its current job runs
+  typedef enum logic [1:0] {
+    NextEmpty = 2'd0,
+    NextWait  = 2'd1,
+    NextTake  = 2'd2,
+    NextReady = 2'd3
+  } next_state_e;
 
   typedef logic [InIssueWidth-1:0] in_issue_t;
   typedef logic [HeaderCountWidth-1:0] header_count_t;
+  typedef logic [DescAddrWidth-1:0] desc_addr_t;
+  typedef logic [DescHighWidth-1:0] desc_high_t;
 
   // per-queue job
   job_state_e      [  MaxQueues-1:0]                state_q;
@@ -104,6 +117,11 @@ module mrb_fetch_job
   addr_t           [  MaxQueues-1:0]                output_addr_q;
   logic            [  MaxQueues-1:0]                desc_error_q;
   logic            [  MaxQueues-1:0]                desc_bad_q;
+
+  // per-queue prefetched descriptor
+  next_state_e     [  MaxQueues-1:0]                next_state_q;
+  ring_idx_t       [  MaxQueues-1:0]                next_ring_index_q;
+  logic            [  MaxQueues-1:0]                next_error_q;
 
   // per-queue gradient job fields
   optimizer_e      [  MaxQueues-1:0]                optimizer_q;
@@ -160,6 +178,20 @@ module mrb_fetch_job
   queue_t          [   NumPorts-1:0]                desc_queue;
   logic            [   NumPorts-1:0]                desc_any;
 
+  logic            [  MaxQueues-1:0]                load_request;
+  queue_t                                           load_pick;
+  logic                                             load_any;
+  logic                                             l1_valid_q;
+  queue_t                                           l1_queue_q;
+  logic            [   NumPorts-1:0]                desc_low_write;
+  desc_addr_t      [   NumPorts-1:0]                desc_write_addr;
+  data_t           [   NumPorts-1:0]                desc_low_rdata;
+  desc_high_t      [   NumPorts-1:0]                desc_high_rdata;
+  logic            [2*DataWidth-1:0]                load_raw;
+  job_desc_t                                        load_desc;
+  logic                                             load_op_ok;
+  logic                                             load_bad;
+
   logic            [  MaxQueues-1:0]                take_request;
   queue_t                                           take_pick;
   logic                                             take_any;
@@ -191,8 +223,8 @@ module mrb_fetch_job
   for (genvar p = 0; p < NumPorts; p++) begin : g_desc
     always_comb begin
       for (int q = 0; q < MaxQueues; q++) begin
-        desc_request[p][q] = (q % NumPorts == p) && state_q[q] == JobIdle && job_pending[q] &&
-            !(job_take_valid && job_take_queue == queue_t'(q));
+        desc_request[p][q] = (q % NumPorts == p) && next_state_q[q] == NextEmpty &&
+            job_pending[q] && !(job_take_valid && job_take_queue == queue_t'(q));
       end
     end
 
@@ -220,12 +252,74 @@ module mrb_fetch_job
     end
   end
 
-  // job take pulses
+  // descriptor store, one line pair per queue on its own port
+  for (genvar p = 0; p < NumPorts; p++) begin : g_store
+    assign desc_write_addr[p] = desc_addr_t'(beat[p].tag[QueueWidth-1:1]);
+    assign desc_low_write[p]  = beat_valid[p] && beat[p].beat == 2'd0;
+
+    mrb_ram_1r1w #(
+        .Width(DataWidth),
+        .Depth(DescDepth)
+    ) u_desc_low (
+        .clk         (clk),
+        .read_enable (load_any && load_pick[0] == 1'(p)),
+        .read_addr   (desc_addr_t'(load_pick[QueueWidth-1:1])),
+        .rdata       (desc_low_rdata[p]),
+        .write_enable(desc_low_write[p]),
+        .write_addr  (desc_write_addr[p]),
+        .wdata       (beat[p].data)
+    );
+
+    if (Train) begin : g_high
+      mrb_ram_1r1w #(
+          .Width(DescHighWidth),
+          .Depth(DescDepth)
+      ) u_desc_high (
+          .clk         (clk),
+          .read_enable (load_any && load_pick[0] == 1'(p)),
+          .read_addr   (desc_addr_t'(load_pick[QueueWidth-1:1])),
+          .rdata       (desc_high_rdata[p]),
+          .write_enable(beat_valid[p] && beat[p].beat == 2'd1),
+          .write_addr  (desc_write_addr[p]),
+          .wdata       (beat[p].data[DescHighWidth-1:0])
+      );
+    end else begin : g_no_high
+      assign desc_high_rdata[p] = '0;
+    end
+  end
+
+  // job take pulses, and loads of taken descriptors into idle queues
   always_comb begin
     for (int q = 0; q < MaxQueues; q++) begin
-      take_request[q] = state_q[q] == JobTake;
+      take_request[q] = next_state_q[q] == NextTake;
+      load_request[q] = next_state_q[q] == NextReady && state_q[q] == JobIdle;
       end_request[q]  = state_q[q] == JobEnd;
     end
+  end
+
+  mrb_rr_arb #(
+      .Width(MaxQueues)
+  ) u_load_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (load_request),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(load_pick),
+      .grant_valid(load_any)
+  );
+
+  // descriptor fields, one cycle after the load
+  always_comb begin
+    load_raw = '0;
+    load_raw[DataWidth-1:0] = desc_low_rdata[l1_queue_q[0]];
+    load_raw[DataWidth+:DescHighWidth] = desc_high_rdata[l1_queue_q[0]];
+    load_desc = job_desc_decode(load_raw);
+    load_op_ok = load_desc.op == OpLookup || (Train && load_desc.op == OpGrad);
+    load_bad = !load_op_ok || 32'(load_desc.table_id) >= Cfg.num_tables ||
+        load_raw[63:32] > 32'(MaxBags) || load_desc.oor == 2'd3 ||
+        (load_desc.op == OpLookup && load_desc.out_fmt == 2'd3) ||
+        (load_desc.op == OpGrad && load_desc.pool == PoolMax);
   end
 
   mrb_rr_arb #(
@@ -254,7 +348,7 @@ module mrb_fetch_job
 
   assign end_load = end_any && !job_end_valid;
 
-  // only one queue can be in its check cycle, because takes are one per cycle
+  // only one queue can be in its check cycle, because loads are one per cycle
   always_comb begin
     check_valid = 1'b0;
     check_queue = '0;
@@ -460,6 +554,11 @@ module mrb_fetch_job
       headers_q <= '0;
       target_q <= '0;
       units_q <= '0;
+      next_state_q <= '{default: NextEmpty};
+      next_ring_index_q <= '0;
+      next_error_q <= '0;
+      l1_valid_q <= 1'b0;
+      l1_queue_q <= '0;
       d1_valid_q <= 1'b0;
       d1_first_q <= 1'b0;
       d1_grant_q <= '0;
@@ -485,62 +584,65 @@ module mrb_fetch_job
       // descriptor read issue and return
       for (int p = 0; p < NumPorts; p++) begin
         if (req_valid[p] && req_take[p]) begin
-          state_q[desc_queue[p]] <= JobDescWait;
-          ring_index_q[desc_queue[p]] <= queue_consumer[desc_queue[p]];
+          next_state_q[desc_queue[p]] <= NextWait;
+          next_ring_index_q[desc_queue[p]] <= queue_consumer[desc_queue[p]];
         end
         if (beat_valid[p]) begin
           automatic queue_t q = beat[p].tag[QueueWidth-1:0];
-          automatic job_desc_t desc = job_desc_decode({beat[p].data, beat[p].data});
-          automatic logic op_ok = desc.op == OpLookup || (Train && desc.op == OpGrad);
-          if (beat[p].beat == 2'd1) begin
-            grads_addr_q[q] <= desc.grads_addr;
-            rows_addr_q[q]  <= desc.rows_addr;
-            state_addr_q[q] <= desc.state_addr;
-          end
-          if (beat[p].beat == 2'd0) begin
-            op_q[q] <= desc.op;
-            pool_q[q] <= desc.pool;
-            order_q[q] <= desc.order;
-            oor_q[q] <= desc.oor;
-            idx64_q[q] <= desc.idx64;
-            off64_q[q] <= desc.off64;
-            out_fmt_q[q] <= desc.out_fmt;
-            table_q[q] <= desc.table_id;
-            num_bags_q[q] <= desc.num_bags;
-            tag_q[q] <= desc.tag;
-            offsets_addr_q[q] <= desc.offsets_addr;
-            indices_addr_q[q] <= desc.indices_addr;
-            weights_addr_q[q] <= desc.weights_addr;
-            output_addr_q[q] <= desc.output_addr;
-            optimizer_q[q] <= desc.optimizer;
-            learning_rate_q[q] <= desc.learning_rate;
-            epsilon_q[q] <= desc.epsilon;
-            seed_q[q] <= desc.seed;
-            desc_bad_q[q] <= !op_ok || 32'(desc.table_id) >= Cfg.num_tables ||
-                beat[p].data[63:32] > 32'(MaxBags) || desc.oor == 2'd3 ||
-                (desc.op == OpLookup && desc.out_fmt == 2'd3) ||
-                (desc.op == OpGrad && desc.pool == PoolMax);
-            desc_error_q[q] <= beat[p].error;
-          end else begin
-            desc_error_q[q] <= desc_error_q[q] || beat[p].error;
-          end
-          if (beat[p].last) state_q[q] <= JobTake;
+          if (beat[p].beat == 2'd0) next_error_q[q] <= beat[p].error;
+          else next_error_q[q] <= next_error_q[q] || beat[p].error;
+          if (beat[p].last) next_state_q[q] <= NextTake;
         end
       end
 
-      // take, then check
+      // take, which advances the consumer
       job_take_valid <= take_any;
       job_take_queue <= take_pick;
-      if (take_any) begin
-        state_q[take_pick] <= JobCheck;
-        job_id_q[take_pick] <= job_id_q[take_pick] + 1'b1;
-        dispatched_q[take_pick] <= '0;
-        in_issue_q[take_pick] <= '0;
-        stopped_q[take_pick] <= 1'b0;
-        error_q[take_pick] <= ErrNone;
-        first_bad_q[take_pick] <= NoBadBag;
-        version_q[take_pick] <= '0;
-        target_q[take_pick] <= {output_addr_q[take_pick][AddrWidth-1:6], 6'h00};
+      if (take_any) next_state_q[take_pick] <= NextReady;
+
+      // load into an idle queue, then check
+      l1_valid_q <= load_any;
+      if (load_any) begin
+        l1_queue_q <= load_pick;
+        state_q[load_pick] <= JobLoad;
+        next_state_q[load_pick] <= NextEmpty;
+        ring_index_q[load_pick] <= next_ring_index_q[load_pick];
+        desc_error_q[load_pick] <= next_error_q[load_pick];
+      end
+
+      if (l1_valid_q) begin
+        automatic queue_t q = l1_queue_q;
+        state_q[q] <= JobCheck;
+        op_q[q] <= load_desc.op;
+        pool_q[q] <= load_desc.pool;
+        order_q[q] <= load_desc.order;
+        oor_q[q] <= load_desc.oor;
+        idx64_q[q] <= load_desc.idx64;
+        off64_q[q] <= load_desc.off64;
+        out_fmt_q[q] <= load_desc.out_fmt;
+        table_q[q] <= load_desc.table_id;
+        num_bags_q[q] <= load_desc.num_bags;
+        tag_q[q] <= load_desc.tag;
+        offsets_addr_q[q] <= load_desc.offsets_addr;
+        indices_addr_q[q] <= load_desc.indices_addr;
+        weights_addr_q[q] <= load_desc.weights_addr;
+        output_addr_q[q] <= load_desc.output_addr;
+        optimizer_q[q] <= load_desc.optimizer;
+        learning_rate_q[q] <= load_desc.learning_rate;
+        epsilon_q[q] <= load_desc.epsilon;
+        seed_q[q] <= load_desc.seed;
+        grads_addr_q[q] <= load_desc.grads_addr;
+        rows_addr_q[q] <= load_desc.rows_addr;
+        state_addr_q[q] <= load_desc.state_addr;
+        desc_bad_q[q] <= load_bad;
+        job_id_q[q] <= job_id_q[q] + 1'b1;
+        dispatched_q[q] <= '0;
+        in_issue_q[q] <= '0;
+        stopped_q[q] <= 1'b0;
+        error_q[q] <= ErrNone;
+        first_bad_q[q] <= NoBadBag;
+        version_q[q] <= '0;
+        target_q[q] <= {load_desc.output_addr[AddrWidth-1:6], 6'h00};
       end
 
       if (check_valid) begin
@@ -606,7 +708,7 @@ module mrb_fetch_job
         for (int p = 0; p < NumPorts; p++) begin
           if (issued_valid[p] && issued_queue[p] == queue_t'(q)) count = count - 1'b1;
         end
-        if (!(take_any && take_pick == queue_t'(q))) in_issue_q[q] <= count;
+        if (!(l1_valid_q && l1_queue_q == queue_t'(q))) in_issue_q[q] <= count;
       end
 
       // stops keep the lowest bad bag
@@ -670,6 +772,9 @@ module mrb_fetch_job
   ));
   mrb_fetch_job_grant_offered :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> offer_valid[grant_queue]);
+  mrb_fetch_job_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1_valid_q |-> state_q[l1_queue_q] == JobLoad);
   mrb_fetch_job_one_check :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_vector));
   // target_q and units_q of a queue are updated one cycle after its grant
@@ -685,7 +790,7 @@ module mrb_fetch_job
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     mrb_fetch_job_desc_beat_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_valid[p] |-> state_q[beat[p].tag[QueueWidth-1:0]] == JobDescWait);
+        beat_valid[p] |-> next_state_q[beat[p].tag[QueueWidth-1:0]] == NextWait);
     mrb_fetch_job_issued_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
         issued_valid[p] |-> in_issue_q[issued_queue[p]] != '0);

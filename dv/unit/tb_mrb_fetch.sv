@@ -31,6 +31,8 @@ module tb_mrb_fetch;
   localparam int Watchdog = 20000;
   localparam logic [47:0] RingArea = 48'h0000_1000_0000;
   localparam logic [47:0] HeapArea = 48'h0000_2000_0000;
+  localparam int StreamJobs = 40;
+  localparam int StreamLatency = 100;
 
   typedef enum int {
     FaultNone,
@@ -218,6 +220,7 @@ module tb_mrb_fetch;
   job_c to_post[MaxQueues][$];
   job_c posted[MaxQueues][$];
   job_c active[MaxQueues];
+  job_c taken[MaxQueues][$];
   bag_c slots[NumPorts][Slots];
   bit slot_busy[NumPorts][Slots];
   int granted[NumPorts][Slots];
@@ -242,6 +245,9 @@ module tb_mrb_fetch;
   bit shape_restore;
   int grad_bags;
   int skipped_segments;
+  bit steady;
+  longint first_end;
+  longint last_end;
 
   function automatic void fail(string reason);
     $display("FAIL tb_mrb_fetch: %s (cycle %0d)", reason, cycle);
@@ -402,7 +408,7 @@ module tb_mrb_fetch;
 
   // job construction
   function automatic job_c make_job(int queue_id, fault_e fault, int max_bags, int max_rows,
-                                    bit grad = 0);
+                                    bit grad = 0, bit exact = 0);
     job_c job = new();
     int w;
     int total;
@@ -432,6 +438,12 @@ module tb_mrb_fetch;
     job.off64 = 1'($urandom % 2);
     job.out_fmt = 2'($urandom % 3);
     job.num_bags = $urandom % (max_bags + 1);
+    if (exact) begin
+      job.num_bags = max_bags;
+      job.table_id = 0;
+      job.order = OrderArrival;
+      job.oor = 2'(OorZero);
+    end
     job.tag = $urandom;
     job.shape_bag = -1;
     if (fault == FaultAbort) job.oor = 2'(OorAbort);
@@ -466,6 +478,7 @@ module tb_mrb_fetch;
     for (int b = 0; b < job.offsets.size() - 1; b++) begin
       int rows = ($urandom % 4 == 0) ? 0 : $urandom % (max_rows + 1);
       if ($urandom % 8 == 0) rows = $urandom % 3;
+      if (exact) rows = max_rows;
       job.offsets[b+1] = job.offsets[b] + rows;
     end
     if (fault == FaultHuge) begin
@@ -658,7 +671,7 @@ module tb_mrb_fetch;
     b.done[req.seq] = 1;
     b.reserved[req.seq] = req.reserved;
     b.accounted++;
-    arrive_at[p][req.slot].push_back(cycle + 2 + $urandom % 40);
+    arrive_at[p][req.slot].push_back(cycle + 2 + (steady ? 0 : $urandom % 40));
     arrive_seq[p][req.slot].push_back(int'(req.seq));
     rows_issued++;
   endfunction
@@ -800,8 +813,11 @@ module tb_mrb_fetch;
     if (record.version != (job.bags_seen == 0 ? 32'd0 : job.first_version)) fail("job end version");
     if (job.shape_bag >= 0) shape_restore = 1;
     errors_seen[int'(record.error)]++;
-    active[record.queue_id] = null;
+    active[record.queue_id] = taken[record.queue_id].size() != 0 ?
+        taken[record.queue_id].pop_front() : null;
     jobs_ended++;
+    if (first_end < 0) first_end = cycle;
+    last_end = cycle;
   endfunction
 
   // everything the testbench drives, decided on the falling edge
@@ -857,8 +873,8 @@ module tb_mrb_fetch;
     for (int p = 0; p < NumPorts; p++) begin
       int ready_list[$];
       foreach (aux_pending[p][i]) if (aux_pending[p][i].ready_at <= cycle) ready_list.push_back(i);
-      if (ready_list.size() != 0 && $urandom % 4 != 0) begin
-        int i = ready_list[$urandom%ready_list.size()];
+      if (ready_list.size() != 0 && (steady || $urandom % 4 != 0)) begin
+        int i = steady ? ready_list[0] : ready_list[$urandom%ready_list.size()];
         logic [41:0] line = aux_pending[p][i].addr[47:6] + 42'(aux_pending[p][i].next);
         aux_beat_valid[p] = 1;
         aux_beat[p].tag = aux_pending[p][i].tag;
@@ -871,7 +887,7 @@ module tb_mrb_fetch;
     end
 
     // qsched: one grant at most, to an offering queue with a free slot
-    if ($urandom % 3 != 0) begin
+    if (steady || $urandom % 3 != 0) begin
       for (int q = 0; q < MaxQueues; q++) if (offer_valid[q]) candidates.push_back(q);
       if (candidates.size() != 0) begin
         int q = candidates[$urandom%candidates.size()];
@@ -895,7 +911,7 @@ module tb_mrb_fetch;
           unpark_slot[p]  = slot_t'(s);
         end
       end
-      if ($urandom % 64 == 0) begin
+      if (!steady && $urandom % 64 == 0) begin
         int s = $urandom % Slots;
         if (!parked[p][s] && !(unpark_valid[p] && int'(unpark_slot[p]) == s)) begin
           park_valid[p] = 1;
@@ -942,7 +958,8 @@ module tb_mrb_fetch;
         entry.beats = int'(aux_req[p].beats);
         entry.tag = aux_req[p].tag;
         entry.next = 0;
-        entry.ready_at = cycle + 3 + (($urandom % 8 == 0) ? $urandom % 300 : $urandom % 30);
+        entry.ready_at = steady ? cycle + StreamLatency :
+            cycle + 3 + (($urandom % 8 == 0) ? $urandom % 300 : $urandom % 30);
         if (aux_req[p].addr[5:0] != 0) fail("unaligned aux read");
         if (kind <= 2'd1 && 32'(aux_req[p].tag[0]) != p) fail("job read on the wrong port");
         aux_pending[p].push_back(entry);
@@ -972,9 +989,10 @@ module tb_mrb_fetch;
       int   q = int'(job_take_queue);
       job_c job;
       if (posted[q].size() == 0) fail("take with nothing posted");
-      if (active[q] != null) fail("take while a job is active");
+      if (taken[q].size() != 0) fail("second descriptor taken ahead of the running job");
       job = posted[q].pop_front();
-      active[q] = job;
+      if (active[q] == null) active[q] = job;
+      else taken[q].push_back(job);
       consumer[q]++;
       last_progress = cycle;
       if (job.fault == FaultDescRead) begin
@@ -1039,7 +1057,7 @@ module tb_mrb_fetch;
           b.head++;
         end
         if (b.accounted == b.rows && b.head == b.rows) begin
-          if (slot_free_at[p][s] < 0) slot_free_at[p][s] = cycle + 1 + $urandom % 20;
+          if (slot_free_at[p][s] < 0) slot_free_at[p][s] = cycle + 1 + (steady ? 0 : $urandom % 20);
           else if (slot_free_at[p][s] <= cycle &&
                    (!ordered(b) || b.sent_head == b.head)) begin
             slot_busy[p][s] = 0;
@@ -1070,6 +1088,8 @@ module tb_mrb_fetch;
     for (int q = 0; q < MaxQueues; q++) begin
       if (active[q] != null) jobs_ended++;
       active[q] = null;
+      jobs_ended += taken[q].size();
+      taken[q].delete();
       jobs_ended += posted[q].size() + to_post[q].size();
       jobs_posted += to_post[q].size();
       posted[q].delete();
@@ -1135,6 +1155,9 @@ module tb_mrb_fetch;
     shape_restore = 0;
     grad_bags = 0;
     skipped_segments = 0;
+    steady = 0;
+    first_end = -1;
+    last_end = 0;
     jobs_posted = 0;
     jobs_ended = 0;
     rows_issued = 0;
@@ -1273,6 +1296,23 @@ module tb_mrb_fetch;
       job.shape_fmt = variant == 1;
       queue_job(job);
       run_until_idle(400000);
+    end
+
+    // one-bag jobs back to back on one queue at a fixed memory latency; the descriptor read of
+    // a job must hide behind the offset and index reads of the job before it
+    begin
+      real per_job;
+      steady = 1;
+      backpressure = 0;
+      for (int i = 0; i < StreamJobs; i++) queue_job(make_job(0, FaultNone, 1, 4, 0, 1));
+      first_end = -1;
+      run_until_idle(400000);
+      per_job = real'(last_end - first_end) / real'(StreamJobs - 1);
+      $display("tb_mrb_fetch: one-bag job stream, %0d jobs, latency %0d, %.1f cycles per job",
+               StreamJobs, StreamLatency, per_job);
+      if (per_job > 2.5 * StreamLatency) fail("descriptor read not hidden behind the job before");
+      steady = 0;
+      backpressure = 30;
     end
 
     // random traffic on every queue
