@@ -110,7 +110,9 @@ Gradient bags
 
 A gradient job (``mrb_train`` only) is formed like a lookup job, with the
 segment's row read from the ``rows`` array alongside its offsets, one word of
-the index width per segment. The entries of a segment are the bag's rows.
+the index width per segment. The bag context of a gradient bag has ``fmt``
+FP32, the format of its entries, and names the format of the table's rows
+(FP32, BF16 or FP16) in ``out_fmt``. The entries of a segment are the bag's rows.
 Each is issued as a row request with ``direct`` set, at
 ``grads + index * S`` (S is 4 dim rounded up to 64 bytes, and the low 32 bits
 of the index are used), with format FP32, the table's dimension and the
@@ -235,7 +237,8 @@ Optimizer
 ---------
 
 ``mrb_optim`` (training variant only) snoops ``bag_valid`` and keeps the
-gradient context of every pipe and slot in a RAM. For each gradient header
+gradient context of every pipe and slot in a RAM. It takes the row format of a gradient bag
+from ``out_fmt``. For each gradient header
 from ``mrb_out`` it reads that context, then either accepts the header
 (space reserved) or waits. A skipped bag or a vector in error takes no
 ticket: its beats are dropped and it completes with ``grad_done`` and

@@ -482,7 +482,9 @@ module mrb_fetch_job
     init.header.order = OrderDeterministic;
     init.header.fmt = FmtFp32;
     init.header.dim = d1_desc_q.dim;
-    init.header.out_fmt = OutFp32;
+    // fmt names the FP32 entries, so the optimizer takes the row format from out_fmt
+    init.header.out_fmt = d1_desc_q.fmt == FmtBf16 ? OutBf16 :
+        d1_desc_q.fmt == FmtFp16 ? OutFp16 : OutFp32;
     init.header.grad = 1'b1;
     init.header.count_idx = d1_count_idx_q;
     init.header.version = d1_version_q;

@@ -118,6 +118,7 @@ module tb_mrb_optim;
   // one gradient bag as the pool side dispatched it
   typedef struct {
     bag_ctx_t    ctx;
+    row_fmt_e    fmt;
     int unsigned values[MaxDim];
     logic        vector_error;
     logic        expect_error;
@@ -206,6 +207,15 @@ module tb_mrb_optim;
         longint'(row) * longint'(((row_data_bytes(table_fmt[table_id], table_dim[table_id]) + 63) / 64 + 1) * 64);
   endfunction
 
+  // the header names the FP32 gradient entries in fmt and the table's rows in out_fmt
+  function automatic out_fmt_e out_fmt_of_row(row_fmt_e fmt);
+    case (fmt)
+      FmtBf16: return OutBf16;
+      FmtFp16: return OutFp16;
+      default: return OutFp32;
+    endcase
+  endfunction
+
   // a float value of moderate size, now and then a special one
   function automatic int unsigned random_value();
     case ($urandom_range(19))
@@ -247,7 +257,11 @@ module tb_mrb_optim;
     entry.ctx.slot = slot_t'(slot);
     entry.ctx.job = job_id_t'($urandom());
     entry.ctx.bag = bag_idx_t'(next_bag);
-    entry.ctx.fmt = table_fmt[table_id];
+    entry.fmt = table_fmt[table_id];
+    entry.ctx.fmt = FmtFp32;
+    entry.ctx.out_fmt = out_fmt_of_row(table_fmt[table_id]);
+    entry.ctx.pool = PoolWsum;
+    entry.ctx.order = OrderDeterministic;
     entry.ctx.dim = table_dim[table_id];
     entry.ctx.grad = 1'b1;
     entry.ctx.count_idx = count_idx_t'($urandom_range(319));
@@ -320,11 +334,11 @@ module tb_mrb_optim;
     int bytes;
     row_addr = longint'(bags[id].ctx.target_addr);
     state_addr = longint'(bags[id].ctx.state_addr);
-    bytes = int'(row_data_bytes(bags[id].ctx.fmt, bags[id].ctx.dim));
+    bytes = int'(row_data_bytes(bags[id].fmt, bags[id].ctx.dim));
     for (int i = 0; i < 4 * MaxDim; i++) row_in[i] = i < bytes ? mem_read(row_addr + i) : 8'h0;
     for (int i = 0; i < MaxDim; i++) grad_values[i] = bags[id].values[i];
     state = {mem_read(state_addr + 3), mem_read(state_addr + 2), mem_read(state_addr + 1), mem_read(state_addr)};
-    mrb_ref_optim_row(bags[id].ctx.optimizer == OptAdagrad, int'(bags[id].ctx.fmt),
+    mrb_ref_optim_row(bags[id].ctx.optimizer == OptAdagrad, int'(bags[id].fmt),
                       int'(bags[id].ctx.dim), bags[id].ctx.learning_rate, bags[id].ctx.epsilon,
                       bags[id].ctx.seed, bags[id].ctx.grad_row, state, grad_values, row_in,
                       bags[id].new_row, bags[id].new_state);
@@ -468,7 +482,7 @@ module tb_mrb_optim;
     int bytes;
     row_addr = longint'(bags[id].ctx.target_addr);
     state_addr = longint'(bags[id].ctx.state_addr);
-    bytes = int'(row_data_bytes(bags[id].ctx.fmt, bags[id].ctx.dim));
+    bytes = int'(row_data_bytes(bags[id].fmt, bags[id].ctx.dim));
     if (bags[id].read_error) fail("write after a read error");
     for (int b = 0; b < DataBytes; b++) begin
       longint addr;
@@ -492,7 +506,7 @@ module tb_mrb_optim;
                  bags[id].values[(addr - row_addr) / 2], data.data[8*b+:8], data.data[8*(b^1)+:8]);
         fail($sformatf("bag %0d %s byte %0d is %h, expected %h (fmt %0d dim %0d)", id,
                        is_state ? "state" : "row", addr - (is_state ? state_addr : row_addr),
-                       data.data[8*b+:8], expected, bags[id].ctx.fmt, bags[id].ctx.dim));
+                       data.data[8*b+:8], expected, bags[id].fmt, bags[id].ctx.dim));
       end
       if (in_range) memory[addr] = data.data[8*b+:8];
     end
@@ -515,7 +529,7 @@ module tb_mrb_optim;
             if (job.addr != (longint'(bags[id].ctx.state_addr) & ~64'h3f) || job.beats != 1) fail("bad state read");
           end else begin
             if (job.addr != longint'(bags[id].ctx.target_addr) ||
-                job.beats != int'(row_data_beats(bags[id].ctx.fmt, bags[id].ctx.dim))) fail("bad row read");
+                job.beats != int'(row_data_beats(bags[id].fmt, bags[id].ctx.dim))) fail("bad row read");
           end
           job.sent = 0;
           job.due = cycle + latency + $urandom_range(latency / 4);
@@ -702,6 +716,15 @@ module tb_mrb_optim;
       run_bags(60, 8);
       new_tables();
     end
+
+    // 16-bit rows whose last beat is half full
+    for (int t = 0; t < NumTables; t++) begin
+      table_fmt[t] = t % 2 == 0 ? FmtBf16 : FmtFp16;
+      table_dim[t] = dim_t'(16 + 32 * $urandom_range(15));
+    end
+    table_dim[0] = 10'd176;
+    run_bags(60, 8);
+    new_tables();
 
     // resets in mid-traffic, each followed by a bag in the first cycle after it
     for (int round = 0; round < 3; round++) begin
