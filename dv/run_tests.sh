@@ -16,7 +16,7 @@ case "$variant" in
 esac
 results=$build/test/results
 logs=$build/test/logs
-mkdir -p "$results" "$logs"
+mkdir -p "$results" "$logs" "$build/dv"
 rm -f "$results"/*
 
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
@@ -87,7 +87,7 @@ if [ -n "$top_build" ]; then
     selected "$name" || continue
     [ -n "$only" ] && test_seed=$seed
     # shellcheck disable=SC2086
-    run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" $args &
+    run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" +DUMP="$build/dv/${name}_$test_seed.txt" $args &
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
   done <<<"$tops"
 fi
@@ -102,7 +102,7 @@ for result in "$results"/*; do
   if [[ $line == PASS* ]]; then
     passed=$((passed + 1))
     echo "$line"
-  elif grep -qx "$name" dv/tests/known_failures.list 2>/dev/null; then
+  elif grep -qxE "($variant:)?$name" dv/tests/known_failures.list 2>/dev/null; then
     known=$((known + 1))
     echo "KNOWN $line"
   else

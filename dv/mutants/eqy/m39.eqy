@@ -11,7 +11,9 @@ prep -top mrb_axim_write
 memory_map
 
 # the register loads in cycles without a response, and is read only behind b_valid_q
-[match *]
+[match mrb_axim_write]
+gold-nomatch b_valid_q
+gate-nomatch b_valid_q
 gold-nomatch b_q
 gate-nomatch b_q
 gold-nomatch b_index
@@ -26,3 +28,9 @@ gate-nomatch finish
 [strategy sat]
 use sat
 depth 5
+
+# the stored response is only compared behind its valid bit, which needs induction over both
+[strategy sby]
+use sby
+depth 4
+engine smtbmc yices
