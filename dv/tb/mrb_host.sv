@@ -120,11 +120,19 @@ module mrb_host
                             input bit start_now = 0);
     apb_req_t req;
     int waits = 0;
-    int epoch;
+    int epoch = reset_epoch;
+    rdata = '0;
+    slverr = 0;
+
+    // an access asked for before a reset is dropped, and one cut by a reset never drives the bus
+    // again, because reset_state has already released it and another access may own it by now
     while (apb_busy) @(posedge clk);
+    if (epoch != reset_epoch) return;
     apb_busy = 1;
-    epoch = reset_epoch;
-    if (!start_now) @(posedge clk);
+    if (!start_now) begin
+      @(posedge clk);
+      if (epoch != reset_epoch) return;
+    end
     req = '0;
     req.paddr = addr;
     req.psel = 1;
@@ -133,16 +141,12 @@ module mrb_host
     req.pstrb = write ? strb : 4'h0;
     apb_req <= req;
     @(posedge clk);
+    if (epoch != reset_epoch) return;
     req.penable = 1;
     apb_req <= req;
     do begin
       @(posedge clk);
-      // a reset during the access ends it, and the host has already released the bus
-      if (epoch != reset_epoch) begin
-        rdata = '0;
-        slverr = 0;
-        return;
-      end
+      if (epoch != reset_epoch) return;
       if ($isunknown(apb_rsp.pready)) tb_error($sformatf("PREADY unknown at 0x%0h", addr));
       if (++waits > wait_limit) begin
         tb_fatal($sformatf("APB %s at 0x%0h waited %0d cycles", write ? "write" : "read", addr, waits));

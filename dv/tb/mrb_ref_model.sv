@@ -1221,7 +1221,7 @@ package mrb_ref_pkg;
         check_grad(j, e.data[0]);
       end else begin
         if (!j.planned) model.plan_job(j, model.versions[j.table_id][j.min_version]);
-        else replay_lookup(j, e.data[0]);
+        replay_lookup(j, e.data[0]);
       end
       void'(pending[q].pop_front());
       jobs_done[q]++;
