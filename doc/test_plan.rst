@@ -3,7 +3,8 @@ Test plan
 
 The block is verified at two levels. Each hard unit has a self-checking
 testbench of its own in ``dv/unit/``, with an independent model written in
-the testbench. The top level is verified by ``dv/tb/tb_mrb_infer.sv`` against
+the testbench. The top level is verified by ``dv/tb/tb_mrb_infer.sv`` and
+``dv/tb/tb_mrb_train.sv`` against
 one transaction-level reference model written from the interface
 specification. Every test starts from random initial state with assertions on
 and ends with one ``PASS`` or ``FAIL`` line. A cycle watchdog fails any hang.
@@ -25,7 +26,7 @@ Unit tests
    * - ``tb_mrb_qsched``
      - ``mrb_qsched``
      - strict priority, weighted fairness by rows, pause, reweight, caps,
-       slot uniqueness
+       slot uniqueness, withdrawn offers refunded, completion ring hold
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,
@@ -33,18 +34,22 @@ Unit tests
    * - ``tb_mrb_tblver``
      - ``mrb_tblver``
      - versions, count pool, watermarks, commit every cycle, 128 superseded
-       versions held
+       versions held, three release lanes
    * - ``tb_mrb_rowlock``
      - ``mrb_rowlock``
      - no read of a locked row passes, lock acknowledge after the older
-       epoch drains, held reads resume, invalidation before release
+       epoch drains, held reads resume, invalidation before release,
+       optimizer tickets, host and optimizer shares, grant order on one row,
+       the hot-row wait bound, ghost relock, no second park
    * - ``tb_mrb_cache``
      - ``mrb_dedup``, ``mrb_cache``
      - every request served once with its own row and version, followers,
-       merges, invalidation, victim preference
+       merges, invalidation, victim preference, direct requests, hot-set hit
+       rate with eight ways (fails below 95%)
    * - ``tb_mrb_cache_race``
      - ``mrb_dedup``, ``mrb_cache``
-     - the protocol model counterexamples as directed races
+     - the protocol model counterexamples as directed races, and two fills
+       meeting on one data RAM
    * - ``tb_mrb_axim``
      - ``mrb_axim``
      - burst splits, scale beat first, ID reuse, errors mid-burst
@@ -59,7 +64,28 @@ Unit tests
      - arrival bound, deterministic bit exactness, retire runs, throughput
    * - ``tb_mrb_out``
      - ``mrb_out``
-     - per-queue order, packing, conversions, MEAN scale, records
+     - per-queue order, packing, conversions, MEAN scale, records, MEAN at
+       full rate (fails below 0.95 vectors per cycle)
+   * - ``tb_mrb_out_train``
+     - ``mrb_out`` with ``Train``
+     - vector runs, strobes, record placement and order, record after every
+       vector write, error codes, gradient hand-off
+   * - ``tb_mrb_axim_write``
+     - ``mrb_axim`` write side
+     - bursts, 4 KiB splits, whole-burst buffering, reordered B, errors per
+       run, all clients at once, optimizer reads, reset in mid-traffic
+   * - ``tb_mrb_fp_div``
+     - ``mrb_fp_div``
+     - 400,000 quotients against the host's IEEE division, special values,
+       subnormal ties, exact latency
+   * - ``tb_mrb_fp_sqrt``
+     - ``mrb_fp_sqrt``
+     - about two million roots against the C library's ``sqrtf``
+   * - ``tb_mrb_optim``
+     - ``mrb_optim``
+     - every written byte of SGD and Adagrad updates on FP32, BF16 and FP16
+       rows of dimension 8 to 512 against a C reference, shared rows, read
+       and write errors, skipped bags, resets in mid-traffic, update rate
    * - ``tb_mrb_bfm``
      - testbench models
      - memory and stream sink protocol checks flag bad traffic
