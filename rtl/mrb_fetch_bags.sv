@@ -109,6 +109,9 @@ module mrb_fetch_bags
   logic                                          form_valid;
 
   logic         [ NumPorts-1:0][    Streams-1:0] fetch_request;
+  logic         [ NumPorts-1:0][    Streams-1:0] arb_request;
+  logic         [ NumPorts-1:0]                  hold_q;
+  logic         [ NumPorts-1:0][StreamWidth-1:0] hold_index_q;
   logic         [ NumPorts-1:0][StreamWidth-1:0] fetch_index;
   queue_t       [ NumPorts-1:0]                  fetch_queue;
   logic         [ NumPorts-1:0]                  fetch_rows;
@@ -168,12 +171,16 @@ module mrb_fetch_bags
 
   // offset reads, queue q on port q mod 2
   for (genvar p = 0; p < NumPorts; p++) begin : g_fetch
+    // a waiting request keeps its stream until taken, because a stream freed by the former or
+    // a stop would otherwise move the round robin pick and change the request under the port
+    assign arb_request[p] = hold_q[p] ? Streams'(1) << hold_index_q[p] : fetch_request[p];
+
     mrb_rr_arb #(
         .Width(Streams)
     ) u_fetch_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (fetch_request[p]),
+        .request    (arb_request[p]),
         .advance    (req_take[p]),
         .grant      (),
         .grant_index(fetch_index[p]),
@@ -184,6 +191,18 @@ module mrb_fetch_bags
     assign fetch_rows[p] = fetch_index[p][QueueWidth];
 
     assign req_valid[p] = fetch_any[p];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_q[p] <= 1'b0;
+        hold_index_q[p] <= '0;
+      end else begin
+        hold_q[p] <= req_valid[p] && !req_take[p] &&
+            !(start_valid && start_queue == fetch_queue[p]);
+        hold_index_q[p] <= fetch_index[p];
+      end
+    end
+
     assign req[p].addr = fetch_rows[p] ? {rows_addr_q[fetch_queue[p]], 6'b0} :
         {fetch_addr_q[fetch_queue[p]], 6'b0};
     assign req[p].beats = 3'd1;
@@ -471,6 +490,9 @@ module mrb_fetch_bags
       busy[q] = former_busy_q[q] || buffer_state_q[q][0] == EntryPending ||
           buffer_state_q[q][1] == EntryPending || rows_state_q[q][0] == EntryPending ||
           rows_state_q[q][1] == EntryPending;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (hold_q[p] && hold_index_q[p][QueueWidth-1:0] == queue_t'(q)) busy[q] = 1'b1;
+      end
     end
   end
 

@@ -1321,6 +1321,17 @@ module tb_mrb_fetch;
     end
     run_until_idle(2000000);
 
+    // long jobs with short bags on every queue under heavy port backpressure, so offset and
+    // segment row reads wait while other streams of the same port free a buffer or stop
+    backpressure = 70;
+    for (int i = 0; i < 3; i++) begin
+      for (int q = 0; q < MaxQueues; q++) begin
+        queue_job(make_job(q, i == 0 ? FaultNone : random_fault(), 80, 2, q % 4 != 3));
+      end
+    end
+    run_until_idle(2000000);
+    backpressure = 30;
+
     // reset in mid traffic, then a job pending in the first cycle after reset
     for (int i = 0; i < 60; i++) begin
       queue_job(make_job($urandom % MaxQueues, random_fault(), 10, 30, $urandom % 3 == 0));
