@@ -453,6 +453,8 @@ module mrb_axim_write
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_q |-> run_bursts_q[b_run] != '0);
   mrb_axim_write_idle_in_release :
   assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !aw_valid && !w_valid);
+  mrb_axim_write_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !(b_valid && b_ready) |=> $stable(b_q));
 `endif
 
 endmodule

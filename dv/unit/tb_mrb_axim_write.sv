@@ -546,6 +546,11 @@ module tb_mrb_axim_write;
           axi_rsp.b.resp = b_pending[choice].resp;
         end
       end
+      // the payload of an idle response channel is undefined, so it is driven at random
+      if (!axi_rsp.b_valid) begin
+        axi_rsp.b.id = axi_id_t'($urandom);
+        axi_rsp.b.resp = 2'($urandom);
+      end
       if ($urandom_range(299) == 0) ready_percent = $urandom_range(100, 10);
       axi_rsp.aw_ready = $urandom_range(99) < ready_percent;
       axi_rsp.w_ready = $urandom_range(99) < ready_percent;
