@@ -126,7 +126,7 @@ simulation models of the macros in `dv/models/`.
 | unit tests | pass | 18 of 18 pass | `make test` |
 | top-level tests of `mrb_infer` | pass | 38 of 42 pass, 4 known failures | `make test` |
 | top-level tests of `mrb_train` | pass | 55 of 61 pass, 6 known failures | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 41 rows: see `dv/mutants/README.rst` | `make mutants` |
+| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 301.8 ps, 10,442 cells | `make synth UNIT=mrb_qsched` |
@@ -213,4 +213,9 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 - `patch_evict` cannot see an eviction at the ports and only makes one
   likely, and `slverr_commit` times the commit from the expected latency.
 - No SymbiYosys proofs, coverage measurement or gate-level reset check yet.
-- `.ci/run` takes well over the half-hour aim on 8 cores; see the mutant README for the last measured time.
+- `.ci/run` took about 80 minutes on 8 cores, with other builds sharing the
+  machine, against the half-hour aim. Most of it is the C++ compile of the two
+  top-level testbenches and of the unit testbench of every mutant copy.
+- `tb_mrb_train.sv` and `tb_mrb_infer.sv` repeat their clock, reset and
+  watchdog code, and `mrb_rr_arb` moves its pick while a request waits, which
+  callers must allow for.
