@@ -624,8 +624,6 @@ module mrb_core
     logic [NumPorts-1:0] state_beat_ready;
     logic [NumPorts-1:0] state_done_valid;
     write_done_t [NumPorts-1:0] state_done;
-    /* verilator lint_off UNUSEDSIGNAL */
-    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_port
       assign wr_run_valid[port][WriteOptRow] = row_run_valid[port];
