@@ -847,8 +847,9 @@ completion record, after every output write of the job has its B response
 one queue are written in job order, and the record of a job is written only
 after the previous record of its queue has its B response. When the
 record's own B response arrives, ``CPL_PRODUCER`` and ``CPL_COUNT`` increment
-and ``DONE_STATUS`` bit q is set, so software that sees ``CPL_PRODUCER``
-reach a value can read every record below it.
+and ``DONE_STATUS`` bit q is set, at most 16 cycles after the B handshake, so
+software that sees ``CPL_PRODUCER`` reach a value can read every record below
+it.
 
 .. list-table:: Completion ring registers, in the queue register block
    :header-rows: 1

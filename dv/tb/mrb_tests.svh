@@ -74,8 +74,11 @@
       u_host.wait_jobs(limit);
     endtask
 
+    // the count follows the record by up to CplCountLag cycles
     task check_completion_counts();
+      localparam int CplCountLag = 16;
       logic [31:0] value;
+      repeat (CplCountLag) @(posedge clk);
       for (int q = 0; q < 16; q++) begin
         if (sb.jobs_expected[q] == 0) continue;
         u_host.reg_read(u_host.queue_reg(q, u_host.QCplCount), value);
