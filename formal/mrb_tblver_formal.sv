@@ -1,0 +1,219 @@
+module mrb_tblver_formal
+  import mrb_pkg::*;
+#(
+    localparam int unsigned ReleaseLanes = 2
+) (
+    input logic clk,
+    input logic stage_valid,
+    input table_t stage_table,
+    input tbl_desc_t stage_desc,
+    input logic commit_valid,
+    input table_t commit_table,
+    input table_t info_table,
+    input table_t snap_table,
+    input logic snap_take,
+    input logic [ReleaseLanes-1:0] release_valid,
+    input logic [ReleaseLanes-1:0] release_bag,
+    input table_t [NumPorts-1:0] mark_table
+);
+
+  // two tables, one slot per pipe and the smallest count pool that the sizing rule allows
+  function automatic mrb_cfg_t formal_cfg();
+    mrb_cfg_t cfg;
+    cfg = MrbDefaultCfg;
+    cfg.num_tables = 2;
+    cfg.slots_per_pipe = 1;
+    cfg.count_entries = 4;
+    return cfg;
+  endfunction
+
+  localparam mrb_cfg_t Cfg = formal_cfg();
+  localparam int unsigned NumTables = Cfg.num_tables;
+  localparam int unsigned Bags = NumPorts * Cfg.slots_per_pipe;
+  localparam int unsigned CommitWait = 5;
+
+  logic rst_n;
+  logic reset_done_q = 1'b0;
+
+  logic commit_ready;
+  logic commit_ack;
+  table_t commit_ack_table;
+  version_t commit_version;
+  version_t info_version;
+  version_t info_retired;
+  tbl_desc_t info_desc;
+  logic retire_event;
+  tbl_snapshot_t snap;
+  count_idx_t [ReleaseLanes-1:0] count_release_idx;
+  version_t [NumPorts-1:0] mark_version;
+
+  // bags in flight, each with the entry, table and version of its snapshot
+  logic [Bags-1:0] bag_valid_q;
+  count_idx_t [Bags-1:0] bag_idx_q;
+  table_t [Bags-1:0] bag_table_q;
+  version_t [Bags-1:0] bag_version_q;
+  logic take_bag;
+  logic commit_held_q;
+  logic [2:0] commit_wait_q;
+  table_t commit_table_q;
+
+  // reset in the first cycle only
+  always_ff @(posedge clk) reset_done_q <= 1'b1;
+  assign rst_n = reset_done_q;
+
+  assign take_bag = bag_valid_q[0];
+  for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
+    assign count_release_idx[lane] = bag_idx_q[release_bag[lane]];
+  end
+
+  mrb_tblver #(
+      .Cfg         (Cfg),
+      .ReleaseLanes(ReleaseLanes)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .stage_valid        (stage_valid),
+      .stage_table        (stage_table),
+      .stage_desc         (stage_desc),
+      .commit_valid       (commit_valid),
+      .commit_table       (commit_table),
+      .commit_ready       (commit_ready),
+      .commit_ack         (commit_ack),
+      .commit_ack_table   (commit_ack_table),
+      .commit_version     (commit_version),
+      .info_table         (info_table),
+      .info_version       (info_version),
+      .info_retired       (info_retired),
+      .info_desc          (info_desc),
+      .retire_event       (retire_event),
+      .snap_table         (snap_table),
+      .snap               (snap),
+      .snap_take          (snap_take),
+      .count_release_valid(release_valid),
+      .count_release_idx  (count_release_idx),
+      .mark_table         (mark_table),
+      .mark_version       (mark_version)
+  );
+
+  // A commit is held until it is taken. A snapshot is taken only while a slot is free, and
+  // each release names a different bag in flight.
+  always_comb begin
+    assume (32'(info_table) < NumTables && 32'(snap_table) < NumTables);
+    assume (32'(mark_table[0]) < NumTables && 32'(mark_table[1]) < NumTables);
+    if (stage_valid) assume (32'(stage_table) < NumTables);
+    if (commit_valid) assume (32'(commit_table) < NumTables);
+    if (commit_held_q) assume (commit_valid && commit_table == commit_table_q);
+    if (snap_take) assume (bag_valid_q != '1);
+    for (int lane = 0; lane < ReleaseLanes; lane++) begin
+      if (release_valid[lane]) assume (bag_valid_q[release_bag[lane]]);
+    end
+    if (&release_valid) assume (release_bag[0] != release_bag[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bag_valid_q <= '0;
+      bag_idx_q <= '0;
+      bag_table_q <= '0;
+      bag_version_q <= '0;
+      commit_held_q <= 1'b0;
+      commit_wait_q <= '0;
+      commit_table_q <= '0;
+    end else begin
+      for (int lane = 0; lane < ReleaseLanes; lane++) begin
+        if (release_valid[lane]) bag_valid_q[release_bag[lane]] <= 1'b0;
+      end
+      if (snap_take) begin
+        bag_valid_q[take_bag] <= 1'b1;
+        bag_idx_q[take_bag] <= snap.count_idx;
+        bag_table_q[take_bag] <= snap_table;
+        bag_version_q[take_bag] <= snap.version;
+      end
+      commit_held_q <= commit_valid && !commit_ready;
+      if (!commit_valid || commit_ready) begin
+        commit_wait_q <= '0;
+      end else if (commit_wait_q != '1) begin
+        commit_wait_q <= commit_wait_q + 1'b1;
+      end
+      commit_table_q <= commit_table;
+    end
+  end
+
+  // Invariants that tie the shadow bags to the count pool, so that induction closes. An entry is
+  // free, dead, the current entry of its table, or superseded with bags still counted on it.
+  localparam int unsigned NumEntries = Cfg.count_entries;
+
+  logic [NumEntries-1:0][2:0] bags_on;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      bags_on[e] = '0;
+      for (int bag = 0; bag < Bags; bag++) begin
+        if (bag_valid_q[bag] && bag_idx_q[bag] == count_idx_t'(e)) bags_on[e] = bags_on[e] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry_match
+    count_match :
+    assert property (@(posedge clk) !rst_n || u_dut.count_q[e] == 12'(bags_on[e]));
+    free_not_dead :
+    assert property (@(posedge clk) !rst_n || !(u_dut.free_q[e] && u_dut.dead_q[e]));
+    dead_empty :
+    assert property (@(posedge clk) !rst_n || !u_dut.dead_q[e] ||
+      u_dut.superseded_q[e] && u_dut.count_q[e] == '0);
+    superseded_counted :
+    assert property (@(posedge clk) !rst_n || u_dut.free_q[e] || u_dut.dead_q[e] ||
+      !u_dut.superseded_q[e] || u_dut.count_q[e] != '0);
+    live_is_current :
+    assert property (@(posedge clk) !rst_n || u_dut.free_q[e] || u_dut.superseded_q[e] ||
+      32'(u_dut.owner_q[e]) < NumTables && 32'(u_dut.current_q[u_dut.owner_q[e][0]]) == e);
+  end
+
+  for (genvar t = 0; t < NumTables; t++) begin : g_table_match
+    current_match :
+    assert property (@(posedge clk) !rst_n || !u_dut.free_q[u_dut.current_q[t]] &&
+      !u_dut.dead_q[u_dut.current_q[t]] && !u_dut.superseded_q[u_dut.current_q[t]] &&
+      u_dut.owner_q[u_dut.current_q[t]] == table_t'(t));
+  end
+
+  for (genvar bag = 0; bag < Bags; bag++) begin : g_bag_match
+    bag_match :
+    assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
+      32'(bag_idx_q[bag]) < NumEntries && 32'(bag_table_q[bag]) < NumTables &&
+      u_dut.owner_q[bag_idx_q[bag][1:0]] == bag_table_q[bag]);
+    bag_current :
+    assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
+      bag_idx_q[bag] != count_idx_t'(u_dut.current_q[bag_table_q[bag][0]]) ||
+      bag_version_q[bag] == u_dut.version_q[bag_table_q[bag][0]]);
+  end
+
+  unlink_match :
+  assert property (@(posedge clk) !rst_n || !u_dut.unlink_valid_q ||
+    u_dut.dead_q[u_dut.unlink_idx_q] && !u_dut.free_q[u_dut.unlink_idx_q]);
+  alloc_match :
+  assert property (@(posedge clk) !rst_n || !u_dut.alloc_found_q || u_dut.free_q[u_dut.alloc_idx_q]);
+  commit_match :
+  assert property (@(posedge clk) !rst_n || u_dut.commit_pending_q == commit_held_q &&
+    (commit_wait_q != '0) == commit_held_q);
+  commit_tail_match :
+  assert property (@(posedge clk) !rst_n || !u_dut.commit_pending_q ||
+    u_dut.commit_table_q == commit_table_q && 32'(commit_table_q) < NumTables &&
+    u_dut.commit_tail_q == u_dut.current_q[commit_table_q[0]] &&
+    u_dut.tail_count_q == u_dut.count_q[u_dut.commit_tail_q]);
+
+  // properties
+  for (genvar bag = 0; bag < Bags; bag++) begin : g_bag
+    entry_exclusive :
+    assert property (@(posedge clk)
+      !rst_n || !snap_take || !bag_valid_q[bag] || bag_idx_q[bag] != snap.count_idx ||
+      bag_table_q[bag] == snap_table && bag_version_q[bag] == snap.version);
+    release_live :
+    assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
+      !u_dut.free_q[bag_idx_q[bag][1:0]] && !u_dut.dead_q[bag_idx_q[bag][1:0]]);
+  end
+
+  commit_progress :
+  assert property (@(posedge clk) !rst_n || commit_wait_q < CommitWait);
+
+endmodule
