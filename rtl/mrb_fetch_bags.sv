@@ -39,6 +39,7 @@ module mrb_fetch_bags
 );
 
   localparam int unsigned LeftWidth = 19;
+  localparam int unsigned BagRowsWidth = $clog2(MaxBagRows + 1);
   localparam int unsigned RamDepth = MaxQueues / NumPorts * OffsetSlots;
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
   localparam int unsigned Streams = 2 * MaxQueues;
@@ -273,7 +274,8 @@ module mrb_fetch_bags
   // bag check
   assign f2_start = start_q[f2_queue_q];
   assign f2_diff = {1'b0, f2_value_q} - {1'b0, f2_start};
-  assign f2_bad = f2_diff[64] || f2_diff[63:16] != '0;
+  assign f2_bad = f2_diff[64] || f2_diff[63:EntryCountWidth] != '0 ||
+      (!grad_q[f2_queue_q] && f2_diff[EntryCountWidth-1:BagRowsWidth] != '0);
   assign f2_next_pos = {1'b0, read_pos_q[f2_queue_q]} + (off64_q[f2_queue_q] ? 7'd8 : 7'd4);
   assign f2_cross = f2_next_pos[6];
   assign f2_row_bad = f2_row_q[63] || f2_row_q[62:32] != '0;

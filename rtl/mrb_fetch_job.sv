@@ -71,6 +71,9 @@ module mrb_fetch_job
   localparam int unsigned InIssueWidth = 9;
   localparam int unsigned StopSources = NumPorts + 2;
   localparam int unsigned HeaderCountWidth = 4;
+  localparam int unsigned OfferWidth = $bits(bag_offer_t);
+  // the scheduler's cost of a gradient segment saturates
+  localparam logic [OfferWidth-1:0] OfferRowsMax = '1;
 
   localparam int unsigned DescDepth = MaxQueues / NumPorts;
   localparam int unsigned DescAddrWidth = $clog2(DescDepth);
@@ -386,7 +389,8 @@ module mrb_fetch_job
     for (int q = 0; q < MaxQueues; q++) begin
       offer_valid[q] = state_q[q] == JobRun && offer_present[q] && !stopped_q[q] && !stop_now[q] &&
           headers_q[q] == '0;
-      offer[q].rows  = offer_rows[q];
+      offer[q].rows  = offer_rows[q] > row_count_t'(OfferRowsMax) ? OfferRowsMax :
+          offer_rows[q][OfferWidth-1:0];
     end
   end
 

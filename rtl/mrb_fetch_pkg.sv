@@ -11,7 +11,7 @@ package mrb_fetch_pkg;
 
   typedef logic [BeatAddrWidth-1:0] beat_addr_t;
   typedef logic [EntryWidth-1:0] entry_t;
-  typedef logic [SeqWidth:0] row_count_t;
+  typedef entry_count_t row_count_t;
 
   // aux read tags
   typedef enum logic [1:0] {

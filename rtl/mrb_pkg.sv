@@ -35,6 +35,7 @@ package mrb_pkg;
   localparam int unsigned CountIdxWidth = $clog2(MaxCountEntries);
   localparam int unsigned BagIdxWidth = 20;
   localparam int unsigned SeqWidth = 16;
+  localparam int unsigned EntryCountWidth = 36;
   localparam int unsigned JobIdWidth = 8;
   localparam int unsigned RingIdxWidth = 16;
   localparam int unsigned StreamUserWidth = 24;
@@ -61,6 +62,7 @@ package mrb_pkg;
     int unsigned row_locks;
     int unsigned hold_entries;
     int unsigned count_entries;
+    // 64-byte chunks per pipe, half for index words and half for weights
     int unsigned index_chunks;
     int unsigned input_fifo_beats;
     int unsigned write_ids;
@@ -132,6 +134,7 @@ package mrb_pkg;
   typedef logic [BagIdxWidth-1:0] bag_idx_t;
   typedef logic [BagIdxWidth:0] bag_count_t;
   typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [EntryCountWidth-1:0] entry_count_t;
   typedef logic [JobIdWidth-1:0] job_id_t;
   typedef logic [RingIdxWidth-1:0] ring_idx_t;
   typedef logic [31:0] version_t;
@@ -551,7 +554,7 @@ package mrb_pkg;
     slot_t             slot;
     job_id_t           job;
     bag_idx_t          bag;
-    logic [SeqWidth:0] rows;
+    entry_count_t      rows;
     pool_mode_e        pool;
     order_e            order;
     row_fmt_e          fmt;
@@ -610,10 +613,10 @@ package mrb_pkg;
   } retire_kind_e;
 
   typedef struct packed {
-    slot_t             slot;
-    seq_t              seq;
-    logic [SeqWidth:0] count;
-    retire_kind_e      kind;
+    slot_t        slot;
+    seq_t         seq;
+    entry_count_t count;
+    retire_kind_e kind;
   } row_retire_t;
 
   // cache to axim: a row read

@@ -52,7 +52,7 @@ module mrb_pool
   pool_mode_e                  mode_q                 [Slots];
   row_fmt_e                    fmt_q                  [Slots];
   dim_t                        dim_q                  [Slots];
-  rows_t                       expected_q             [Slots];
+  entry_count_t                expected_q             [Slots];
   beat_count_t                 row_beats_q            [Slots];
   logic        [    Slots-1:0] ordered_q;
 
@@ -79,7 +79,9 @@ module mrb_pool
   head_update_t                head_q_out;
 
   // row accounting
-  rows_t                       accounted_q            [Slots];
+  entry_count_t                accounted_q            [Slots];
+  // only MEAN reads the summed count, and lookup bags stay within 65,535 rows, so the count
+  // is kept at the output width and may wrap on a long gradient segment
   rows_t                       counted_q              [Slots];
   logic        [    Slots-1:0] error_q;
   logic        [    Slots-1:0] zero_q;
@@ -442,7 +444,7 @@ module mrb_pool
       if (row_done_valid && retire_fire && retire.slot == row_done_slot) begin
         accounted_q[row_done_slot] <= accounted_q[row_done_slot] + 1'b1 + retire.count;
         counted_q[row_done_slot] <= counted_q[row_done_slot] + 1'b1 +
-            (retire.kind == RetireZero ? retire.count : '0);
+            (retire.kind == RetireZero ? rows_t'(retire.count) : '0);
         if (accounted_q[row_done_slot] + 1'b1 + retire.count == expected_q[row_done_slot]) begin
           done_pending_q[row_done_slot] <= 1'b1;
         end
@@ -457,7 +459,7 @@ module mrb_pool
         if (retire_fire) begin
           accounted_q[retire.slot] <= accounted_q[retire.slot] + retire.count;
           if (retire.kind == RetireZero) begin
-            counted_q[retire.slot] <= counted_q[retire.slot] + retire.count;
+            counted_q[retire.slot] <= counted_q[retire.slot] + rows_t'(retire.count);
           end
           if (accounted_q[retire.slot] + retire.count == expected_q[retire.slot]) begin
             done_pending_q[retire.slot] <= 1'b1;
@@ -532,6 +534,13 @@ module mrb_pool
   );
 
 `ifndef SYNTHESIS
+  // sequence numbers wrap in a gradient segment, so order is taken modulo 2^SeqWidth
+  function automatic logic seq_behind(input seq_t seq, input seq_t reference);
+    seq_t distance;
+    distance = seq - reference;
+    return distance[SeqWidth-1];
+  endfunction
+
   logic [Slots-1:0] open_q;
   logic [Slots-1:0] finished_q;
 
@@ -562,7 +571,7 @@ module mrb_pool
       !(row_end && run_fire && run_slot == taken.slot));
   mrb_pool_run_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_fire && ordered_q[retire.slot] |-> retire.seq >= head_q[retire.slot]);
+      retire_fire && ordered_q[retire.slot] |-> !seq_behind(retire.seq, head_q[retire.slot]));
   mrb_pool_open_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       bag_valid |-> !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == bag.slot) &&

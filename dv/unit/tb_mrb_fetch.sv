@@ -33,6 +33,12 @@ module tb_mrb_fetch;
   localparam logic [47:0] HeapArea = 48'h0000_2000_0000;
   localparam int StreamJobs = 40;
   localparam int StreamLatency = 100;
+  localparam int PrefetchJobs = 200;
+  localparam int PrefetchLatency = 400;
+  localparam int RateBags = 1000;
+  localparam int RateLatency = 10;
+  localparam int LongSegmentRows = 70000;
+  localparam longint MaxSegmentRows = (longint'(1) << EntryCountWidth) - 1;
 
   typedef enum int {
     FaultNone,
@@ -106,6 +112,7 @@ module tb_mrb_fetch;
     bit reserved[];
     int head;
     int sent_head;
+    int low;
     logic [31:0] version;
     tbl_desc_t desc;
     bit poisoned_ok;
@@ -248,6 +255,11 @@ module tb_mrb_fetch;
   bit steady;
   longint first_end;
   longint last_end;
+  int stream_latency;
+  int last_granted;
+  int bags_counted;
+  longint first_bag_at;
+  longint last_bag_at;
 
   function automatic void fail(string reason);
     $display("FAIL tb_mrb_fetch: %s (cycle %0d)", reason, cycle);
@@ -347,7 +359,7 @@ module tb_mrb_fetch;
           return;
         end
       end
-      if (rows < 0 || rows > 65535) begin
+      if (rows < 0 || rows > (job.grad ? MaxSegmentRows : longint'(MaxBagRows))) begin
         job.exp_error = ErrBadOffsets;
         job.exp_first_bad = b;
         job.exp_bags_min = b;
@@ -408,10 +420,12 @@ module tb_mrb_fetch;
 
   // job construction
   function automatic job_c make_job(int queue_id, fault_e fault, int max_bags, int max_rows,
-                                    bit grad = 0, bit exact = 0);
+                                    bit grad = 0, bit exact = 0, int long_rows = 0);
     job_c job = new();
     int w;
     int total;
+    int huge_bag = -1;
+    int long_bag = -1;
     logic [47:0] word_addr;
     job.queue_id = queue_id;
     job.fault = fault;
@@ -460,6 +474,9 @@ module tb_mrb_fetch;
       job.num_bags = 1;
     end
     if (fault == FaultQuant) job.table_id = 2 + $urandom % 2;
+    if (long_rows > 0 && job.num_bags < 3) job.num_bags = 3;
+    // a gradient segment only goes past its limit with 64-bit offsets
+    if (fault == FaultHuge && grad) job.off64 = 1'b1;
     if (fault == FaultBadFields) begin
       case ($urandom % 5)
         0:
@@ -481,10 +498,16 @@ module tb_mrb_fetch;
       if (exact) rows = max_rows;
       job.offsets[b+1] = job.offsets[b] + rows;
     end
+    if (long_rows > 0) begin
+      long_bag = 1;
+      for (int i = long_bag + 1; i < job.offsets.size(); i++)
+      job.offsets[i] += long_rows - (job.offsets[long_bag+1] - job.offsets[long_bag]);
+    end
     if (fault == FaultHuge) begin
-      int b = $urandom % (job.offsets.size() - 1);
-      for (int i = b + 1; i < job.offsets.size(); i++)
-      job.offsets[i] += 65536 - (job.offsets[b+1] - job.offsets[b]);
+      longint limit = grad ? MaxSegmentRows : longint'(MaxBagRows);
+      huge_bag = $urandom % (job.offsets.size() - 1);
+      for (int i = huge_bag + 1; i < job.offsets.size(); i++)
+      job.offsets[i] += limit + 1 - (job.offsets[huge_bag+1] - job.offsets[huge_bag]);
     end
     if (fault == FaultBadOffsets) begin
       int b = $urandom % (job.offsets.size() - 1);
@@ -501,6 +524,7 @@ module tb_mrb_fetch;
     // indices and weights
     total = 0;
     for (int k = 0; k < job.offsets.size(); k++) begin
+      if (huge_bag >= 0 && k > huge_bag) break;
       if (job.offsets[k] + 1 > total) total = int'(job.offsets[k]) + 1;
     end
     job.indices = new[total];
@@ -549,6 +573,9 @@ module tb_mrb_fetch;
           default: ;
         endcase
       end
+    end
+    if (long_bag >= 0) begin
+      job.seg_rows[long_bag] = longint'($urandom) % longint'(tables[job.table_id].rows);
     end
     if (grad && fault == FaultAbort && job.seg_rows.size() != 0) begin
       job.seg_rows[$urandom%job.seg_rows.size()] = -3;
@@ -617,20 +644,32 @@ module tb_mrb_fetch;
     return b.job.order == OrderDeterministic || b.job.grad;
   endfunction
 
+  // a sequence number names the entry at or above the lowest open one with the same low bits
+  function automatic int entry_of(bag_c b, seq_t seq);
+    return b.low + int'(seq_t'(seq - seq_t'(b.low)));
+  endfunction
+
+  function automatic void close_entry(bag_c b, int entry);
+    b.done[entry] = 1;
+    while (b.low < b.rows && b.done[b.low]) b.low++;
+  endfunction
+
   // request-side checks
   function automatic void check_issue(int p, row_req_t req);
     bag_c b = slots[p][req.slot];
+    int entry;
     longint pos;
     longint index;
     logic [47:0] addr;
     if (!slot_busy[p][req.slot] || b == null)
       fail($sformatf("issue on idle slot %0d or before its bag", req.slot));
-    if (int'(req.seq) >= b.rows || b.done[req.seq])
+    entry = entry_of(b, req.seq);
+    if (entry >= b.rows || b.done[entry])
       fail($sformatf("issue seq %0d bag %0d twice or past end", req.seq, b.bag));
     if (parked[p][req.slot] && !park_exempt[p][req.slot])
       fail($sformatf("issue on parked slot %0d", req.slot));
     park_exempt[p][req.slot] = 0;
-    pos = b.job.offsets[b.bag] + req.seq;
+    pos = b.job.offsets[b.bag] + entry;
     index = b.job.indices[pos];
     if (index_bad(b.job, index)) fail($sformatf("out of range index %0d issued", index));
     if (b.skip_all) fail("entry of a skipped segment issued");
@@ -652,7 +691,7 @@ module tb_mrb_fetch;
     if (req.epoch != 1'b0) fail("epoch");
     if (!ordered(b) && req.reserved) fail("reserved in arrival order");
     if (ordered(b)) begin
-      if (!req.reserved && int'(req.seq) != b.sent_head)
+      if (!req.reserved && entry != b.sent_head)
         fail($sformatf("unreserved row %0d is not the head %0d", req.seq, b.sent_head));
       if (req.reserved) begin
         window_rows_used[p]++;
@@ -668,20 +707,23 @@ module tb_mrb_fetch;
                ));
       end
     end
-    b.done[req.seq] = 1;
-    b.reserved[req.seq] = req.reserved;
+    close_entry(b, entry);
+    b.reserved[entry] = req.reserved;
     b.accounted++;
     arrive_at[p][req.slot].push_back(cycle + 2 + (steady ? 0 : $urandom % 40));
-    arrive_seq[p][req.slot].push_back(int'(req.seq));
+    arrive_seq[p][req.slot].push_back(entry);
     rows_issued++;
   endfunction
 
   function automatic void check_retire(int p, row_retire_t run);
     bag_c b = slots[p][run.slot];
+    int first;
     if (!slot_busy[p][run.slot] || b == null) fail("retire on idle slot or before its bag");
-    if (run.count == 0 || int'(run.seq) + int'(run.count) > b.rows) fail("retire run past end");
+    first = entry_of(b, run.seq);
+    if (run.count == 0 || longint'(first) + longint'(run.count) > longint'(b.rows))
+      fail("retire run past end");
     if (run.count > 1 && run.kind != RetirePoison && !b.skip_all) fail("merged zero or skip run");
-    for (int s = int'(run.seq); s < int'(run.seq) + int'(run.count); s++) begin
+    for (int s = first; s < first + int'(run.count); s++) begin
       longint index = b.job.indices[b.job.offsets[b.bag]+s];
       if (b.done[s]) fail($sformatf("row %0d of bag %0d retired twice", s, b.bag));
       case (run.kind)
@@ -695,7 +737,7 @@ module tb_mrb_fetch;
           fail($sformatf("poison in clean bag %0d job err %0d", b.bag, b.job.exp_error));
         default: fail("retire kind");
       endcase
-      b.done[s] = 1;
+      close_entry(b, s);
       b.arrived[s] = 1;
       b.accounted++;
     end
@@ -888,7 +930,7 @@ module tb_mrb_fetch;
 
     // qsched: one grant at most, to an offering queue with a free slot
     if (steady || $urandom % 3 != 0) begin
-      for (int q = 0; q < MaxQueues; q++) if (offer_valid[q]) candidates.push_back(q);
+      for (int q = 0; q < MaxQueues; q++) if (offer_valid[q] && q != last_granted) candidates.push_back(q);
       if (candidates.size() != 0) begin
         int q = candidates[$urandom%candidates.size()];
         int p = $urandom % NumPorts;
@@ -945,7 +987,8 @@ module tb_mrb_fetch;
         unpark_at[p][park_slot[p]] = cycle + 1 + $urandom % 60;
       end
       if (unpark_valid[p]) parked[p][unpark_slot[p]] = 0;
-      if (head_valid[p]) slots[p][head[p].slot].sent_head = int'(head[p].seq);
+      // the head was driven from this bag's own count, which has not moved since
+      if (head_valid[p]) slots[p][head[p].slot].sent_head = slots[p][head[p].slot].head;
       if (window_release_valid[p]) begin
         window_rows_used[p]--;
         window_beats_used[p] -= int'(window_release_beats[p]);
@@ -958,7 +1001,7 @@ module tb_mrb_fetch;
         entry.beats = int'(aux_req[p].beats);
         entry.tag = aux_req[p].tag;
         entry.next = 0;
-        entry.ready_at = steady ? cycle + StreamLatency :
+        entry.ready_at = steady ? cycle + stream_latency :
             cycle + 3 + (($urandom % 8 == 0) ? $urandom % 300 : $urandom % 30);
         if (aux_req[p].addr[5:0] != 0) fail("unaligned aux read");
         if (kind <= 2'd1 && 32'(aux_req[p].tag[0]) != p) fail("job read on the wrong port");
@@ -1002,6 +1045,7 @@ module tb_mrb_fetch;
       end
     end
     // a gradient bag leaves after its segment row address is formed, a lookup bag with its grant
+    last_granted = grant_valid && grant_ready ? int'(grant.queue_id) : -1;
     if (grant_valid && grant_ready) begin
       job_c job = active[grant.queue_id];
       if (!snap_take) fail("grant without snapshot");
@@ -1028,6 +1072,9 @@ module tb_mrb_fetch;
         active[bag.queue_id].job_id = bag.job;
       check_bag(bag);
       if (bag.grad_skip) skipped_segments++;
+      if (first_bag_at < 0) first_bag_at = cycle;
+      last_bag_at = cycle;
+      bags_counted++;
       last_progress = cycle;
     end
     if (job_end_valid && job_end_ready) begin
@@ -1139,6 +1186,25 @@ module tb_mrb_fetch;
     return FaultNone;
   endfunction
 
+  // one job on queue 0 at a fixed latency with no backpressure
+  task automatic steady_run(job_c job, int latency);
+    steady = 1;
+    backpressure = 0;
+    stream_latency = latency;
+    queue_job(job);
+    first_bag_at = -1;
+    bags_counted = 0;
+    run_until_idle(2000000);
+    steady = 0;
+    backpressure = 30;
+    stream_latency = StreamLatency;
+  endtask
+
+  function automatic real bag_rate();
+    return last_bag_at > first_bag_at ?
+        real'(bags_counted - 1) / real'(last_bag_at - first_bag_at) : 0.0;
+  endfunction
+
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -1156,6 +1222,9 @@ module tb_mrb_fetch;
     grad_bags = 0;
     skipped_segments = 0;
     steady = 0;
+    stream_latency = StreamLatency;
+    last_granted = -1;
+    first_bag_at = -1;
     first_end = -1;
     last_end = 0;
     jobs_posted = 0;
@@ -1298,6 +1367,14 @@ module tb_mrb_fetch;
       run_until_idle(400000);
     end
 
+    // a gradient segment of 70,000 entries, so its sequence numbers wrap
+    begin
+      int issued_before = rows_issued;
+      queue_job(make_job(14, FaultNone, 3, 4, 1, 0, LongSegmentRows));
+      run_until_idle(2000000);
+      if (rows_issued - issued_before < LongSegmentRows) fail("long segment not issued whole");
+    end
+
     // one-bag jobs back to back on one queue at a fixed memory latency; the descriptor read of
     // a job must hide behind the offset and index reads of the job before it
     begin
@@ -1313,6 +1390,42 @@ module tb_mrb_fetch;
       if (per_job > 2.5 * StreamLatency) fail("descriptor read not hidden behind the job before");
       steady = 0;
       backpressure = 30;
+    end
+
+    // one-bag jobs at the full latency; the first offsets of a job are read while the job
+    // before it runs
+    begin
+      real per_job;
+      steady = 1;
+      backpressure = 0;
+      stream_latency = PrefetchLatency;
+      for (int i = 0; i < PrefetchJobs; i++) queue_job(make_job(0, FaultNone, 1, 1, 0, 1));
+      first_end = -1;
+      run_until_idle(2000000);
+      per_job = real'(last_end - first_end) / real'(PrefetchJobs - 1);
+      $display("tb_mrb_fetch: one-bag job stream, %0d jobs, latency %0d, %.1f cycles per job",
+               PrefetchJobs, PrefetchLatency, per_job);
+      steady = 0;
+      backpressure = 30;
+      stream_latency = StreamLatency;
+    end
+
+    // dispatch rate of one queue, lookup bags and gradient segments of one entry and lookup
+    // bags of 32 rows
+    begin
+      real lookup_rate;
+      real grad_rate;
+      real wide_rate;
+      steady_run(make_job(0, FaultNone, RateBags, 1, 0, 1), RateLatency);
+      lookup_rate = bag_rate();
+      steady_run(make_job(0, FaultNone, RateBags, 1, 1, 1), RateLatency);
+      grad_rate = bag_rate();
+      steady_run(make_job(0, FaultNone, RateBags / 4, 32, 0, 1), RateLatency);
+      wide_rate = bag_rate();
+      $display("tb_mrb_fetch: one queue, %0d bags of one entry, %.3f lookup and %.3f gradient bags per cycle",
+               RateBags, lookup_rate, grad_rate);
+      $display("tb_mrb_fetch: one queue, %0d bags of 32 rows, %.3f bags and %.2f rows per cycle",
+               RateBags / 4, wide_rate, 32.0 * wide_rate);
     end
 
     // random traffic on every queue
