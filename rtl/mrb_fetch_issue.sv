@@ -38,8 +38,9 @@ module mrb_fetch_issue
 );
 
   localparam int unsigned SlotIndexWidth = $clog2(Slots);
-  localparam int unsigned BankDepth = Slots * ChunkEntries / 2;
+  localparam int unsigned BankDepth = Cfg.index_chunks / 2;
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
+  localparam int unsigned WeightPoolBit = 7;
   localparam int unsigned OutIndexWidth = $clog2(OutEntries);
   localparam int unsigned HeaderEntries = 8;
 
@@ -148,13 +149,12 @@ module mrb_fetch_issue
       .wdata       (init_ctx)
   );
 
-  // index chunks, entries 0 and 1 of a slot in bank 0, entries 2 and 3 in bank 1
-  assign beat_bank = beat_payload[1];
-  assign beat_addr = bank_addr_t'({beat_payload[EntryWidth+:SlotIndexWidth], beat_payload[0]});
-  assign bank_read_addr[0] = bank_addr_t'({pick.slot[SlotIndexWidth-1:0], pick.index_entry[0]});
-  assign bank_read_addr[1] = pick.wsum ?
-      bank_addr_t'({pick.slot[SlotIndexWidth-1:0], pick.weight_entry[0]}) :
-      bank_addr_t'({pick.slot[SlotIndexWidth-1:0], pick.index_entry[0]});
+  // index words in bank 0 and weights in bank 1, each addressed by its pool's chunk
+  assign beat_bank = beat_payload[WeightPoolBit];
+  assign beat_addr = bank_addr_t'(beat_payload[BankAddrWidth-1:0]);
+  // a row pick names its index and weight chunks in run_count
+  assign bank_read_addr[0] = bank_addr_t'(pick.run_count[0+:BankAddrWidth]);
+  assign bank_read_addr[1] = bank_addr_t'(pick.run_count[BankAddrWidth+:BankAddrWidth]);
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     mrb_ram_1r1w #(
@@ -174,7 +174,7 @@ module mrb_fetch_issue
   // word select
   always_comb begin
     logic [63:0] word;
-    index_line = w_pick_q.index_entry[1] ? bank_rdata[1] : bank_rdata[0];
+    index_line = bank_rdata[0];
     word = index_line[w_pick_q.index_word[3:1]*64+:64];
     if (ctx.idx64) begin
       index_value = word;

@@ -39,78 +39,97 @@ module mrb_fetch_slots
     input  slot_t                       sent_slot
 );
 
-  localparam int unsigned LeftWidth = 14;
+  localparam int unsigned PoolChunks = Cfg.index_chunks / 2;
+  localparam int unsigned ChunkWidth = $clog2(PoolChunks);
+  localparam int unsigned WeightPoolBit = 7;
+  localparam int unsigned LeftWidth = $bits(row_count_t) - 2;
+  localparam int unsigned SpanWidth = $bits(row_count_t) + 4;
   localparam int unsigned RowCreditWidth = $clog2(Cfg.window_rows + 1);
   localparam int unsigned BeatCreditWidth = $clog2(Cfg.window_beats + 1);
   localparam int unsigned OutCreditWidth = $clog2(OutEntries + 1);
   localparam int unsigned SlotIndexWidth = $clog2(Slots);
 
   typedef logic [LeftWidth-1:0] left_t;
+  typedef logic [ChunkWidth-1:0] chunk_t;
 
   // per-slot bag progress
-  logic         [          Slots-1:0]                   poisoned_q;
-  logic         [          Slots-1:0]                   parked_q;
-  logic         [          Slots-1:0]                   hold_q;
-  logic         [          Slots-1:0]                   skip_q;
-  queue_t       [          Slots-1:0]                   queue_q;
-  job_id_t      [          Slots-1:0]                   job_q;
-  bag_idx_t     [          Slots-1:0]                   bag_q;
-  row_count_t   [          Slots-1:0]                   rows_q;
-  row_count_t   [          Slots-1:0]                   seq_q;
-  seq_t         [          Slots-1:0]                   head_q;
-  logic         [          Slots-1:0]                   idx64_q;
-  logic         [          Slots-1:0]                   wsum_q;
-  logic         [          Slots-1:0]                   determ_q;
-  beat_count_t  [          Slots-1:0]                   beats_q;
+  logic        [          Slots-1:0]      poisoned_q;
+  logic        [          Slots-1:0]      parked_q;
+  logic        [          Slots-1:0]      hold_q;
+  logic        [          Slots-1:0]      skip_q;
+  queue_t      [          Slots-1:0]      queue_q;
+  job_id_t     [          Slots-1:0]      job_q;
+  bag_idx_t    [          Slots-1:0]      bag_q;
+  row_count_t  [          Slots-1:0]      rows_q;
+  row_count_t  [          Slots-1:0]      seq_q;
+  seq_t        [          Slots-1:0]      head_q;
+  logic        [          Slots-1:0]      idx64_q;
+  logic        [          Slots-1:0]      wsum_q;
+  logic        [          Slots-1:0]      determ_q;
+  beat_count_t [          Slots-1:0]      beats_q;
 
-  // per-slot index buffer entries
-  entry_state_e [          Slots-1:0][ChunkEntries-1:0] entry_state_q;
-  logic         [          Slots-1:0][ChunkEntries-1:0] entry_error_q;
-  logic         [          Slots-1:0][             7:0] index_pos_q;
-  logic         [          Slots-1:0][             6:0] weight_pos_q;
-  beat_addr_t   [          Slots-1:0]                   index_addr_q;
-  beat_addr_t   [          Slots-1:0]                   weight_addr_q;
-  left_t        [          Slots-1:0]                   index_left_q;
-  left_t        [          Slots-1:0]                   weight_left_q;
-  entry_t       [          Slots-1:0]                   index_fetch_q;
-  logic         [          Slots-1:0]                   weight_fetch_q;
+  // per-slot read positions
+  logic        [          Slots-1:0][6:0] index_pos_q;
+  logic        [          Slots-1:0][6:0] weight_pos_q;
+  beat_addr_t  [          Slots-1:0]      index_addr_q;
+  beat_addr_t  [          Slots-1:0]      weight_addr_q;
+  left_t       [          Slots-1:0]      index_left_q;
+  left_t       [          Slots-1:0]      weight_left_q;
 
-  logic         [ RowCreditWidth-1:0]                   row_credit_q;
-  logic         [BeatCreditWidth-1:0]                   beat_credit_q;
-  logic         [ OutCreditWidth-1:0]                   out_credit_q;
+  logic        [ RowCreditWidth-1:0]      row_credit_q;
+  logic        [BeatCreditWidth-1:0]      beat_credit_q;
+  logic        [ OutCreditWidth-1:0]      out_credit_q;
 
-  logic         [          Slots-1:0]                   live;
-  logic         [          Slots-1:0]                   row_request;
-  logic         [          Slots-1:0]                   first_request;
-  logic         [          Slots-1:0]                   poison_request;
-  logic         [          Slots-1:0]                   skip_request;
-  logic         [          Slots-1:0]                   reserve;
-  entry_t       [          Slots-1:0]                   index_entry;
-  entry_t       [          Slots-1:0]                   weight_entry;
-  logic         [          Slots-1:0]                   is_head;
+  logic        [          Slots-1:0]      live;
+  logic        [          Slots-1:0]      row_request;
+  logic        [          Slots-1:0]      first_request;
+  logic        [          Slots-1:0]      poison_request;
+  logic        [          Slots-1:0]      skip_request;
+  logic        [          Slots-1:0]      reserve;
+  logic        [          Slots-1:0]      is_head;
 
-  logic         [ SlotIndexWidth-1:0]                   first_index;
-  logic                                                 first_any;
-  logic         [ SlotIndexWidth-1:0]                   any_index;
-  logic                                                 any_any;
-  logic                                                 pick_enable;
-  logic                                                 pick_fire;
-  logic         [ SlotIndexWidth-1:0]                   pick_index;
+  logic        [ SlotIndexWidth-1:0]      first_index;
+  logic                                   first_any;
+  logic        [ SlotIndexWidth-1:0]      any_index;
+  logic                                   any_any;
+  logic                                   pick_enable;
+  logic                                   pick_fire;
+  logic        [ SlotIndexWidth-1:0]      pick_index;
 
-  logic         [        2*Slots-1:0]                   fetch_request;
-  logic         [   SlotIndexWidth:0]                   fetch_index;
-  logic                                                 fetch_any;
-  slot_t                                                fetch_slot;
-  logic                                                 fetch_weight;
-  entry_t                                               fetch_entry;
+  logic        [        2*Slots-1:0]      fetch_request;
+  logic        [   SlotIndexWidth:0]      fetch_index;
+  logic                                   fetch_any;
+  slot_t                                  fetch_slot;
+  logic                                   fetch_weight;
+  chunk_t                                 fetch_chunk;
+  aux_tag_t                               fetch_tag;
 
-  logic         [          Slots-1:0]                   poison_hit;
-  logic         [               20:0]                   init_index_bytes;
-  logic         [               20:0]                   init_weight_bytes;
+  // shared chunk pools, index words in one and weights in the other
+  logic        [          Slots-1:0]      index_may_take;
+  logic        [          Slots-1:0]      weight_may_take;
+  chunk_t                                 index_take_chunk;
+  chunk_t                                 weight_take_chunk;
+  chunk_t      [          Slots-1:0]      index_chunk;
+  chunk_t      [          Slots-1:0]      weight_chunk;
+  logic        [          Slots-1:0]      index_ready;
+  logic        [          Slots-1:0]      weight_ready;
+  logic        [          Slots-1:0]      index_error;
+  logic        [          Slots-1:0]      weight_error;
+  logic        [          Slots-1:0]      index_pending;
+  logic        [          Slots-1:0]      weight_pending;
+  logic        [          Slots-1:0]      index_holding;
+  logic        [          Slots-1:0]      weight_holding;
+  logic                                   fill_weight;
+  logic                                   pick_run;
+  logic                                   pick_last;
+  logic                                   index_release;
+  logic                                   weight_release;
+  logic        [                6:0]      pick_next_index;
+  logic        [                6:0]      pick_next_weight;
 
-  function automatic entry_t index_entry_of(input logic wsum, input entry_t count);
-    return wsum ? {1'b0, count[0]} : count;
-  endfunction
+  logic        [          Slots-1:0]      poison_hit;
+  logic        [      SpanWidth-1:0]      init_index_bytes;
+  logic        [      SpanWidth-1:0]      init_weight_bytes;
 
   // fetch and pick candidates
   always_comb begin
@@ -120,17 +139,12 @@ module mrb_fetch_slots
       logic window_ok;
       logic pending;
       live[s] = seq_q[s] != rows_q[s];
-      index_entry[s] = wsum_q[s] ? {1'b0, index_pos_q[s][6]} : index_pos_q[s][7:6];
-      weight_entry[s] = {1'b1, weight_pos_q[s][6]};
       is_head[s] = seq_q[s][SeqWidth-1:0] == head_q[s];
-      have_index = entry_state_q[s][index_entry[s]] == EntryFull;
-      have_weight = !wsum_q[s] || entry_state_q[s][weight_entry[s]] == EntryFull;
+      have_index = index_ready[s];
+      have_weight = !wsum_q[s] || weight_ready[s];
       window_ok = !determ_q[s] || is_head[s] ||
           (row_credit_q != '0 && 32'(beats_q[s]) <= 32'(beat_credit_q));
-      pending = 1'b0;
-      for (int e = 0; e < ChunkEntries; e++) begin
-        if (entry_state_q[s][e] == EntryPending) pending = 1'b1;
-      end
+      pending = index_pending[s] || weight_pending[s];
       row_request[s] = live[s] && !hold_q[s] && !poisoned_q[s] && !skip_q[s] && !parked_q[s] &&
           have_index && have_weight && window_ok;
       poison_request[s] = live[s] && !hold_q[s] && poisoned_q[s] && !pending;
@@ -139,10 +153,9 @@ module mrb_fetch_slots
           (row_request[s] && determ_q[s] && is_head[s]);
       reserve[s] = determ_q[s] && !is_head[s] && !poisoned_q[s] && !skip_q[s];
 
-      fetch_request[s] = live[s] && !poisoned_q[s] && index_left_q[s] != '0 &&
-          entry_state_q[s][index_entry_of(wsum_q[s], index_fetch_q[s])] == EntryEmpty;
+      fetch_request[s] = live[s] && !poisoned_q[s] && index_left_q[s] != '0 && index_may_take[s];
       fetch_request[Slots+s] = live[s] && !poisoned_q[s] && weight_left_q[s] != '0 &&
-          entry_state_q[s][{1'b1, weight_fetch_q[s]}] == EntryEmpty;
+          weight_may_take[s];
     end
   end
 
@@ -191,16 +204,82 @@ module mrb_fetch_slots
   );
 
   assign fetch_weight = fetch_index[SlotIndexWidth];
-  assign fetch_slot = slot_t'(fetch_index[SlotIndexWidth-1:0]);
-  assign fetch_entry = fetch_weight ? {1'b1, weight_fetch_q[fetch_slot]} : index_entry_of(
-      wsum_q[fetch_slot], index_fetch_q[fetch_slot]
-  );
+  assign fetch_slot   = slot_t'(fetch_index[SlotIndexWidth-1:0]);
+  assign fetch_chunk  = fetch_weight ? weight_take_chunk : index_take_chunk;
+
+  always_comb begin
+    fetch_tag = '0;
+    fetch_tag.kind = fetch_weight ? TagWeight : TagIndex;
+    fetch_tag.payload[WeightPoolBit] = fetch_weight;
+    fetch_tag.payload[ChunkWidth-1:0] = fetch_chunk;
+  end
 
   assign req_valid = fetch_any;
   assign req.addr = fetch_weight ? {weight_addr_q[fetch_slot], 6'b0} :
       {index_addr_q[fetch_slot], 6'b0};
   assign req.beats = 3'd1;
-  assign req.tag = chunk_tag(fetch_weight ? TagWeight : TagIndex, fetch_slot, fetch_entry);
+  assign req.tag = fetch_tag;
+
+  // chunk pools
+  assign fill_weight = beat_payload[WeightPoolBit];
+  assign pick_run = poisoned_q[pick_index] || skip_q[pick_index];
+  assign pick_last = seq_q[pick_index] + 1'b1 == rows_q[pick_index];
+  assign pick_next_index = index_pos_q[pick_index] + (idx64_q[pick_index] ? 7'd8 : 7'd4);
+  assign pick_next_weight = weight_pos_q[pick_index] + 7'd4;
+
+  // a chunk goes back once the pick leaves it or takes the last row of the bag
+  assign index_release = pick_fire && !pick_run &&
+      (pick_last || pick_next_index[6] != index_pos_q[pick_index][6]);
+  assign weight_release = pick_fire && !pick_run && wsum_q[pick_index] &&
+      (pick_last || pick_next_weight[6] != weight_pos_q[pick_index][6]);
+
+  mrb_fetch_index_pool #(
+      .Slots (Slots),
+      .Chunks(PoolChunks)
+  ) u_index_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .take_valid   (req_valid && req_take && !fetch_weight),
+      .take_slot    (fetch_slot[SlotIndexWidth-1:0]),
+      .take_chunk   (index_take_chunk),
+      .may_take     (index_may_take),
+      .fill_valid   (beat_valid && !fill_weight),
+      .fill_chunk   (beat_payload[ChunkWidth-1:0]),
+      .fill_error   (beat_error),
+      .release_valid(index_release),
+      .release_slot (pick_index),
+      .flush_valid  (pick_fire && pick_run),
+      .flush_slot   (pick_index),
+      .head_chunk   (index_chunk),
+      .head_ready   (index_ready),
+      .head_error   (index_error),
+      .pending      (index_pending),
+      .holding      (index_holding)
+  );
+
+  mrb_fetch_index_pool #(
+      .Slots (Slots),
+      .Chunks(PoolChunks)
+  ) u_weight_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .take_valid   (req_valid && req_take && fetch_weight),
+      .take_slot    (fetch_slot[SlotIndexWidth-1:0]),
+      .take_chunk   (weight_take_chunk),
+      .may_take     (weight_may_take),
+      .fill_valid   (beat_valid && fill_weight),
+      .fill_chunk   (beat_payload[ChunkWidth-1:0]),
+      .fill_error   (beat_error),
+      .release_valid(weight_release),
+      .release_slot (pick_index),
+      .flush_valid  (pick_fire && pick_run),
+      .flush_slot   (pick_index),
+      .head_chunk   (weight_chunk),
+      .head_ready   (weight_ready),
+      .head_error   (weight_error),
+      .pending      (weight_pending),
+      .holding      (weight_holding)
+  );
 
   // later bags of a stopped job
   always_comb begin
@@ -215,9 +294,10 @@ module mrb_fetch_slots
     end
   end
 
-  assign init_index_bytes = 21'(init.index_addr[5:0]) + (21'(init.rows) << (init.idx64 ? 3 : 2)) +
-      21'd63;
-  assign init_weight_bytes = 21'(init.weight_addr[5:0]) + (21'(init.rows) << 2) + 21'd63;
+  assign init_index_bytes = SpanWidth'(init.index_addr[5:0]) +
+      (SpanWidth'(init.rows) << (init.idx64 ? 3 : 2)) + SpanWidth'(63);
+  assign init_weight_bytes = SpanWidth'(init.weight_addr[5:0]) + (SpanWidth'(init.rows) << 2) +
+      SpanWidth'(63);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,16 +315,12 @@ module mrb_fetch_slots
       wsum_q <= '0;
       determ_q <= '0;
       beats_q <= '0;
-      entry_state_q <= '0;
-      entry_error_q <= '0;
       index_pos_q <= '0;
       weight_pos_q <= '0;
       index_addr_q <= '0;
       weight_addr_q <= '0;
       index_left_q <= '0;
       weight_left_q <= '0;
-      index_fetch_q <= '0;
-      weight_fetch_q <= '0;
       row_credit_q <= RowCreditWidth'(Cfg.window_rows);
       beat_credit_q <= BeatCreditWidth'(Cfg.window_beats);
       out_credit_q <= OutCreditWidth'(OutEntries);
@@ -258,57 +334,43 @@ module mrb_fetch_slots
 
       // index and weight reads
       if (req_valid && req_take) begin
-        entry_state_q[fetch_slot][fetch_entry] <= EntryPending;
         if (fetch_weight) begin
-          weight_left_q[fetch_slot]  <= weight_left_q[fetch_slot] - 1'b1;
-          weight_addr_q[fetch_slot]  <= weight_addr_q[fetch_slot] + 1'b1;
-          weight_fetch_q[fetch_slot] <= !weight_fetch_q[fetch_slot];
+          weight_left_q[fetch_slot] <= weight_left_q[fetch_slot] - 1'b1;
+          weight_addr_q[fetch_slot] <= weight_addr_q[fetch_slot] + 1'b1;
         end else begin
-          index_left_q[fetch_slot]  <= index_left_q[fetch_slot] - 1'b1;
-          index_addr_q[fetch_slot]  <= index_addr_q[fetch_slot] + 1'b1;
-          index_fetch_q[fetch_slot] <= index_fetch_q[fetch_slot] + 1'b1;
+          index_left_q[fetch_slot] <= index_left_q[fetch_slot] - 1'b1;
+          index_addr_q[fetch_slot] <= index_addr_q[fetch_slot] + 1'b1;
         end
-      end
-      if (beat_valid) begin
-        automatic slot_t  slot = beat_payload[EntryWidth+:SlotWidth];
-        automatic entry_t entry = beat_payload[EntryWidth-1:0];
-        entry_state_q[slot][entry] <= EntryFull;
-        entry_error_q[slot][entry] <= beat_error;
       end
 
       // row pick
       pick_valid <= pick_fire;
       if (pick_fire) begin
         automatic int unsigned s = 32'(pick_index);
-        automatic logic [7:0] next_index = index_pos_q[s] + (idx64_q[s] ? 8'd8 : 8'd4);
-        automatic logic [6:0] next_weight = weight_pos_q[s] + 7'd4;
         pick.slot <= slot_t'(pick_index);
         pick.seq <= seq_q[s][SeqWidth-1:0];
         pick.reserved <= reserve[s];
         pick.poison_run <= poisoned_q[s];
         pick.skip_run <= !poisoned_q[s] && skip_q[s];
-        pick.run_count <= rows_q[s] - seq_q[s];
-        pick.index_entry <= index_entry[s];
+        pick.index_entry <= '0;
         pick.index_word <= index_pos_q[s][5:2];
-        pick.weight_entry <= weight_entry[s];
+        pick.weight_entry <= '0;
         pick.weight_word <= weight_pos_q[s][5:2];
-        pick.index_error <= entry_error_q[s][index_entry[s]];
-        pick.weight_error <= wsum_q[s] && entry_error_q[s][weight_entry[s]];
+        pick.index_error <= index_error[s];
+        pick.weight_error <= wsum_q[s] && weight_error[s];
         pick.wsum <= wsum_q[s];
-        if (poisoned_q[s] || skip_q[s]) begin
+        if (pick_run) begin
           pick.last <= 1'b1;
-          seq_q[s]  <= rows_q[s];
+          pick.run_count <= rows_q[s] - seq_q[s];
+          seq_q[s] <= rows_q[s];
         end else begin
-          pick.last <= seq_q[s] + 1'b1 == rows_q[s];
+          // pick_t has no chunk fields, so a row pick, which has no run, names its index and
+          // weight chunks in run_count for mrb_fetch_issue
+          pick.last <= pick_last;
+          pick.run_count <= row_count_t'({weight_chunk[s], index_chunk[s]});
           seq_q[s] <= seq_q[s] + 1'b1;
-          index_pos_q[s] <= next_index;
-          weight_pos_q[s] <= next_weight;
-          if (next_index[6] != index_pos_q[s][6]) begin
-            entry_state_q[s][index_entry[s]] <= EntryEmpty;
-          end
-          if (wsum_q[s] && next_weight[6] != weight_pos_q[s][6]) begin
-            entry_state_q[s][weight_entry[s]] <= EntryEmpty;
-          end
+          index_pos_q[s] <= pick_next_index;
+          weight_pos_q[s] <= pick_next_weight;
         end
       end
 
@@ -350,14 +412,10 @@ module mrb_fetch_slots
         wsum_q[init.slot] <= init.wsum;
         determ_q[init.slot] <= init.order == OrderDeterministic;
         beats_q[init.slot] <= row_data_beats(init.desc.fmt, init.desc.dim);
-        entry_state_q[init.slot] <= '0;
-        entry_error_q[init.slot] <= '0;
-        index_pos_q[init.slot] <= {2'b00, init.index_addr[5:0]};
+        index_pos_q[init.slot] <= {1'b0, init.index_addr[5:0]};
         weight_pos_q[init.slot] <= {1'b0, init.weight_addr[5:0]};
         index_addr_q[init.slot] <= init.index_addr[AddrWidth-1:6];
         weight_addr_q[init.slot] <= init.weight_addr[AddrWidth-1:6];
-        index_fetch_q[init.slot] <= '0;
-        weight_fetch_q[init.slot] <= 1'b0;
         if (init.poisoned || init.skip || init.rows == '0) begin
           index_left_q[init.slot]  <= '0;
           weight_left_q[init.slot] <= '0;
@@ -378,10 +436,14 @@ module mrb_fetch_slots
 `ifndef SYNTHESIS
   mrb_fetch_slots_init_idle :
   assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> !live[init.slot]);
-  mrb_fetch_slots_beat_pending :
+  mrb_fetch_slots_init_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid |-> entry_state_q[beat_payload[EntryWidth+:SlotWidth]][beat_payload[EntryWidth-1:0]] ==
-      EntryPending);
+      init_valid |-> !index_holding[init.slot[SlotIndexWidth-1:0]] &&
+      !weight_holding[init.slot[SlotIndexWidth-1:0]]);
+  mrb_fetch_slots_last_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && !pick_run && pick_last |-> index_left_q[pick_index] == '0 &&
+      weight_left_q[pick_index] == '0);
   mrb_fetch_slots_row_credit :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(row_credit_q) <= Cfg.window_rows);
   mrb_fetch_slots_beat_credit :
@@ -397,8 +459,12 @@ module mrb_fetch_slots
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> !hold_q[pick_index]);
   mrb_fetch_slots_sent_held :
   assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> hold_q[sent_slot]);
-  mrb_fetch_slots_chunk_ratio :
-  assert property (@(posedge clk) Cfg.index_chunks == ChunkEntries * Cfg.slots_per_pipe);
+  mrb_fetch_slots_chunk_rule :
+  assert property (@(posedge clk)
+      Cfg.index_chunks >= 2 * Cfg.slots_per_pipe && Cfg.index_chunks <= 256 &&
+      $bits(
+      row_count_t
+  ) >= 2 * ChunkWidth);
 `endif
 
 endmodule
