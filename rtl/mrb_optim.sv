@@ -1,5 +1,6 @@
 module mrb_optim
   import mrb_pkg::*;
+  import mrb_fp_pkg::*;
   import mrb_optim_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbTrainCfg
@@ -54,8 +55,10 @@ module mrb_optim
   localparam int unsigned RowRingBeats = Cfg.optim_beats / 4;
   localparam int unsigned RowPtrWidth = $clog2(RowRingBeats);
   localparam int unsigned OutCountWidth = $clog2(2 * MaxRowBeats + 1);
-  localparam int unsigned LockQueueDepth = 4;
   localparam int unsigned SkipQueueDepth = 4;
+  localparam int unsigned BeatQueueDepth = 2;
+  localparam int unsigned ScaleBanks = 2;
+  localparam int unsigned LaneCountWidth = $clog2(ScaleBanks * FpAddStages + 1);
 
   typedef logic [TicketWidth:0] ticket_count_t;
   typedef logic [NumTickets-1:0] ticket_mask_t;
@@ -63,40 +66,23 @@ module mrb_optim
   typedef logic [GradPtrWidth:0] grad_count_t;
   typedef logic [RowPtrWidth-1:0] row_ptr_t;
   typedef logic [RowPtrWidth:0] row_count_t;
+  typedef logic [$clog2(SkipQueueDepth+1)-1:0] skip_count_t;
+  typedef logic [LaneCountWidth-1:0] lane_count_t;
 
   typedef struct packed {
     fp32_t rate;
     fp32_t epsilon;
   } rates_t;
 
+  // a decided header whose beats are expected
   typedef struct packed {
-    table_t table_id;
-    row_t   row;
-  } key_t;
-
-  typedef struct packed {
-    queue_t     queue_id;
-    job_id_t    job;
-    bag_idx_t   bag;
-    count_idx_t count_idx;
-  } report_t;
-
-  typedef struct packed {
-    report_t report;
-    logic    error;
-  } skip_t;
-
-  typedef struct packed {
+    logic        skip;
+    opt_skip_t   skip_info;
     opt_ticket_t ticket;
-    key_t        key;
-  } lock_req_t;
-
-  typedef enum logic [1:0] {
-    IntakeIdle,
-    IntakeDecide,
-    IntakeBeats,
-    IntakeDrain
-  } intake_state_e;
+    logic        adagrad;
+    dim_t        dim;
+    grad_ptr_t   base;
+  } intake_t;
 
   function automatic opt_ticket_t first_ticket(input ticket_mask_t mask);
     opt_ticket_t index;
@@ -164,83 +150,110 @@ module mrb_optim
   assign retire_ticket = opt_ticket_t'(retire_q);
   assign free_ticket = opt_ticket_t'(free_q);
 
-  // intake of gradient vectors
-  intake_state_e intake_state_q;
-  opt_ticket_t intake_ticket_q;
-  logic intake_adagrad_q;
-  dim_t intake_dim_q;
-  grad_ptr_t intake_base_q;
-  group_idx_t intake_group_q;
-  skip_t intake_skip_q;
+  // intake: a header is taken with the read of its slot context and decided
+  // in the next cycle, while the beats of earlier headers flow
+  logic header_valid_q;
+  logic header_pipe_q;
+  logic header_error_q;
+  logic header_take;
   logic intake_skip;
+  opt_skip_t intake_skip_info;
   beat_count_t need_grad;
   beat_count_t need_row;
   logic room;
   logic intake_alloc;
-  logic lane_free;
+  logic lane_room;
+  lane_count_t free_lanes;
+  lane_count_t lanes_promised_q;
+  logic lane_taken;
   logic lock_queue_room;
   logic skip_queue_room;
+  skip_count_t skips_promised_q;
+  intake_t intake_in;
+  intake_t beat_head;
+  logic beat_queue_room;
+  logic beat_head_valid;
   logic grad_beat_take;
+  group_idx_t beat_group_q;
   lane_mask_t beat_lanes;
   logic [9:0] beat_left;
 
-  assign intake_skip = slot_ctx.skip || grad.error;
+  assign intake_skip = slot_ctx.skip || header_error_q;
   assign need_grad = beat_count_t'(groups_of(slot_ctx.dim));
   assign need_row = row_data_beats(slot_ctx.fmt, slot_ctx.dim);
+  assign lane_room = slot_ctx.optimizer != OptAdagrad || free_lanes > lanes_promised_q;
   assign room = ticket_count_t'(alloc_q - retire_q) < ticket_count_t'(NumTickets) &&
       grad_used_q + grad_count_t'(need_grad) <= grad_count_t'(GradRingBeats) &&
-      row_used_q[grad.pipe] + row_count_t'(need_row) <= row_count_t'(RowRingBeats) &&
-      (lane_free || slot_ctx.optimizer != OptAdagrad) && lock_queue_room;
-  assign slot_read = intake_state_q == IntakeIdle && grad_valid;
-  assign grad_ready = intake_state_q == IntakeDecide && (intake_skip ? skip_queue_room : room);
-  assign intake_alloc = grad_ready && grad_valid && !intake_skip;
-  assign grad_beat_ready = intake_state_q == IntakeBeats || intake_state_q == IntakeDrain;
-  assign grad_beat_take = grad_beat_valid && grad_beat_ready;
-  assign beat_left = intake_dim_q - {intake_group_q, 4'h0};
-  assign beat_lanes = beat_left >= 10'd16 ? '1 : lane_mask_t'(16'h00ff);
+      row_used_q[header_pipe_q] + row_count_t'(need_row) <= row_count_t'(RowRingBeats) &&
+      lane_room && lock_queue_room && beat_queue_room;
+  assign header_take = header_valid_q &&
+      (intake_skip ? skip_queue_room && beat_queue_room : room);
+  assign grad_ready = !header_valid_q || header_take;
+  assign slot_read = grad_valid && grad_ready;
+  assign intake_alloc = header_take && !intake_skip;
+
+  assign intake_skip_info = '{
+          report: '{
+              queue_id: slot_ctx.queue_id,
+              job: slot_ctx.job,
+              bag: slot_ctx.bag,
+              count_idx: slot_ctx.count_idx
+          },
+          error: header_error_q
+      };
+  assign intake_in = '{
+          skip: intake_skip,
+          skip_info: intake_skip_info,
+          ticket: alloc_ticket,
+          adagrad: slot_ctx.optimizer == OptAdagrad,
+          dim: slot_ctx.dim,
+          base: grad_alloc_q
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      intake_state_q   <= IntakeIdle;
-      intake_ticket_q  <= '0;
-      intake_adagrad_q <= 1'b0;
-      intake_dim_q     <= '0;
-      intake_base_q    <= '0;
-      intake_group_q   <= '0;
-      intake_skip_q    <= '0;
+      header_valid_q   <= 1'b0;
+      header_pipe_q    <= 1'b0;
+      header_error_q   <= 1'b0;
+      lanes_promised_q <= '0;
+      skips_promised_q <= '0;
+      beat_group_q     <= '0;
     end else begin
-      case (intake_state_q)
-        IntakeIdle: begin
-          if (grad_valid) intake_state_q <= IntakeDecide;
-        end
-        IntakeDecide: begin
-          if (grad_ready) begin
-            intake_state_q   <= intake_skip ? IntakeDrain : IntakeBeats;
-            intake_ticket_q  <= alloc_ticket;
-            intake_adagrad_q <= slot_ctx.optimizer == OptAdagrad;
-            intake_dim_q     <= slot_ctx.dim;
-            intake_base_q    <= grad_alloc_q;
-            intake_group_q   <= '0;
-            intake_skip_q    <= '{
-                report: '{
-                    queue_id: slot_ctx.queue_id,
-                    job: slot_ctx.job,
-                    bag: slot_ctx.bag,
-                    count_idx: slot_ctx.count_idx
-                },
-                error: grad.error
-            };
-          end
-        end
-        default: begin
-          if (grad_beat_take) begin
-            intake_group_q <= intake_group_q + 1'b1;
-            if (grad_beat.last) intake_state_q <= IntakeIdle;
-          end
-        end
-      endcase
+      if (slot_read) begin
+        header_valid_q <= 1'b1;
+        header_pipe_q  <= grad.pipe;
+        header_error_q <= grad.error;
+      end else if (header_take) begin
+        header_valid_q <= 1'b0;
+      end
+      lanes_promised_q <= lanes_promised_q +
+          lane_count_t'(intake_alloc && slot_ctx.optimizer == OptAdagrad) - lane_count_t'(lane_taken);
+      skips_promised_q <= skips_promised_q + skip_count_t'(header_take && intake_skip) -
+          skip_count_t'(grad_beat_take && beat_head.skip && grad_beat.last);
+      if (grad_beat_take) beat_group_q <= grad_beat.last ? '0 : beat_group_q + 1'b1;
     end
   end
+
+  mrb_fifo #(
+      .T    (intake_t),
+      .Depth(BeatQueueDepth)
+  ) u_beat_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (intake_in),
+      .push_valid(header_take),
+      .push_ready(beat_queue_room),
+      .pop_data  (beat_head),
+      .pop_valid (beat_head_valid),
+      .pop_ready (grad_beat_take && grad_beat.last),
+      .count     ()
+  );
+
+  assign grad_beat_ready = beat_head_valid;
+  assign grad_beat_take = grad_beat_valid && grad_beat_ready;
+  assign lane_taken = grad_beat_take && !beat_head.skip && beat_head.adagrad && beat_group_q == '0;
+  assign beat_left = beat_head.dim - {beat_group_q, 4'h0};
+  assign beat_lanes = beat_left >= 10'd16 ? '1 : lane_mask_t'(16'h00ff);
 
   // gradient buffer
   logic grad_read_enable;
@@ -255,21 +268,17 @@ module mrb_optim
       .read_enable (grad_read_enable),
       .read_addr   (grad_read_addr),
       .rdata       (grad_rdata),
-      .write_enable(grad_beat_take && intake_state_q == IntakeBeats),
-      .write_addr  (intake_base_q + grad_ptr_t'(intake_group_q)),
+      .write_enable(grad_beat_take && !beat_head.skip),
+      .write_addr  (beat_head.base + grad_ptr_t'(beat_group_q)),
       .wdata       (grad_beat.data)
   );
 
   // per-ticket context, one copy per reader
   rates_t rates_rdata;
-  key_t key_rdata;
-  report_t report_rdata;
   logic pick_fire;
   opt_ticket_t pick_ticket;
   logic release_pick;
   opt_ticket_t release_ticket;
-  logic report_read;
-  opt_ticket_t report_ticket;
 
   mrb_ram_1r1w #(
       .Width($bits(rates_t)),
@@ -284,36 +293,10 @@ module mrb_optim
       .wdata       ({slot_ctx.learning_rate, slot_ctx.epsilon})
   );
 
-  mrb_ram_1r1w #(
-      .Width($bits(key_t)),
-      .Depth(NumTickets)
-  ) u_keys (
-      .clk         (clk),
-      .read_enable (release_pick),
-      .read_addr   (release_ticket),
-      .rdata       (key_rdata),
-      .write_enable(intake_alloc),
-      .write_addr  (alloc_ticket),
-      .wdata       ({slot_ctx.table_id, slot_ctx.row})
-  );
-
-  mrb_ram_1r1w #(
-      .Width($bits(report_t)),
-      .Depth(NumTickets)
-  ) u_reports (
-      .clk         (clk),
-      .read_enable (report_read),
-      .read_addr   (report_ticket),
-      .rdata       (report_rdata),
-      .write_enable(intake_alloc),
-      .write_addr  (alloc_ticket),
-      .wdata       ({slot_ctx.queue_id, slot_ctx.job, slot_ctx.bag, slot_ctx.count_idx})
-  );
-
   // sum of squares and the update factor
-  logic mean_valid;
-  opt_ticket_t mean_ticket;
-  fp32_t mean;
+  logic [ScaleBanks-1:0] mean_valid;
+  opt_ticket_t [ScaleBanks-1:0] mean_ticket;
+  fp32_t [ScaleBanks-1:0] mean;
   logic step_valid_q;
   opt_ticket_t step_ticket_q;
   logic step_adagrad_q;
@@ -327,13 +310,13 @@ module mrb_optim
   mrb_optim_scale u_scale (
       .clk          (clk),
       .rst_n        (rst_n),
-      .beat_valid   (grad_beat_take && intake_state_q == IntakeBeats && intake_adagrad_q),
-      .beat_ticket  (intake_ticket_q),
+      .beat_valid   (grad_beat_take && !beat_head.skip && beat_head.adagrad),
+      .beat_ticket  (beat_head.ticket),
       .beat_data    (grad_beat.data),
       .beat_lanes   (beat_lanes),
-      .beat_first   (intake_group_q == '0),
-      .beat_dim     (intake_dim_q),
-      .lane_free    (lane_free),
+      .beat_first   (beat_group_q == '0),
+      .beat_dim     (beat_head.dim),
+      .free_lanes   (free_lanes),
       .mean_valid   (mean_valid),
       .mean_ticket  (mean_ticket),
       .mean         (mean),
@@ -375,7 +358,7 @@ module mrb_optim
   opt_ticket_t consumed_ticket;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    assign port_alloc[p] = intake_alloc && grad.pipe == 1'(p);
+    assign port_alloc[p] = intake_alloc && header_pipe_q == 1'(p);
     assign read_push[p] = lock_ack_valid && lock_ack.op == LockOpLock &&
         pipe_q[lock_ack.ticket] == 1'(p);
 
@@ -438,11 +421,11 @@ module mrb_optim
       .rst_n            (rst_n),
       .alloc_valid      (intake_alloc),
       .alloc_ticket     (alloc_ticket),
-      .alloc_pipe       (grad.pipe),
+      .alloc_pipe       (header_pipe_q),
       .alloc_fmt        (slot_ctx.fmt),
       .alloc_dim        (slot_ctx.dim),
       .alloc_grad_base  (grad_alloc_q),
-      .alloc_row_base   (row_alloc_q[grad.pipe]),
+      .alloc_row_base   (row_alloc_q[header_pipe_q]),
       .alloc_seed       (slot_ctx.seed),
       .alloc_row        (slot_ctx.row),
       .factor_valid     (factor_valid),
@@ -477,155 +460,61 @@ module mrb_optim
   assign pick_ticket = first_ticket(compute_ready);
 
   // locks in ticket order, releases once both writes are done
-  lock_req_t lock_head;
-  logic lock_head_valid;
-  logic lock_pop;
-  logic [$clog2(LockQueueDepth+1)-1:0] lock_count;
-  logic release_stage_q;
-  opt_ticket_t release_stage_ticket_q;
-  logic lock_load;
-  lock_req_t lock_in;
-
-  assign lock_in = '{ticket: alloc_ticket, key: '{table_id: slot_ctx.table_id, row: slot_ctx.row}};
-  assign lock_queue_room = lock_count < ($bits(lock_count))'(LockQueueDepth);
-
-  mrb_fifo #(
-      .T    (lock_req_t),
-      .Depth(LockQueueDepth)
-  ) u_lock_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (lock_in),
-      .push_valid(intake_alloc),
-      .push_ready(),
-      .pop_data  (lock_head),
-      .pop_valid (lock_head_valid),
-      .pop_ready (lock_pop),
-      .count     (lock_count)
-  );
+  opt_report_t alloc_report;
+  skip_count_t skip_count;
+  logic finished_valid;
+  opt_ticket_t finished_ticket;
 
   assign release_ready = busy_q & row_written_q & state_written_q & ~release_sent_q;
-  assign release_pick = !release_stage_q && release_ready != '0;
-  assign release_ticket = first_ticket(release_ready);
-  assign lock_load = !lock_valid || lock_ready;
-  assign lock_pop = lock_load && !release_stage_q && lock_head_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_valid             <= 1'b0;
-      lock                   <= '0;
-      release_stage_q        <= 1'b0;
-      release_stage_ticket_q <= '0;
-    end else begin
-      if (release_pick) begin
-        release_stage_q        <= 1'b1;
-        release_stage_ticket_q <= release_ticket;
-      end
-      if (lock_load) begin
-        lock_valid <= release_stage_q || lock_head_valid;
-        if (release_stage_q) begin
-          release_stage_q <= 1'b0;
-          lock <= '{
-              op: LockOpRelease,
-              table_id: key_rdata.table_id,
-              row: key_rdata.row,
-              ticket: release_stage_ticket_q
-          };
-        end else begin
-          lock <= '{
-              op: LockOpLock,
-              table_id: lock_head.key.table_id,
-              row: lock_head.key.row,
-              ticket: lock_head.ticket
-          };
-        end
-      end
-    end
-  end
+  mrb_optim_lock #(
+      .Cfg(Cfg)
+  ) u_lock (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (intake_alloc),
+      .alloc_ticket  (alloc_ticket),
+      .alloc_key     ('{table_id: slot_ctx.table_id, row: slot_ctx.row}),
+      .queue_room    (lock_queue_room),
+      .release_ready (release_ready),
+      .release_pick  (release_pick),
+      .release_ticket(release_ticket),
+      .lock_valid    (lock_valid),
+      .lock          (lock),
+      .lock_ready    (lock_ready)
+  );
 
   // completions: rows after their release, skipped bags after their beats
-  opt_ticket_t done_head;
-  logic done_valid;
-  skip_t skip_head;
-  logic skip_valid;
-  logic skip_pop;
-  logic [$clog2(SkipQueueDepth+1)-1:0] skip_count;
-  logic report_stage_q;
-  logic report_skip_q;
-  skip_t report_skip_data_q;
-  opt_ticket_t report_ticket_q;
+  assign alloc_report = '{
+          queue_id: slot_ctx.queue_id,
+          job: slot_ctx.job,
+          bag: slot_ctx.bag,
+          count_idx: slot_ctx.count_idx
+      };
+  assign skip_queue_room = 32'(skip_count) + 32'(skips_promised_q) < SkipQueueDepth;
 
-  mrb_fifo #(
-      .T    (opt_ticket_t),
-      .Depth(NumTickets)
-  ) u_done_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (lock_ack.ticket),
-      .push_valid(lock_ack_valid && lock_ack.op == LockOpRelease),
-      .push_ready(),
-      .pop_data  (done_head),
-      .pop_valid (done_valid),
-      .pop_ready (report_read),
-      .count     ()
+  mrb_optim_report #(
+      .Cfg           (Cfg),
+      .SkipQueueDepth(SkipQueueDepth)
+  ) u_report (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc_valid        (intake_alloc),
+      .alloc_ticket       (alloc_ticket),
+      .alloc_report       (alloc_report),
+      .release_valid      (lock_ack_valid && lock_ack.op == LockOpRelease),
+      .release_ticket     (lock_ack.ticket),
+      .skip_valid         (grad_beat_take && beat_head.skip && grad_beat.last),
+      .skip               (beat_head.skip_info),
+      .skip_count         (skip_count),
+      .error_mask         (read_error_q | write_error_q),
+      .finished_valid     (finished_valid),
+      .finished_ticket    (finished_ticket),
+      .grad_done_valid    (grad_done_valid),
+      .grad_done          (grad_done),
+      .count_release_valid(count_release_valid),
+      .count_release_idx  (count_release_idx)
   );
-
-  mrb_fifo #(
-      .T    (skip_t),
-      .Depth(SkipQueueDepth)
-  ) u_skip_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (intake_skip_q),
-      .push_valid(grad_beat_take && intake_state_q == IntakeDrain && grad_beat.last),
-      .push_ready(),
-      .pop_data  (skip_head),
-      .pop_valid (skip_valid),
-      .pop_ready (skip_pop),
-      .count     (skip_count)
-  );
-
-  assign skip_queue_room = skip_count < ($bits(skip_count))'(SkipQueueDepth);
-  assign report_read = done_valid;
-  assign report_ticket = done_head;
-  assign skip_pop = !done_valid && skip_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_stage_q      <= 1'b0;
-      report_skip_q       <= 1'b0;
-      report_skip_data_q  <= '0;
-      report_ticket_q     <= '0;
-      grad_done_valid     <= 1'b0;
-      grad_done           <= '0;
-      count_release_valid <= 1'b0;
-      count_release_idx   <= '0;
-    end else begin
-      report_stage_q     <= report_read || skip_pop;
-      report_skip_q      <= skip_pop;
-      report_skip_data_q <= skip_head;
-      report_ticket_q    <= done_head;
-      grad_done_valid    <= report_stage_q;
-      count_release_valid <= report_stage_q;
-      if (report_skip_q) begin
-        grad_done <= '{
-            queue_id: report_skip_data_q.report.queue_id,
-            job: report_skip_data_q.report.job,
-            bag: report_skip_data_q.report.bag,
-            error: report_skip_data_q.error
-        };
-        count_release_idx <= report_skip_data_q.report.count_idx;
-      end else begin
-        grad_done <= '{
-            queue_id: report_rdata.queue_id,
-            job: report_rdata.job,
-            bag: report_rdata.bag,
-            error: read_error_q[report_ticket_q] || write_error_q[report_ticket_q]
-        };
-        count_release_idx <= report_rdata.count_idx;
-      end
-    end
-  end
 
   assign retire = busy_q[retire_ticket] && finished_q[retire_ticket] && free_q != retire_q;
   assign free_space = free_q != alloc_q && consumed_q[free_ticket];
@@ -672,11 +561,11 @@ module mrb_optim
       if (intake_alloc) begin
         alloc_q                       <= alloc_q + 1'b1;
         grad_alloc_q                  <= grad_alloc_q + grad_ptr_t'(need_grad);
-        row_alloc_q[grad.pipe]        <= row_alloc_q[grad.pipe] + row_ptr_t'(need_row);
+        row_alloc_q[header_pipe_q]    <= row_alloc_q[header_pipe_q] + row_ptr_t'(need_row);
         grad_size_q[alloc_ticket]     <= need_grad;
         row_size_q[alloc_ticket]      <= need_row;
         busy_q[alloc_ticket]          <= 1'b1;
-        pipe_q[alloc_ticket]          <= grad.pipe;
+        pipe_q[alloc_ticket]          <= header_pipe_q;
         adagrad_q[alloc_ticket]       <= slot_ctx.optimizer == OptAdagrad;
         locked_q[alloc_ticket]        <= 1'b0;
         row_in_q[alloc_ticket]        <= 1'b0;
@@ -696,17 +585,17 @@ module mrb_optim
           (free_space ? grad_count_t'(grad_size_q[free_ticket]) : '0);
       for (int p = 0; p < NumPorts; p++) begin
         row_used_q[p] <= row_used_q[p] +
-            (intake_alloc && grad.pipe == 1'(p) ? row_count_t'(need_row) : '0) -
+            (intake_alloc && header_pipe_q == 1'(p) ? row_count_t'(need_row) : '0) -
             (free_space && pipe_q[free_ticket] == 1'(p) ? row_count_t'(row_size_q[free_ticket]) : '0);
       end
 
       // progress of each row
-      if (grad_beat_take && intake_state_q == IntakeBeats && grad_beat.last) begin
-        grad_in_q[intake_ticket_q] <= 1'b1;
-      end
-      if (mean_valid) begin
-        mean_in_q[mean_ticket] <= 1'b1;
-        mean_q[mean_ticket]    <= mean;
+      if (grad_beat_take && !beat_head.skip && grad_beat.last) grad_in_q[beat_head.ticket] <= 1'b1;
+      for (int b = 0; b < ScaleBanks; b++) begin
+        if (mean_valid[b]) begin
+          mean_in_q[mean_ticket[b]] <= 1'b1;
+          mean_q[mean_ticket[b]]    <= mean[b];
+        end
       end
       if (lock_ack_valid && lock_ack.op == LockOpLock) locked_q[lock_ack.ticket] <= 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
@@ -751,7 +640,7 @@ module mrb_optim
       if (consumed_valid) consumed_q[consumed_ticket] <= 1'b1;
       if (free_space) free_q <= free_q + 1'b1;
       if (release_pick) release_sent_q[release_ticket] <= 1'b1;
-      if (report_stage_q && !report_skip_q) finished_q[report_ticket_q] <= 1'b1;
+      if (finished_valid) finished_q[finished_ticket] <= 1'b1;
       if (retire) begin
         retire_q              <= retire_q + 1'b1;
         busy_q[retire_ticket] <= 1'b0;
@@ -769,11 +658,6 @@ module mrb_optim
   assert property (@(posedge clk) disable iff (!rst_n)
       grad_used_q <= grad_count_t'(GradRingBeats) &&
       row_used_q[0] <= row_count_t'(RowRingBeats) && row_used_q[1] <= row_count_t'(RowRingBeats));
-  mrb_optim_lock_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lock_valid && !lock_ready |=> lock_valid && $stable(
-      lock
-  ));
   mrb_optim_ack_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       lock_ack_valid |-> busy_q[lock_ack.ticket] &&

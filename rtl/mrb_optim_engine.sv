@@ -63,12 +63,15 @@ module mrb_optim_engine
     lane_mask_t  lanes;
   } elem_tag_t;
 
-  typedef enum logic [1:0] {
-    EngineIdle,
-    EngineSetup,
-    EngineHash,
-    EngineGroups
-  } engine_state_e;
+  // a row between its pop and its first group
+  typedef struct packed {
+    opt_ticket_t  ticket;
+    logic         pipe;
+    row_fmt_e     fmt;
+    dim_t         dim;
+    fp32_t        factor;
+    group_count_t groups;
+  } run_t;
 
   // per ticket
   logic [NumTickets-1:0] pipe_q;
@@ -110,18 +113,6 @@ module mrb_optim_engine
   opt_ticket_t queue_head;
   logic queue_valid;
   logic queue_pop;
-  engine_state_e state_q_e;
-  opt_ticket_t ticket_q;
-  logic pipe_sel_q;
-  row_fmt_e engine_fmt_q;
-  dim_t engine_dim_q;
-  fp32_t engine_factor_q;
-  logic [31:0] seed_q;
-  logic [31:0] hash_low_q;
-  logic [15:0] hash_high_q;
-  logic [31:0] row_hash_q;
-  group_count_t groups_q;
-  group_idx_t group_q;
   beat_count_t row_beats;
 
   mrb_fifo #(
@@ -152,9 +143,36 @@ module mrb_optim_engine
       .wdata       ({alloc_seed, alloc_row})
   );
 
+  // the next row is set up (seed read, then the two halves of the row hash)
+  // while the current one issues its groups, so rows follow back to back
+  logic setup_valid_q;
+  run_t setup_q;
+  logic hash_valid_q;
+  run_t hash_run_q;
+  logic [31:0] hash_seed_q;
+  logic [31:0] hash_low_q;
+  logic [15:0] hash_high_q;
+  logic next_valid_q;
+  run_t next_q;
+  logic [31:0] next_seed_q;
+  logic [31:0] next_hash_q;
+  logic run_load;
+
+  // current row
+  logic run_valid_q;
+  opt_ticket_t ticket_q;
+  logic pipe_sel_q;
+  row_fmt_e engine_fmt_q;
+  dim_t engine_dim_q;
+  fp32_t engine_factor_q;
+  logic [31:0] seed_q;
+  logic [31:0] row_hash_q;
+  group_count_t groups_q;
+  group_idx_t group_q;
+
   // a row starts once its output beats are reserved on its port
   assign row_beats = row_data_beats(fmt_q[queue_head], dim_q[queue_head]);
-  assign queue_pop = state_q_e == EngineIdle && queue_valid &&
+  assign queue_pop = queue_valid && !setup_valid_q && !hash_valid_q && !next_valid_q &&
       out_room[pipe_q[queue_head]] >= OutCountWidth'(row_beats);
   assign out_reserve_beats = row_beats;
   always_comb begin
@@ -168,7 +186,7 @@ module mrb_optim_engine
   lane_mask_t group_lanes;
   logic [9:0] group_left;
 
-  assign group_issue = state_q_e == EngineGroups;
+  assign group_issue = run_valid_q;
   assign group_last = group_count_t'(group_q) == groups_q - 1'b1;
   assign group_left = engine_dim_q - {group_q, 4'h0};
   assign group_lanes = group_left >= 10'd16 ? '1 : lane_mask_t'(16'h00ff);
@@ -176,6 +194,7 @@ module mrb_optim_engine
   assign consumed_valid = group_issue && group_last;
   assign consumed_ticket = ticket_q;
   assign grad_read_addr = grad_base_q[ticket_q] + grad_ptr_t'(group_q);
+  assign run_load = next_valid_q && (!run_valid_q || group_last);
 
   always_comb begin
     row_read_enable = '0;
@@ -188,47 +207,74 @@ module mrb_optim_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q_e       <= EngineIdle;
+      setup_valid_q   <= 1'b0;
+      setup_q         <= '0;
+      hash_valid_q    <= 1'b0;
+      hash_run_q      <= '0;
+      hash_seed_q     <= '0;
+      hash_low_q      <= '0;
+      hash_high_q     <= '0;
+      next_valid_q    <= 1'b0;
+      next_q          <= '0;
+      next_seed_q     <= '0;
+      next_hash_q     <= '0;
+      run_valid_q     <= 1'b0;
       ticket_q        <= '0;
       pipe_sel_q      <= 1'b0;
       engine_fmt_q    <= FmtFp32;
       engine_dim_q    <= '0;
       engine_factor_q <= '0;
       seed_q          <= '0;
-      hash_low_q      <= '0;
-      hash_high_q     <= '0;
       row_hash_q      <= '0;
       groups_q        <= '0;
       group_q         <= '0;
     end else begin
-      case (state_q_e)
-        EngineIdle: begin
-          if (queue_pop) begin
-            state_q_e       <= EngineSetup;
-            ticket_q        <= queue_head;
-            pipe_sel_q      <= pipe_q[queue_head];
-            engine_fmt_q    <= fmt_q[queue_head];
-            engine_dim_q    <= dim_q[queue_head];
-            engine_factor_q <= factor_q[queue_head];
-            groups_q        <= groups_of(dim_q[queue_head]);
-          end
-        end
-        EngineSetup: begin
-          state_q_e   <= EngineHash;
-          seed_q      <= seed_rdata.seed;
-          hash_low_q  <= 32'(seed_rdata.row[15:0] * RowHashFactor);
-          hash_high_q <= 16'(seed_rdata.row[31:16] * RowHashFactor[15:0]);
-        end
-        EngineHash: begin
-          state_q_e  <= EngineGroups;
-          row_hash_q <= hash_low_q + {hash_high_q, 16'h0};
-          group_q    <= '0;
-        end
-        default: begin
-          group_q <= group_q + 1'b1;
-          if (group_last) state_q_e <= EngineIdle;
-        end
-      endcase
+      // setup
+      setup_valid_q <= queue_pop;
+      if (queue_pop) begin
+        setup_q <= '{
+            ticket: queue_head,
+            pipe: pipe_q[queue_head],
+            fmt: fmt_q[queue_head],
+            dim: dim_q[queue_head],
+            factor: factor_q[queue_head],
+            groups: groups_of(dim_q[queue_head])
+        };
+      end
+
+      hash_valid_q <= setup_valid_q;
+      if (setup_valid_q) begin
+        hash_run_q  <= setup_q;
+        hash_seed_q <= seed_rdata.seed;
+        hash_low_q  <= 32'(seed_rdata.row[15:0] * RowHashFactor);
+        hash_high_q <= 16'(seed_rdata.row[31:16] * RowHashFactor[15:0]);
+      end
+
+      if (hash_valid_q) begin
+        next_valid_q <= 1'b1;
+        next_q       <= hash_run_q;
+        next_seed_q  <= hash_seed_q;
+        next_hash_q  <= hash_low_q + {hash_high_q, 16'h0};
+      end else if (run_load) begin
+        next_valid_q <= 1'b0;
+      end
+
+      // groups
+      if (run_load) begin
+        run_valid_q     <= 1'b1;
+        ticket_q        <= next_q.ticket;
+        pipe_sel_q      <= next_q.pipe;
+        engine_fmt_q    <= next_q.fmt;
+        engine_dim_q    <= next_q.dim;
+        engine_factor_q <= next_q.factor;
+        groups_q        <= next_q.groups;
+        seed_q          <= next_seed_q;
+        row_hash_q      <= next_hash_q;
+        group_q         <= '0;
+      end else if (group_issue) begin
+        group_q <= group_q + 1'b1;
+        if (group_last) run_valid_q <= 1'b0;
+      end
     end
   end
 

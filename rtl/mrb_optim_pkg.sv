@@ -34,6 +34,24 @@ package mrb_optim_pkg;
     logic        skip;
   } optim_ctx_t;
 
+  typedef struct packed {
+    table_t table_id;
+    row_t   row;
+  } opt_key_t;
+
+  // what a finished row or skipped bag reports
+  typedef struct packed {
+    queue_t     queue_id;
+    job_id_t    job;
+    bag_idx_t   bag;
+    count_idx_t count_idx;
+  } opt_report_t;
+
+  typedef struct packed {
+    opt_report_t report;
+    logic        error;
+  } opt_skip_t;
+
   // fmt of a gradient bag is that of its FP32 gradient entries, so the fetch
   // unit passes the format of the table's rows in out_fmt instead
   function automatic row_fmt_e row_fmt_of_grad(input out_fmt_e out_fmt);

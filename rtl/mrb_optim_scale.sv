@@ -2,40 +2,47 @@ module mrb_optim_scale
   import mrb_pkg::*;
   import mrb_fp_pkg::*;
   import mrb_optim_pkg::*;
-(
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        beat_valid,
-    input  opt_ticket_t beat_ticket,
-    input  group_t      beat_data,
-    input  lane_mask_t  beat_lanes,
-    input  logic        beat_first,
-    input  dim_t        beat_dim,
-    output logic        lane_free,
-    output logic        mean_valid,
-    output opt_ticket_t mean_ticket,
-    output fp32_t       mean,
-    input  logic        step_valid,
-    input  opt_ticket_t step_ticket,
-    input  logic        step_adagrad,
-    input  fp32_t       step_state,
-    input  fp32_t       step_mean,
-    input  fp32_t       step_rate,
-    input  fp32_t       step_epsilon,
-    output logic        factor_valid,
-    output opt_ticket_t factor_ticket,
-    output fp32_t       factor,
-    output fp32_t       new_state
+#(
+    localparam int unsigned NumBanks = 2,
+    localparam int unsigned LaneCountWidth = $clog2(NumBanks * FpAddStages + 1)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             beat_valid,
+    input  opt_ticket_t                      beat_ticket,
+    input  group_t                           beat_data,
+    input  lane_mask_t                       beat_lanes,
+    input  logic                             beat_first,
+    input  dim_t                             beat_dim,
+    output logic        [LaneCountWidth-1:0] free_lanes,
+    output logic        [      NumBanks-1:0] mean_valid,
+    output opt_ticket_t [      NumBanks-1:0] mean_ticket,
+    output fp32_t       [      NumBanks-1:0] mean,
+    input  logic                             step_valid,
+    input  opt_ticket_t                      step_ticket,
+    input  logic                             step_adagrad,
+    input  fp32_t                            step_state,
+    input  fp32_t                            step_mean,
+    input  fp32_t                            step_rate,
+    input  fp32_t                            step_epsilon,
+    output logic                             factor_valid,
+    output opt_ticket_t                      factor_ticket,
+    output fp32_t                            factor,
+    output fp32_t                            new_state
 );
 
-  // one accumulation lane per adder stage, so every lane adds once per pass
-  localparam int unsigned AccLanes = FpAddStages;
+  // each bank has one accumulation lane per adder stage, so every lane adds
+  // once per pass of its bank's adder
+  localparam int unsigned BankLanes = FpAddStages;
+  localparam int unsigned AccLanes = NumBanks * BankLanes;
   localparam int unsigned LaneWidth = $clog2(AccLanes);
+  localparam int unsigned TurnWidth = $clog2(BankLanes);
   localparam int unsigned TreeLevels = 4;
   localparam int unsigned BlockDelay = FpMulStages + TreeLevels * FpAddStages;
   localparam int unsigned NumDims = MaxDim / MinDim;
 
   typedef logic [LaneWidth-1:0] lane_t;
+  typedef logic [TurnWidth-1:0] turn_t;
 
   typedef struct packed {
     opt_ticket_t ticket;
@@ -71,7 +78,8 @@ module mrb_optim_scale
   lane_t current_lane_q;
   lane_t free_lane;
   lane_t beat_lane;
-  lane_t slot_q;
+  turn_t turn_q;
+  lane_t [NumBanks-1:0] slot;
 
   always_comb begin
     free_lane = '0;
@@ -80,7 +88,7 @@ module mrb_optim_scale
     end
   end
 
-  assign lane_free = lane_busy_q != '1;
+  assign free_lanes = LaneCountWidth'($countones(~lane_busy_q));
   assign beat_lane = beat_first ? free_lane : current_lane_q;
 
   // squares
@@ -177,30 +185,31 @@ module mrb_optim_scale
     );
   end
 
-  // serial sum in block order, one lane per cycle
-  fp32_t acc_a;
-  fp32_t acc_b;
-  fp32_t acc_sum;
-  fp32_t slot_sum;
-  logic slot_done;
+  // serial sum in block order, one lane per cycle in each bank
+  fp32_t [NumBanks-1:0] acc_sum;
+  fp32_t [NumBanks-1:0] slot_sum;
+  logic [NumBanks-1:0] slot_done;
 
   always_comb begin
     fifo_pop = '0;
-    fifo_pop[slot_q] = fifo_valid[slot_q];
-    slot_sum = lane_pending_q[slot_q] ? acc_sum : lane_sum_q[slot_q];
-    acc_a = slot_sum;
-    acc_b = fifo_data[slot_q];
-    slot_done = !fifo_valid[slot_q] && lane_busy_q[slot_q] && lane_have_q[slot_q] &&
-        lane_taken_q[slot_q] == lane_blocks_q[slot_q];
+    for (int b = 0; b < NumBanks; b++) begin
+      slot[b] = lane_t'(b * BankLanes) + lane_t'(turn_q);
+      fifo_pop[slot[b]] = fifo_valid[slot[b]];
+      slot_sum[b] = lane_pending_q[slot[b]] ? acc_sum[b] : lane_sum_q[slot[b]];
+      slot_done[b] = !fifo_valid[slot[b]] && lane_busy_q[slot[b]] && lane_have_q[slot[b]] &&
+          lane_taken_q[slot[b]] == lane_blocks_q[slot[b]];
+    end
   end
 
-  mrb_fp_add u_accumulate (
-      .clk   (clk),
-      .enable(1'b1),
-      .a     (acc_a),
-      .b     (acc_b),
-      .sum   (acc_sum)
-  );
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    mrb_fp_add u_accumulate (
+        .clk   (clk),
+        .enable(1'b1),
+        .a     (slot_sum[b]),
+        .b     (fifo_data[slot[b]]),
+        .sum   (acc_sum[b])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,7 +217,7 @@ module mrb_optim_scale
       lane_have_q    <= '0;
       lane_pending_q <= '0;
       current_lane_q <= '0;
-      slot_q         <= '0;
+      turn_q         <= '0;
       for (int l = 0; l < AccLanes; l++) begin
         lane_ticket_q[l] <= '0;
         lane_recip_q[l]  <= '0;
@@ -217,65 +226,69 @@ module mrb_optim_scale
         lane_taken_q[l]  <= '0;
       end
     end else begin
-      slot_q <= slot_q == lane_t'(AccLanes - 1) ? '0 : slot_q + 1'b1;
+      turn_q <= turn_q == turn_t'(BankLanes - 1) ? '0 : turn_q + 1'b1;
 
       if (beat_valid && beat_first) begin
-        current_lane_q              <= free_lane;
-        lane_busy_q[free_lane]      <= 1'b1;
-        lane_ticket_q[free_lane]    <= beat_ticket;
-        lane_blocks_q[free_lane]    <= groups_of(beat_dim);
-        lane_recip_q[free_lane]     <= recip_table[6'(beat_dim[9:3] - 7'd1)];
-        lane_taken_q[free_lane]     <= '0;
-        lane_have_q[free_lane]      <= 1'b0;
-        lane_pending_q[free_lane]   <= 1'b0;
+        current_lane_q            <= free_lane;
+        lane_busy_q[free_lane]    <= 1'b1;
+        lane_ticket_q[free_lane]  <= beat_ticket;
+        lane_blocks_q[free_lane]  <= groups_of(beat_dim);
+        lane_recip_q[free_lane]   <= recip_table[6'(beat_dim[9:3] - 7'd1)];
+        lane_taken_q[free_lane]   <= '0;
+        lane_have_q[free_lane]    <= 1'b0;
+        lane_pending_q[free_lane] <= 1'b0;
       end
 
-      if (fifo_valid[slot_q]) begin
-        lane_taken_q[slot_q] <= lane_taken_q[slot_q] + 1'b1;
-        if (!lane_have_q[slot_q]) begin
-          lane_sum_q[slot_q]  <= fifo_data[slot_q];
-          lane_have_q[slot_q] <= 1'b1;
-        end else begin
-          lane_pending_q[slot_q] <= 1'b1;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (fifo_valid[slot[b]]) begin
+          lane_taken_q[slot[b]] <= lane_taken_q[slot[b]] + 1'b1;
+          if (!lane_have_q[slot[b]]) begin
+            lane_sum_q[slot[b]]  <= fifo_data[slot[b]];
+            lane_have_q[slot[b]] <= 1'b1;
+          end else begin
+            lane_pending_q[slot[b]] <= 1'b1;
+          end
+        end else if (slot_done[b]) begin
+          lane_busy_q[slot[b]]    <= 1'b0;
+          lane_have_q[slot[b]]    <= 1'b0;
+          lane_pending_q[slot[b]] <= 1'b0;
+        end else if (lane_pending_q[slot[b]]) begin
+          lane_sum_q[slot[b]]     <= acc_sum[b];
+          lane_pending_q[slot[b]] <= 1'b0;
         end
-      end else if (slot_done) begin
-        lane_busy_q[slot_q]    <= 1'b0;
-        lane_have_q[slot_q]    <= 1'b0;
-        lane_pending_q[slot_q] <= 1'b0;
-      end else if (lane_pending_q[slot_q]) begin
-        lane_sum_q[slot_q]     <= acc_sum;
-        lane_pending_q[slot_q] <= 1'b0;
       end
     end
   end
 
-  // mean square
-  logic [FpMulStages-1:0] mean_valid_q;
-  opt_ticket_t mean_ticket_q[FpMulStages];
+  // mean square, per bank
+  logic [NumBanks-1:0][FpMulStages-1:0] mean_valid_q;
+  opt_ticket_t mean_ticket_q[NumBanks][FpMulStages];
 
-  mrb_fp_mul u_mean (
-      .clk    (clk),
-      .enable (1'b1),
-      .a      (slot_sum),
-      .b      (lane_recip_q[slot_q]),
-      .product(mean)
-  );
+  for (genvar b = 0; b < NumBanks; b++) begin : g_mean
+    mrb_fp_mul u_mean (
+        .clk    (clk),
+        .enable (1'b1),
+        .a      (slot_sum[b]),
+        .b      (lane_recip_q[slot[b]]),
+        .product(mean[b])
+    );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mean_valid_q <= '0;
-    end else begin
-      mean_valid_q <= {mean_valid_q[FpMulStages-2:0], slot_done};
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mean_valid_q[b] <= '0;
+      end else begin
+        mean_valid_q[b] <= {mean_valid_q[b][FpMulStages-2:0], slot_done[b]};
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    mean_ticket_q[0] <= lane_ticket_q[slot_q];
-    for (int s = 1; s < FpMulStages; s++) mean_ticket_q[s] <= mean_ticket_q[s-1];
-  end
+    always_ff @(posedge clk) begin
+      mean_ticket_q[b][0] <= lane_ticket_q[slot[b]];
+      for (int s = 1; s < FpMulStages; s++) mean_ticket_q[b][s] <= mean_ticket_q[b][s-1];
+    end
 
-  assign mean_valid  = mean_valid_q[FpMulStages-1];
-  assign mean_ticket = mean_ticket_q[FpMulStages-1];
+    assign mean_valid[b]  = mean_valid_q[b][FpMulStages-1];
+    assign mean_ticket[b] = mean_ticket_q[b][FpMulStages-1];
+  end
 
   // G' = G + m
   fp32_t next_state;
@@ -394,7 +407,8 @@ module mrb_optim_scale
 
 `ifndef SYNTHESIS
   mrb_optim_scale_lane_on_first :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_first |-> lane_free);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_first |-> free_lanes != '0);
   mrb_optim_scale_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       fifo_push != '0 |-> lane_busy_q[block_lane_q[BlockDelay-1]]);

@@ -38,24 +38,16 @@ module mrb_rowlock
   localparam int unsigned NumHold = Cfg.hold_entries;
   localparam int unsigned NumTickets = Cfg.optim_rows;
   localparam int unsigned LockIdxWidth = $clog2(NumLocks);
-  localparam int unsigned HoldIdxWidth = $clog2(NumHold);
-  localparam int unsigned ClaimWidth = $clog2(NumHold + 1);
   localparam int unsigned ParkCountWidth = $clog2(NumHold + 1);
-  localparam int unsigned InflightWidth = 16;
   localparam int unsigned OrderDepth = NumTickets + 1;
-  localparam int unsigned SkidDepth = 2;
   localparam int unsigned HostLocks = 32;
   localparam int unsigned OptLocks = NumLocks - HostLocks;
   localparam int unsigned ShareWidth = $clog2(NumLocks + 1);
 
   typedef logic [LockIdxWidth-1:0] lock_idx_t;
-  typedef logic [HoldIdxWidth-1:0] hold_idx_t;
-  typedef logic [ClaimWidth-1:0] claim_t;
   typedef logic [ParkCountWidth-1:0] park_count_t;
-  typedef logic [InflightWidth-1:0] inflight_t;
   typedef logic [NumLocks-1:0] lock_mask_t;
   typedef logic [$clog2(OrderDepth+1)-1:0] void_count_t;
-  typedef logic [NumHold-1:0] hold_mask_t;
   typedef logic [ShareWidth-1:0] share_t;
 
   typedef struct packed {
@@ -75,20 +67,6 @@ module mrb_rowlock
     HostRelease
   } host_state_e;
 
-  typedef enum logic [2:0] {
-    EngineIdle,
-    EngineRead,
-    EngineLookup,
-    EngineDecide
-  } engine_state_e;
-
-  typedef enum logic [1:0] {
-    ReleaseIdle,
-    ReleaseInval,
-    ReleaseWait,
-    ReleaseDone
-  } release_state_e;
-
   function automatic lock_key_t key_of(input table_t table_id, input row_t row);
     return '{table_id: table_id, row: row};
   endfunction
@@ -102,14 +80,6 @@ module mrb_rowlock
     return index;
   endfunction
 
-  function automatic hold_idx_t first_hold(input hold_mask_t mask);
-    hold_idx_t index;
-    index = '0;
-    for (int h = NumHold - 1; h >= 0; h--) begin
-      if (mask[h]) index = hold_idx_t'(h);
-    end
-    return index;
-  endfunction
 
   logic active_q;
 
@@ -124,7 +94,8 @@ module mrb_rowlock
   lock_mask_t entry_tail_q;
   lock_mask_t entry_pred_valid_q;
   lock_mask_t entry_release_q;
-  lock_key_t entry_key_q[NumLocks];
+  lock_mask_t entry_inval_q;
+  lock_key_t [NumLocks-1:0] entry_key_q;
   opt_ticket_t entry_ticket_q[NumLocks];
   lock_idx_t entry_pred_q[NumLocks];
   park_count_t entry_parked_q[NumLocks];
@@ -132,7 +103,6 @@ module mrb_rowlock
 
   lock_mask_t free_mask;
   lock_mask_t promote_mask;
-  lock_mask_t unblock_mask;
   lock_mask_t insert_mask;
   lock_mask_t join_mask;
   logic insert_fire;
@@ -141,72 +111,15 @@ module mrb_rowlock
   logic vacant_found;
   lock_idx_t vacant_idx;
 
-  // request path, per pipe
-  logic [NumPorts-1:0] a_valid_q;
-  row_req_t [NumPorts-1:0] a_req_q;
-  logic [NumPorts-1:0] a_reentered_q;
-  lock_idx_t [NumPorts-1:0] a_from_q;
-  lock_mask_t [NumPorts-1:0] a_match;
-  logic [NumPorts-1:0] b_valid_q;
-  row_req_t [NumPorts-1:0] b_req_q;
-  logic [NumPorts-1:0] b_reentered_q;
-  lock_idx_t [NumPorts-1:0] b_from_q;
-  lock_mask_t [NumPorts-1:0] b_match_q;
-  lock_mask_t [NumPorts-1:0] b_match_d;
-  lock_mask_t [NumPorts-1:0] b_current;
-  lock_mask_t [NumPorts-1:0] b_locks;
-  logic [NumPorts-1:0] b_locked;
-  logic [NumPorts-1:0] b_pass;
-  logic [NumPorts-1:0] b_park;
-  logic [NumPorts-1:0] b_take;
-  logic [NumPorts-1:0] b_leave_reentered;
-  logic [NumPorts-1:0] a_move;
-  logic [NumPorts-1:0] a_take;
-  logic [NumPorts-1:0] c_take;
-  logic [NumPorts-1:0] accept;
-  logic [NumPorts-1:0] claim_room;
-  claim_t claims_q;
-
-  // output skid, so checked_ready reaches no input ready
-  row_req_t skid_q[NumPorts][SkidDepth];
-  logic [NumPorts-1:0] skid_head_q;
-  logic [NumPorts-1:0][1:0] skid_count_q;
-  logic [NumPorts-1:0] skid_pop;
-
-  // hold queue
-  hold_mask_t hold_valid_q;
-  hold_mask_t hold_ready_q;
-  hold_mask_t hold_pipe_q;
-  lock_idx_t hold_lock_q[NumHold];
-  hold_idx_t hold_free_idx;
-  logic hold_free_found;
-  logic park_turn_q;
-  logic [NumPorts-1:0] park_grant;
+  // request check
   logic park_any;
-  logic park_pipe;
   lock_idx_t park_lock;
-  row_req_t park_req;
-  hold_idx_t [NumPorts-1:0] reenter_next_q;
-  logic [NumPorts-1:0] reenter_found;
-  hold_idx_t [NumPorts-1:0] reenter_idx;
-  logic reenter_turn_q;
-  logic reenter_fire;
-  logic reenter_pipe;
-  logic [NumPorts-1:0] read_pending_q;
-  lock_idx_t [NumPorts-1:0] read_from_q;
-  logic [NumPorts-1:0] reentry_valid_q;
-  row_req_t [NumPorts-1:0] reentry_req_q;
-  lock_idx_t [NumPorts-1:0] reentry_from_q;
-  logic [NumPorts-1:0] reentry_load;
-  row_req_t hold_rdata;
-  logic [NumPorts-1:0] park_valid_q;
-  slot_t [NumPorts-1:0] park_slot_q;
-  logic [NumPorts-1:0] unpark_valid_q;
-  slot_t [NumPorts-1:0] unpark_slot_q;
+  logic [NumPorts-1:0] leave_valid;
+  lock_idx_t [NumPorts-1:0] leave_lock;
 
   // epochs
   logic epoch_q;
-  inflight_t [1:0] inflight_q;
+  logic [1:0] epoch_empty;
   logic drain_active_q;
   lock_mask_t group_now_q;
   lock_mask_t group_next_q;
@@ -239,27 +152,50 @@ module mrb_rowlock
   order_t order_head;
   logic order_pop;
 
-  // lock engine
-  engine_state_e engine_state_q;
-  logic engine_host_q;
+  // lock engine: key read, lookup, decide
   logic host_lookup;
+  logic host_in_engine;
+  logic host_issue;
+  logic order_issue;
   logic skip_void;
   void_count_t void_count_q;
-  order_t engine_order_q;
-  lock_key_t engine_key_q;
   lock_key_t key_rdata;
   logic key_read;
+  logic read_valid_q;
+  order_t read_order_q;
+  logic lookup_valid_q;
+  logic lookup_host_q;
+  order_t lookup_order_q;
+  lock_key_t lookup_key_q;
   lock_mask_t lookup_tail;
   lock_mask_t lookup_own;
+  logic decide_valid_q;
+  logic decide_host_q;
+  order_t decide_order_q;
+  lock_key_t decide_key_q;
   logic tail_hit_q;
   lock_idx_t tail_idx_q;
   logic own_hit_q;
   lock_idx_t own_idx_q;
+  logic last_insert_q;
+  lock_idx_t last_insert_idx_q;
+  lock_key_t last_insert_key_q;
+  logic tail_bypass;
+  lock_idx_t decide_tail_idx;
   logic decide_pred;
 
-  // release and acknowledges
-  release_state_e release_state_q;
-  lock_idx_t release_idx_q;
+  // release: invalidate, wait for the cache, then unblock
+  lock_mask_t release_candidates;
+  logic inval_pick;
+  logic inval_fire;
+  logic inval_valid_q;
+  lock_idx_t inval_idx_q;
+  logic wait_valid_q;
+  lock_idx_t wait_idx_q;
+  logic done_valid_q;
+  lock_idx_t done_idx_q;
+
+  // acknowledges
   lock_mask_t grant_pending;
   logic grant_any;
   lock_idx_t grant_idx;
@@ -318,10 +254,10 @@ module mrb_rowlock
       opt_freed_q  <= '0;
     end else begin
       host_freed_q <= share_t'($countones(free_mask & entry_host_q));
-      opt_freed_q  <= share_t'($countones(free_mask & ~entry_host_q));
+      opt_freed_q <= share_t'($countones(free_mask & ~entry_host_q));
       host_used_q  <= host_used_q + share_t'(host_accept && lock_cmd.op == LockOpLock) -
           share_t'(skip_void) - host_freed_q;
-      opt_used_q   <= opt_used_q + share_t'(opt_place) - opt_freed_q;
+      opt_used_q <= opt_used_q + share_t'(opt_place) - opt_freed_q;
     end
   end
 
@@ -368,7 +304,7 @@ module mrb_rowlock
   always_comb begin
     for (int i = 0; i < NumLocks; i++) begin
       logic hit;
-      hit = entry_valid_q[i] && entry_key_q[i] == engine_key_q;
+      hit = entry_valid_q[i] && entry_key_q[i] == lookup_key_q;
       lookup_tail[i] = hit && entry_tail_q[i];
       lookup_own[i] = hit && entry_host_q[i] && !entry_ghost_q[i] && !entry_release_q[i];
     end
@@ -377,18 +313,29 @@ module mrb_rowlock
   // a host command is looked up ahead of the locks in order, so a lock of a row
   // the host holds is acknowledged at once and its place in order is skipped
   assign host_lookup = host_state_q != HostIdle && !host_looked_q;
-  assign skip_void = engine_state_q == EngineIdle && !host_lookup && order_pop_valid &&
-      order_head.host && void_count_q != '0;
-  assign key_read = engine_state_q == EngineIdle && !host_lookup && order_pop_valid &&
-      !order_head.host;
+  assign host_in_engine = (lookup_valid_q && lookup_host_q) || (decide_valid_q && decide_host_q);
+
+  // the lookup waits for an empty engine and holds the order queue until it
+  // decides, so the void count is current when its own place reaches the head
+  assign host_issue = host_lookup && !read_valid_q && !lookup_valid_q && !decide_valid_q;
+  assign skip_void = !host_lookup && !host_in_engine && order_pop_valid && order_head.host &&
+      void_count_q != '0;
+  assign order_issue = !host_lookup && !host_in_engine && order_pop_valid && !skip_void;
+  assign key_read = order_issue && !order_head.host;
+  assign order_pop = order_issue || skip_void;
+
+  // a lock decided in the previous cycle was inserted while this one was
+  // looked up, so it is the tail of the key when the keys match
+  assign tail_bypass = last_insert_q && last_insert_key_q == decide_key_q;
+  assign decide_tail_idx = tail_bypass ? last_insert_idx_q : tail_idx_q;
 
   // the tail seen at lookup is still the tail unless it was freed since, and
   // then no entry of the key is left because entries of one key free in order
-  assign decide_pred = tail_hit_q && entry_valid_q[tail_idx_q] && !free_mask[tail_idx_q];
-  assign insert_fire = engine_state_q == EngineDecide && !engine_host_q && vacant_found;
+  assign decide_pred = tail_bypass ||
+      (tail_hit_q && entry_valid_q[tail_idx_q] && !free_mask[tail_idx_q]);
+  assign insert_fire = decide_valid_q && !decide_host_q && vacant_found;
   assign insert_idx = vacant_idx;
-  assign insert_key = engine_key_q;
-  assign order_pop = insert_fire || skip_void;
+  assign insert_key = decide_key_q;
 
   // table changes this cycle
   always_comb begin
@@ -398,258 +345,61 @@ module mrb_rowlock
   end
 
   always_comb begin
-    insert_mask  = '0;
-    unblock_mask = '0;
+    insert_mask = '0;
     if (insert_fire) insert_mask[insert_idx] = 1'b1;
-    if (release_state_q == ReleaseDone) unblock_mask[release_idx_q] = 1'b1;
     for (int i = 0; i < NumLocks; i++) begin
-      promote_mask[i] = entry_valid_q[i] && entry_pred_valid_q[i] &&
-          free_mask[entry_pred_q[i]];
+      promote_mask[i] = entry_valid_q[i] && entry_pred_valid_q[i] && free_mask[entry_pred_q[i]];
     end
     join_mask = promote_mask | (insert_fire && !decide_pred ? insert_mask : '0);
   end
 
-  // check stage: compare in A, decide in B
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int i = 0; i < NumLocks; i++) begin
-        a_match[p][i] = entry_valid_q[i] &&
-            entry_key_q[i] == key_of(a_req_q[p].table_id, a_req_q[p].row);
-      end
-    end
-  end
-
-  // B keeps its match vector current with every insert and free it sees, and
-  // a row is locked only by its blocking entry
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      b_current[p] = b_match_q[p] & ~free_mask;
-      b_locks[p] = b_current[p] & entry_blocking_q & ~unblock_mask;
-      b_locked[p] = b_locks[p] != '0 && !b_req_q[p].direct;
-      c_take[p] = skid_count_q[p] != 2'(SkidDepth);
-      b_pass[p] = b_valid_q[p] && !b_locked[p] && c_take[p];
-      b_park[p] = b_valid_q[p] && b_locked[p] && park_grant[p];
-      b_take[p] = !b_valid_q[p] || b_pass[p] || b_park[p];
-      b_leave_reentered[p] = b_reentered_q[p] && (b_pass[p] || b_park[p]);
-      a_move[p] = a_valid_q[p] && b_take[p];
-      a_take[p] = !a_valid_q[p] || a_move[p];
-      reentry_load[p] = a_take[p] && reentry_valid_q[p];
-      claim_room[p] = claims_q + claim_t'(p) < claim_t'(NumHold);
-      req_ready[p] = active_q && a_take[p] && !reentry_valid_q[p] && claim_room[p];
-      accept[p] = req_valid[p] && req_ready[p];
-      if (a_move[p]) begin
-        b_match_d[p] = (a_match[p] & ~free_mask) |
-            (insert_mask & {NumLocks{insert_key == key_of(a_req_q[p].table_id, a_req_q[p].row)}});
-      end else begin
-        b_match_d[p] = b_current[p] |
-            (insert_mask & {NumLocks{insert_key == key_of(b_req_q[p].table_id, b_req_q[p].row)}});
-      end
-    end
-  end
-
-  // one park per cycle, alternating between pipes when both need it
-  always_comb begin
-    park_grant = '0;
-    if (b_valid_q[0] && b_locked[0] && (!park_turn_q || !(b_valid_q[1] && b_locked[1]))) begin
-      park_grant[0] = 1'b1;
-    end else if (b_valid_q[1] && b_locked[1]) begin
-      park_grant[1] = 1'b1;
-    end
-  end
-
-  assign park_any  = park_grant != '0;
-  assign park_pipe = park_grant[1];
-  assign park_req  = b_req_q[park_pipe];
-  assign park_lock = first_lock(b_locks[park_pipe]);
-
-  always_comb begin
-    hold_free_idx   = first_hold(~hold_valid_q);
-    hold_free_found = hold_valid_q != '1;
-  end
-
-  // re-entry, one hold entry read per cycle, round robin over the hold queue
-  // so that every ready entry re-enters within one pass
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      hold_mask_t candidates;
-      hold_mask_t later;
-      for (int h = 0; h < NumHold; h++) begin
-        candidates[h] = hold_valid_q[h] && hold_ready_q[h] && hold_pipe_q[h] == 1'(p);
-        later[h] = candidates[h] && hold_idx_t'(h) >= reenter_next_q[p];
-      end
-      reenter_idx[p] = later != '0 ? first_hold(later) : first_hold(candidates);
-      reenter_found[p] = candidates != '0 && !read_pending_q[p] && !reentry_valid_q[p];
-    end
-    reenter_fire = reenter_found != '0;
-    reenter_pipe = reenter_found[1] && (reenter_turn_q || !reenter_found[0]);
-  end
-
-  mrb_ram_1r1w #(
-      .Width($bits(row_req_t)),
-      .Depth(NumHold)
-  ) u_hold (
-      .clk         (clk),
-      .read_enable (reenter_fire),
-      .read_addr   (reenter_idx[reenter_pipe]),
-      .rdata       (hold_rdata),
-      .write_enable(park_any),
-      .write_addr  (hold_free_idx),
-      .wdata       (park_req)
+  mrb_rowlock_check #(
+      .Cfg  (Cfg),
+      .key_t(lock_key_t)
+  ) u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (active_q),
+      .epoch          (epoch_q),
+      .req_valid      (req_valid),
+      .req            (req),
+      .req_ready      (req_ready),
+      .checked_valid  (checked_valid),
+      .checked        (checked),
+      .checked_ready  (checked_ready),
+      .park_valid     (park_valid),
+      .park_slot      (park_slot),
+      .unpark_valid   (unpark_valid),
+      .unpark_slot    (unpark_slot),
+      .delivered_valid(delivered_valid),
+      .delivered_epoch(delivered_epoch),
+      .entry_valid    (entry_valid_q),
+      .entry_blocking (entry_blocking_q),
+      .entry_key      (entry_key_q),
+      .free_mask      (free_mask),
+      .insert_mask    (insert_mask),
+      .insert_key     (insert_key),
+      .unblock_valid  (done_valid_q),
+      .unblock_idx    (done_idx_q),
+      .park_fire      (park_any),
+      .park_lock      (park_lock),
+      .leave_valid    (leave_valid),
+      .leave_lock     (leave_lock),
+      .epoch_empty    (epoch_empty)
   );
 
-  // request path registers
+  assign hold_event = park_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q        <= 1'b0;
-      a_valid_q       <= '0;
-      a_req_q         <= '0;
-      a_reentered_q   <= '0;
-      a_from_q        <= '0;
-      b_valid_q       <= '0;
-      b_req_q         <= '0;
-      b_reentered_q   <= '0;
-      b_from_q        <= '0;
-      b_match_q       <= '0;
-      claims_q        <= '0;
-      park_turn_q     <= 1'b0;
-      reenter_turn_q  <= 1'b0;
-      reenter_next_q  <= '0;
-      read_pending_q  <= '0;
-      read_from_q     <= '0;
-      reentry_valid_q <= '0;
-      reentry_req_q   <= '0;
-      reentry_from_q  <= '0;
-      park_valid_q    <= '0;
-      park_slot_q     <= '0;
-      unpark_valid_q  <= '0;
-      unpark_slot_q   <= '0;
+      active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (reentry_load[p]) begin
-          a_valid_q[p]     <= 1'b1;
-          a_req_q[p]       <= reentry_req_q[p];
-          a_reentered_q[p] <= 1'b1;
-          a_from_q[p]      <= reentry_from_q[p];
-        end else if (accept[p]) begin
-          a_valid_q[p]     <= 1'b1;
-          a_req_q[p]       <= req[p];
-          a_reentered_q[p] <= 1'b0;
-        end else if (a_move[p]) begin
-          a_valid_q[p] <= 1'b0;
-        end
-
-        if (a_move[p]) begin
-          b_valid_q[p]     <= 1'b1;
-          b_req_q[p]       <= a_req_q[p];
-          b_reentered_q[p] <= a_reentered_q[p];
-          b_from_q[p]      <= a_from_q[p];
-        end else if (b_take[p]) begin
-          b_valid_q[p] <= 1'b0;
-        end
-        b_match_q[p] <= b_match_d[p];
-
-        if (reentry_load[p]) reentry_valid_q[p] <= 1'b0;
-        if (read_pending_q[p]) begin
-          reentry_valid_q[p] <= 1'b1;
-          reentry_req_q[p]   <= hold_rdata;
-          reentry_from_q[p]  <= read_from_q[p];
-        end
-        read_pending_q[p] <= reenter_fire && reenter_pipe == 1'(p);
-        if (reenter_fire && reenter_pipe == 1'(p)) begin
-          read_from_q[p]    <= hold_lock_q[reenter_idx[p]];
-          reenter_next_q[p] <= reenter_idx[p] + 1'b1;
-        end
-
-        park_valid_q[p]   <= b_park[p];
-        park_slot_q[p]    <= b_req_q[p].slot;
-        unpark_valid_q[p] <= reentry_load[p];
-        unpark_slot_q[p]  <= reentry_req_q[p].slot;
-      end
-      claims_q <= claims_q + claim_t'(accept[0]) + claim_t'(accept[1]) - claim_t'(b_pass[0]) -
-          claim_t'(b_pass[1]);
-      if (b_valid_q == 2'b11 && b_locked == 2'b11) park_turn_q <= !park_turn_q;
-      if (reenter_found == 2'b11) reenter_turn_q <= !reenter_turn_q;
-    end
-  end
-
-  // output skid
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      checked_valid[p] = skid_count_q[p] != '0;
-      checked[p] = skid_q[p][skid_head_q[p]];
-      skid_pop[p] = checked_valid[p] && checked_ready[p];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_head_q  <= '0;
-      skid_count_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        if (skid_pop[p]) skid_head_q[p] <= !skid_head_q[p];
-        skid_count_q[p] <= skid_count_q[p] + 2'(b_pass[p]) - 2'(skid_pop[p]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NumPorts; p++) begin
-      if (b_pass[p]) begin
-        row_req_t entry;
-        entry = b_req_q[p];
-        entry.epoch = epoch_q;
-        skid_q[p][skid_head_q[p]^(skid_count_q[p] != '0)] <= entry;
-      end
-    end
-  end
-
-  assign park_valid = park_valid_q;
-  assign park_slot = park_slot_q;
-  assign unpark_valid = unpark_valid_q;
-  assign unpark_slot = unpark_slot_q;
-  assign hold_event = park_valid_q;
-
-  // hold entry flags
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= '0;
-      hold_ready_q <= '0;
-      hold_pipe_q  <= '0;
-      for (int h = 0; h < NumHold; h++) hold_lock_q[h] <= '0;
-    end else begin
-      for (int h = 0; h < NumHold; h++) begin
-        if (unblock_mask != '0 && hold_valid_q[h] && hold_lock_q[h] == release_idx_q) begin
-          hold_ready_q[h] <= 1'b1;
-        end
-      end
-      if (reenter_fire) hold_valid_q[reenter_idx[reenter_pipe]] <= 1'b0;
-      if (park_any) begin
-        hold_valid_q[hold_free_idx] <= 1'b1;
-        hold_ready_q[hold_free_idx] <= 1'b0;
-        hold_pipe_q[hold_free_idx]  <= park_pipe;
-        hold_lock_q[hold_free_idx]  <= park_lock;
-      end
-    end
-  end
-
-  // requests in flight per epoch
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= '0;
-    end else begin
-      for (int e = 0; e < 2; e++) begin
-        inflight_q[e] <= inflight_q[e] +
-            (epoch_q == 1'(e) ? inflight_t'(b_pass[0]) + inflight_t'(b_pass[1]) : '0) -
-            inflight_t'(delivered_valid[0] && delivered_epoch[0] == 1'(e)) -
-            inflight_t'(delivered_valid[1] && delivered_epoch[1] == 1'(e));
-      end
     end
   end
 
   // drain of the older epoch; entries that start blocking meanwhile wait for the next flip
-  assign drain_done = drain_active_q && inflight_q[!epoch_q] == '0;
+  assign drain_done = drain_active_q && epoch_empty[!epoch_q];
   assign flip = (drain_done && group_next_q != '0) ||
       (join_mask != '0 && (!drain_active_q || (drain_done && group_next_q == '0)));
 
@@ -657,48 +407,70 @@ module mrb_rowlock
   assign grant_pending = entry_valid_q & entry_blocking_q & entry_drained_q & ~entry_acked_q;
   assign grant_any = grant_pending != '0;
   assign grant_idx = first_lock(grant_pending);
-  assign release_ack_fire = release_state_q == ReleaseDone;
+  assign release_ack_fire = done_valid_q;
   assign grant_fire = grant_any && (entry_host_q[grant_idx] || !release_ack_fire ||
-                                    entry_host_q[release_idx_q]);
+                                    entry_host_q[done_idx_q]);
 
   // release: invalidate, stop blocking, then free once the held requests have re-entered
-  assign inval_valid = release_state_q == ReleaseInval;
-  assign inval = '{table_id: entry_key_q[release_idx_q].table_id, row: entry_key_q[release_idx_q].row};
+  assign release_candidates = entry_release_q & ~entry_inval_q;
+  assign inval_valid = inval_valid_q && !wait_valid_q;
+  assign inval = '{
+          table_id: entry_key_q[inval_idx_q].table_id,
+          row: entry_key_q[inval_idx_q].row
+      };
+  assign inval_fire = inval_valid && inval_ready;
+
+  // the next entry is picked while the cache works on the last one
+  assign inval_pick = (!inval_valid_q || inval_fire) && release_candidates != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_state_q    <= HostIdle;
-      host_key_q      <= '0;
-      host_looked_q   <= 1'b0;
-      host_turn_q     <= 1'b0;
-      engine_state_q  <= EngineIdle;
-      engine_host_q   <= 1'b0;
-      void_count_q    <= '0;
-      engine_order_q  <= '0;
-      engine_key_q    <= '0;
-      tail_hit_q      <= 1'b0;
-      tail_idx_q      <= '0;
-      own_hit_q       <= 1'b0;
-      own_idx_q       <= '0;
-      release_state_q <= ReleaseIdle;
-      release_idx_q   <= '0;
-      lock_ack_q      <= 1'b0;
-      release_ack_q   <= 1'b0;
-      opt_ack_valid_q <= 1'b0;
-      opt_ack_q       <= '0;
-      epoch_q         <= 1'b0;
-      drain_active_q  <= 1'b0;
-      group_now_q     <= '0;
-      group_next_q    <= '0;
-      entry_valid_q   <= '0;
-      entry_blocking_q <= '0;
-      entry_ghost_q   <= '0;
-      entry_drained_q <= '0;
-      entry_acked_q   <= '0;
-      entry_host_q    <= '0;
-      entry_tail_q    <= '0;
+      host_state_q       <= HostIdle;
+      host_key_q         <= '0;
+      host_looked_q      <= 1'b0;
+      host_turn_q        <= 1'b0;
+      void_count_q       <= '0;
+      read_valid_q       <= 1'b0;
+      read_order_q       <= '0;
+      lookup_valid_q     <= 1'b0;
+      lookup_host_q      <= 1'b0;
+      lookup_order_q     <= '0;
+      lookup_key_q       <= '0;
+      decide_valid_q     <= 1'b0;
+      decide_host_q      <= 1'b0;
+      decide_order_q     <= '0;
+      decide_key_q       <= '0;
+      tail_hit_q         <= 1'b0;
+      tail_idx_q         <= '0;
+      own_hit_q          <= 1'b0;
+      own_idx_q          <= '0;
+      last_insert_q      <= 1'b0;
+      last_insert_idx_q  <= '0;
+      last_insert_key_q  <= '0;
+      inval_valid_q      <= 1'b0;
+      inval_idx_q        <= '0;
+      wait_valid_q       <= 1'b0;
+      wait_idx_q         <= '0;
+      done_valid_q       <= 1'b0;
+      done_idx_q         <= '0;
+      lock_ack_q         <= 1'b0;
+      release_ack_q      <= 1'b0;
+      opt_ack_valid_q    <= 1'b0;
+      opt_ack_q          <= '0;
+      epoch_q            <= 1'b0;
+      drain_active_q     <= 1'b0;
+      group_now_q        <= '0;
+      group_next_q       <= '0;
+      entry_valid_q      <= '0;
+      entry_blocking_q   <= '0;
+      entry_ghost_q      <= '0;
+      entry_drained_q    <= '0;
+      entry_acked_q      <= '0;
+      entry_host_q       <= '0;
+      entry_tail_q       <= '0;
       entry_pred_valid_q <= '0;
-      entry_release_q <= '0;
+      entry_release_q    <= '0;
+      entry_inval_q      <= '0;
       for (int i = 0; i < NumLocks; i++) begin
         entry_key_q[i]    <= '0;
         entry_ticket_q[i] <= '0;
@@ -724,59 +496,54 @@ module mrb_rowlock
 
       // lock engine
       void_count_q <= void_count_q - void_count_t'(skip_void) +
-          void_count_t'(engine_state_q == EngineDecide && engine_host_q &&
-                        host_state_q == HostLock && own_hit_q);
-      case (engine_state_q)
-        EngineIdle: begin
-          if (host_lookup) begin
-            engine_state_q <= EngineLookup;
-            engine_host_q  <= 1'b1;
-            engine_key_q   <= host_key_q;
-            host_looked_q  <= 1'b1;
-          end else if (order_pop_valid && !skip_void) begin
-            engine_host_q  <= 1'b0;
-            engine_order_q   <= order_head;
-            if (order_head.host) begin
-              engine_state_q <= EngineLookup;
-              engine_key_q   <= host_key_q;
-            end else begin
-              engine_state_q <= EngineRead;
-            end
+          void_count_t'(decide_valid_q && decide_host_q && host_state_q == HostLock && own_hit_q);
+      if (host_issue) host_looked_q <= 1'b1;
+
+      read_valid_q <= order_issue;
+      if (order_issue) read_order_q <= order_head;
+
+      lookup_valid_q <= read_valid_q || host_issue;
+      lookup_host_q  <= host_issue;
+      if (host_issue) begin
+        lookup_key_q <= host_key_q;
+      end else if (read_valid_q) begin
+        lookup_order_q <= read_order_q;
+        lookup_key_q   <= read_order_q.host ? host_key_q : key_rdata;
+      end
+
+      decide_valid_q    <= lookup_valid_q;
+      decide_host_q     <= lookup_host_q;
+      decide_order_q    <= lookup_order_q;
+      decide_key_q      <= lookup_key_q;
+      tail_hit_q        <= lookup_tail != '0;
+      tail_idx_q        <= first_lock(lookup_tail);
+      own_hit_q         <= lookup_own != '0;
+      own_idx_q         <= first_lock(lookup_own);
+
+      last_insert_q     <= insert_fire;
+      last_insert_idx_q <= insert_idx;
+      last_insert_key_q <= insert_key;
+
+      if (decide_valid_q && decide_host_q) begin
+        if (host_state_q == HostRelease) begin
+          if (own_hit_q) begin
+            entry_release_q[own_idx_q] <= 1'b1;
+          end else begin
+            release_ack_q <= 1'b1;
+            host_state_q  <= HostIdle;
           end
+        end else if (own_hit_q) begin
+          lock_ack_q   <= 1'b1;
+          host_state_q <= HostIdle;
         end
-        EngineRead: begin
-          engine_state_q <= EngineLookup;
-          engine_key_q   <= key_rdata;
-        end
-        EngineLookup: begin
-          engine_state_q <= EngineDecide;
-          tail_hit_q     <= lookup_tail != '0;
-          tail_idx_q     <= first_lock(lookup_tail);
-          own_hit_q      <= lookup_own != '0;
-          own_idx_q      <= first_lock(lookup_own);
-        end
-        default: begin
-          engine_state_q <= EngineIdle;
-          if (engine_host_q && host_state_q == HostRelease) begin
-            if (own_hit_q) begin
-              entry_release_q[own_idx_q] <= 1'b1;
-            end else begin
-              release_ack_q <= 1'b1;
-              host_state_q  <= HostIdle;
-            end
-          end else if (engine_host_q && own_hit_q) begin
-            lock_ack_q   <= 1'b1;
-            host_state_q <= HostIdle;
-          end
-        end
-      endcase
+      end
 
       // insert
       if (insert_fire) begin
         entry_valid_q[insert_idx]      <= 1'b1;
         entry_key_q[insert_idx]        <= insert_key;
-        entry_host_q[insert_idx]       <= engine_order_q.host;
-        entry_ticket_q[insert_idx]     <= engine_order_q.ticket;
+        entry_host_q[insert_idx]       <= decide_order_q.host;
+        entry_ticket_q[insert_idx]     <= decide_order_q.ticket;
         entry_ghost_q[insert_idx]      <= 1'b0;
         entry_drained_q[insert_idx]    <= 1'b0;
         entry_acked_q[insert_idx]      <= 1'b0;
@@ -784,9 +551,9 @@ module mrb_rowlock
         entry_tail_q[insert_idx]       <= 1'b1;
         entry_blocking_q[insert_idx]   <= !decide_pred;
         entry_pred_valid_q[insert_idx] <= decide_pred;
-        entry_pred_q[insert_idx]       <= tail_idx_q;
-        if (decide_pred) entry_tail_q[tail_idx_q] <= 1'b0;
-        if (!engine_order_q.host) ticket_entry_q[engine_order_q.ticket] <= insert_idx;
+        entry_pred_q[insert_idx]       <= decide_tail_idx;
+        if (decide_pred) entry_tail_q[decide_tail_idx] <= 1'b0;
+        if (!decide_order_q.host) ticket_entry_q[decide_order_q.ticket] <= insert_idx;
       end
 
       // promotion when the predecessor is freed, and frees
@@ -802,8 +569,8 @@ module mrb_rowlock
         end
         entry_parked_q[i] <= entry_parked_q[i] +
             park_count_t'(park_any && park_lock == lock_idx_t'(i)) -
-            park_count_t'(b_leave_reentered[0] && b_from_q[0] == lock_idx_t'(i)) -
-            park_count_t'(b_leave_reentered[1] && b_from_q[1] == lock_idx_t'(i));
+            park_count_t'(leave_valid[0] && leave_lock[0] == lock_idx_t'(i)) -
+            park_count_t'(leave_valid[1] && leave_lock[1] == lock_idx_t'(i));
       end
 
       // epoch groups
@@ -834,34 +601,34 @@ module mrb_rowlock
         end
       end
 
-      // release sequence, one entry at a time
-      case (release_state_q)
-        ReleaseIdle: begin
-          if (entry_release_q != '0) begin
-            release_state_q <= ReleaseInval;
-            release_idx_q   <= first_lock(entry_release_q);
-          end
+      // release pipeline, one invalidation at the cache at a time
+      if (inval_fire) inval_valid_q <= 1'b0;
+      if (inval_pick) begin
+        inval_valid_q                                 <= 1'b1;
+        inval_idx_q                                   <= first_lock(release_candidates);
+        entry_inval_q[first_lock(release_candidates)] <= 1'b1;
+      end
+      if (inval_fire) begin
+        wait_valid_q <= !inval_done;
+        wait_idx_q   <= inval_idx_q;
+      end else if (inval_done) begin
+        wait_valid_q <= 1'b0;
+      end
+      done_valid_q <= inval_done;
+      done_idx_q   <= wait_valid_q ? wait_idx_q : inval_idx_q;
+      if (done_valid_q) begin
+        entry_release_q[done_idx_q]  <= 1'b0;
+        entry_inval_q[done_idx_q]    <= 1'b0;
+        entry_blocking_q[done_idx_q] <= 1'b0;
+        entry_ghost_q[done_idx_q]    <= 1'b1;
+        if (entry_host_q[done_idx_q]) begin
+          release_ack_q <= 1'b1;
+          host_state_q  <= HostIdle;
+        end else begin
+          opt_ack_valid_q <= 1'b1;
+          opt_ack_q       <= '{op: LockOpRelease, ticket: entry_ticket_q[done_idx_q]};
         end
-        ReleaseInval: begin
-          if (inval_ready) release_state_q <= inval_done ? ReleaseDone : ReleaseWait;
-        end
-        ReleaseWait: begin
-          if (inval_done) release_state_q <= ReleaseDone;
-        end
-        default: begin
-          release_state_q                 <= ReleaseIdle;
-          entry_release_q[release_idx_q]  <= 1'b0;
-          entry_blocking_q[release_idx_q] <= 1'b0;
-          entry_ghost_q[release_idx_q]    <= 1'b1;
-          if (entry_host_q[release_idx_q]) begin
-            release_ack_q <= 1'b1;
-            host_state_q  <= HostIdle;
-          end else begin
-            opt_ack_valid_q <= 1'b1;
-            opt_ack_q       <= '{op: LockOpRelease, ticket: entry_ticket_q[release_idx_q]};
-          end
-        end
-      endcase
+      end
     end
   end
 
@@ -871,35 +638,16 @@ module mrb_rowlock
   assign opt_ack = opt_ack_q;
 
 `ifndef SYNTHESIS
-  logic [$clog2(NumHold+1)-1:0] hold_count;
-  lock_mask_t [NumPorts-1:0] pass_block;
-
-  always_comb begin
-    hold_count = '0;
-    for (int h = 0; h < NumHold; h++) hold_count += $bits(hold_count)'(hold_valid_q[h]);
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int i = 0; i < NumLocks; i++) begin
-        pass_block[p][i] = entry_valid_q[i] && entry_blocking_q[i] && !unblock_mask[i] &&
-            entry_key_q[i] == key_of(b_req_q[p].table_id, b_req_q[p].row);
-      end
-    end
-  end
-
   initial begin
     assert (NumPorts == 2)
     else $fatal(1, "mrb_rowlock: two pipes expected");
   end
 
-  mrb_rowlock_hold_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(hold_count) <= NumHold && 32'(claims_q) <= NumHold);
-  mrb_rowlock_park_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) park_any |-> hold_free_found);
   mrb_rowlock_drained_before_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> inflight_q[!epoch_q] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> epoch_empty[!epoch_q]);
   mrb_rowlock_one_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inval_done |-> release_state_q == ReleaseWait || (inval_valid && inval_ready));
+      inval_done |-> wait_valid_q || inval_fire);
   mrb_rowlock_inval_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       inval_valid && !inval_ready |=> inval_valid && $stable(
@@ -909,7 +657,7 @@ module mrb_rowlock
   assert property (@(posedge clk) disable iff (!rst_n) insert_fire |-> !entry_valid_q[insert_idx]);
   mrb_rowlock_decide_vacant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      engine_state_q == EngineDecide && !engine_host_q |-> vacant_found);
+      decide_valid_q && !decide_host_q |-> vacant_found);
   mrb_rowlock_share_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(host_used_q) <= HostLocks && 32'(opt_used_q) <= OptLocks);
@@ -926,8 +674,9 @@ module mrb_rowlock
       entry_ticket_q[ticket_entry_q[opt_lock.ticket]] == opt_lock.ticket);
   mrb_rowlock_release_blocking :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_state_q != ReleaseIdle |-> entry_blocking_q[release_idx_q] &&
-      entry_acked_q[release_idx_q]);
+      (!inval_valid_q || entry_blocking_q[inval_idx_q] && entry_acked_q[inval_idx_q]) &&
+      (!wait_valid_q || entry_blocking_q[wait_idx_q] && entry_acked_q[wait_idx_q]) &&
+      (!done_valid_q || entry_blocking_q[done_idx_q] && entry_acked_q[done_idx_q]));
   mrb_rowlock_ghost_not_blocking :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_ghost_q & entry_blocking_q) == '0);
   mrb_rowlock_free_order :
@@ -938,36 +687,6 @@ module mrb_rowlock
       opt_lock_valid && !opt_lock_ready |=> opt_lock_valid && $stable(
       opt_lock
   ));
-  for (genvar p = 0; p < NumPorts; p++) begin : g_pipe_check
-    mrb_rowlock_one_block :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        pass_block[p]
-    ));
-    mrb_rowlock_pass_unlocked :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        b_pass[p] && !b_req_q[p].direct |-> pass_block[p] == '0);
-    mrb_rowlock_checked_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        checked_valid[p] && !checked_ready[p] |=> checked_valid[p] && $stable(
-        checked[p]
-    ));
-    mrb_rowlock_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
-        req[p]
-    ));
-    mrb_rowlock_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        delivered_valid[p] |-> inflight_q[delivered_epoch[p]] >=
-        InflightWidth'(delivered_valid[0] && delivered_epoch[0] == delivered_epoch[p]) +
-        InflightWidth'(delivered_valid[1] && delivered_epoch[1] == delivered_epoch[p]));
-  end
-
-  for (genvar h = 0; h < NumHold; h++) begin : g_hold_check
-    mrb_rowlock_held_until_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        hold_valid_q[h] && !hold_ready_q[h] |-> entry_blocking_q[hold_lock_q[h]]);
-  end
 `endif
 
 endmodule

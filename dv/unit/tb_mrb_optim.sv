@@ -19,6 +19,7 @@ module tb_mrb_optim;
   localparam mrb_cfg_t Cfg = MrbTrainCfg;
   localparam int NumTables = 4;
   localparam int CycleLimit = 2000000;
+  localparam int RateRows = 1000;
   localparam longint TableBase = 64'h10_0000_0000;
   localparam longint TableSpan = 64'h1_0000_0000;
   localparam longint StateBase = 64'h20_0000_0000;
@@ -185,6 +186,10 @@ module tb_mrb_optim;
   int row_pool;
   int first_cycle;
   int last_done_cycle;
+  int serial_headers;
+  int first_done_cycle;
+  int rate_done;
+  longint held_sum;
 
   task automatic fail(string reason);
     $display("FAIL tb_mrb_optim: %s (cycle %0d)", reason, cycle);
@@ -292,11 +297,23 @@ module tb_mrb_optim;
     next_bag++;
   endtask
 
-  // send the oldest pending gradient, header then beats
-  task automatic send_gradient();
+  logic grad_ready_seen;
+  logic beat_taken_seen;
+  always @(posedge clk) begin
+    grad_ready_seen <= grad_valid && grad_ready;
+    beat_taken_seen <= grad_beat_valid && grad_beat_ready;
+  end
+
+  // headers and beats travel on their own channels, so the next header can be
+  // offered while the beats of the last one flow
+  int beat_queue[$];
+  logic beats_active;
+  logic header_active;
+
+  task automatic send_header();
     int id;
-    int beats;
     id = pending.pop_front();
+    header_active = 1'b1;
     grad_valid = 1'b1;
     grad = '{pipe: bags[id].ctx.pipe, slot: bags[id].ctx.slot, error: bags[id].vector_error};
     do @(negedge clk); while (!grad_ready_seen);
@@ -304,6 +321,15 @@ module tb_mrb_optim;
     if (!bags[id].ctx.grad_skip && !bags[id].vector_error) begin
       key_waiters[key_of(bags[id].ctx.table_id, bags[id].ctx.grad_row)].push_back(id);
     end
+    beat_queue.push_back(id);
+    header_active = 1'b0;
+  endtask
+
+  task automatic send_beats();
+    int id;
+    int beats;
+    id = beat_queue.pop_front();
+    beats_active = 1'b1;
     beats = (int'(bags[id].ctx.dim) + 15) / 16;
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(99) >= p_grad) @(negedge clk);
@@ -315,14 +341,8 @@ module tb_mrb_optim;
       grad_beat_valid = 1'b0;
     end
     slot_owner[bags[id].ctx.pipe][bags[id].ctx.slot] = -1;
+    beats_active = 1'b0;
   endtask
-
-  logic grad_ready_seen;
-  logic beat_taken_seen;
-  always @(posedge clk) begin
-    grad_ready_seen <= grad_valid && grad_ready;
-    beat_taken_seen <= grad_beat_valid && grad_beat_ready;
-  end
 
   // expected row and state at the grant, from the memory as it is then
   task automatic compute_expected(int id);
@@ -352,6 +372,7 @@ module tb_mrb_optim;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+      held_sum <= held_sum + longint'(ticket_bag.size());
 
       // lock commands
       if (lock_valid && lock_ready) begin
@@ -609,6 +630,8 @@ module tb_mrb_optim;
         errors_seen += grad_done.error;
         rows_checked += !grad_done.error && !bags[id].ctx.grad_skip;
         last_done_cycle = cycle;
+        if (rate_done == 0) first_done_cycle = cycle;
+        rate_done++;
       end
     end
   end
@@ -632,7 +655,13 @@ module tb_mrb_optim;
       end
       begin
         while (next_bag < target || pending.size() != 0) begin
-          if (pending.size() != 0) send_gradient();
+          if (pending.size() != 0 && (serial_headers == 0 || (beat_queue.size() == 0 && !beats_active))) send_header();
+          else @(negedge clk);
+        end
+      end
+      begin
+        while (next_bag < target || pending.size() != 0 || header_active || beat_queue.size() != 0) begin
+          if (beat_queue.size() != 0) send_beats();
           else @(negedge clk);
         end
       end
@@ -664,6 +693,9 @@ module tb_mrb_optim;
     lock_ack_valid = 1'b0;
     bags.delete();
     pending.delete();
+    beat_queue.delete();
+    beats_active = 1'b0;
+    header_active = 1'b0;
     ticket_bag.delete();
     ticket_locked.delete();
     key_waiters.delete();
@@ -690,6 +722,9 @@ module tb_mrb_optim;
     bags_done = 0;
     errors_seen = 0;
     rows_checked = 0;
+    serial_headers = 0;
+    beats_active = 1'b0;
+    header_active = 1'b0;
     bag_valid = 1'b0;
     bag = '0;
     grad_valid = 1'b0;
@@ -741,15 +776,35 @@ module tb_mrb_optim;
     latency = 400;
     lock_delay = 50;
     row_pool = 1 << 20;
-    for (int t = 0; t < NumTables; t++) begin
-      table_fmt[t] = FmtBf16;
-      table_dim[t] = 10'd128;
-      table_adagrad[t] = 1'b1;
+    for (int config_idx = 0; config_idx < 7; config_idx++) begin
+      string name;
+      logic fp32;
+      logic adagrad;
+      fp32 = config_idx < 2 || config_idx == 5;
+      adagrad = config_idx % 2 == 1 || config_idx == 4;
+      latency = config_idx < 5 ? 400 : 100;
+      name = fp32 ? "FP32" : "BF16";
+      if (adagrad) name = {name, " Adagrad"};
+      else name = {name, " SGD"};
+      if (config_idx == 4) name = {name, ", serial headers"};
+      for (int t = 0; t < NumTables; t++) begin
+        table_fmt[t] = fp32 ? FmtFp32 : FmtBf16;
+        table_dim[t] = 10'd128;
+        table_adagrad[t] = adagrad;
+      end
+
+      // headers only after the last beat, as mrb_out sends them
+      serial_headers = config_idx == 4;
+      first_cycle = cycle;
+      rate_done = 0;
+      held_sum = 0;
+      run_bags(RateRows, 64);
+      $display("rate: %s, dim 128, latency %0d: %0d rows in %0d cycles, %0.4f rows per cycle, %0.4f between first and last completion, %0.1f rows locked on average",
+               name, latency, RateRows, last_done_cycle - first_cycle,
+               real'(RateRows) / real'(last_done_cycle - first_cycle),
+               real'(RateRows - 1) / real'(last_done_cycle - first_done_cycle),
+               real'(held_sum) / real'(last_done_cycle - first_cycle));
     end
-    first_cycle = cycle;
-    run_bags(600, 64);
-    $display("rate: %0d rows in %0d cycles, %0.4f rows per cycle (dim 128 BF16 Adagrad, latency %0d)",
-             600, last_done_cycle - first_cycle, 600.0 / real'(last_done_cycle - first_cycle), latency);
 
     $display("bags %0d, rows checked %0d, completions in error %0d", bags_done, rows_checked, errors_seen);
     if (rows_checked < 500 || errors_seen < 5) fail("too few rows or errors to be a test");

@@ -12,6 +12,7 @@ module tb_mrb_rowlock;
   localparam int HostShare = 32;
   localparam int OptShare = Cfg.row_locks - HostShare;
   localparam int GhostWindow = 4000;
+  localparam int RateLocks = 64;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -921,6 +922,28 @@ module tb_mrb_rowlock;
     p_ready = 15;
     run_cycles(4000);
     drain_all();
+
+    // lock rate: optimizer locks of distinct rows, offered every cycle, no requests
+    begin
+      int locks_before;
+      int start_cycle;
+      requests_on = 1'b0;
+      p_ready = 100;
+      p_cmd = 100;
+      hold_cycles = 1000000;
+      fill_locks = 1'b1;
+      opt_limit = RateLocks;
+      opt_budget = RateLocks;
+      locks_before = opt_locks;
+      start_cycle = cycle;
+      while (opt_locks - locks_before < RateLocks && cycle - start_cycle < 100 * RateLocks) run_cycles(1);
+      $display("lock rate: %0d optimizer locks acknowledged in %0d cycles", RateLocks, cycle - start_cycle);
+      if (cycle - start_cycle > 2 * RateLocks + 32) fail("optimizer locks slower than one every two cycles");
+      fill_locks = 1'b0;
+      opt_budget = -1;
+      drain_all();
+      opt_limit = 16;
+    end
 
     $display("requests passed %0d, parked %0d, host locks %0d, optimizer locks %0d",
              passed_count, parked_count, host_locks, opt_locks);

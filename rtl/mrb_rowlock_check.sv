@@ -1,0 +1,442 @@
+module mrb_rowlock_check
+  import mrb_pkg::*;
+#(
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter type key_t = logic [$bits(table_t)+$bits(row_t)-1:0],
+    localparam int unsigned NumLocks = Cfg.row_locks,
+    localparam int unsigned LockIdxWidth = $clog2(NumLocks)
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          active,
+    input  logic                                          epoch,
+    input  logic     [    NumPorts-1:0]                   req_valid,
+    input  row_req_t [    NumPorts-1:0]                   req,
+    output logic     [    NumPorts-1:0]                   req_ready,
+    output logic     [    NumPorts-1:0]                   checked_valid,
+    output row_req_t [    NumPorts-1:0]                   checked,
+    input  logic     [    NumPorts-1:0]                   checked_ready,
+    output logic     [    NumPorts-1:0]                   park_valid,
+    output slot_t    [    NumPorts-1:0]                   park_slot,
+    output logic     [    NumPorts-1:0]                   unpark_valid,
+    output slot_t    [    NumPorts-1:0]                   unpark_slot,
+    input  logic     [    NumPorts-1:0]                   delivered_valid,
+    input  logic     [    NumPorts-1:0]                   delivered_epoch,
+    input  logic     [    NumLocks-1:0]                   entry_valid,
+    input  logic     [    NumLocks-1:0]                   entry_blocking,
+    input  key_t     [    NumLocks-1:0]                   entry_key,
+    input  logic     [    NumLocks-1:0]                   free_mask,
+    input  logic     [    NumLocks-1:0]                   insert_mask,
+    input  key_t                                          insert_key,
+    input  logic                                          unblock_valid,
+    input  logic     [LockIdxWidth-1:0]                   unblock_idx,
+    output logic                                          park_fire,
+    output logic     [LockIdxWidth-1:0]                   park_lock,
+    output logic     [    NumPorts-1:0]                   leave_valid,
+    output logic     [    NumPorts-1:0][LockIdxWidth-1:0] leave_lock,
+    output logic     [             1:0]                   epoch_empty
+);
+
+  localparam int unsigned NumHold = Cfg.hold_entries;
+  localparam int unsigned HoldIdxWidth = $clog2(NumHold);
+  localparam int unsigned ClaimWidth = $clog2(NumHold + 1);
+  localparam int unsigned InflightWidth = 16;
+  localparam int unsigned SkidDepth = 2;
+
+  typedef logic [LockIdxWidth-1:0] lock_idx_t;
+  typedef logic [HoldIdxWidth-1:0] hold_idx_t;
+  typedef logic [ClaimWidth-1:0] claim_t;
+  typedef logic [InflightWidth-1:0] inflight_t;
+  typedef logic [NumLocks-1:0] lock_mask_t;
+  typedef logic [NumHold-1:0] hold_mask_t;
+
+  function automatic key_t key_of(input table_t table_id, input row_t row);
+    return key_t'({table_id, row});
+  endfunction
+
+  function automatic lock_idx_t first_lock(input lock_mask_t mask);
+    lock_idx_t index;
+    index = '0;
+    for (int i = NumLocks - 1; i >= 0; i--) begin
+      if (mask[i]) index = lock_idx_t'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic hold_idx_t first_hold(input hold_mask_t mask);
+    hold_idx_t index;
+    index = '0;
+    for (int h = NumHold - 1; h >= 0; h--) begin
+      if (mask[h]) index = hold_idx_t'(h);
+    end
+    return index;
+  endfunction
+
+  lock_mask_t unblock_mask;
+
+  // request path, per pipe
+  logic [NumPorts-1:0] a_valid_q;
+  row_req_t [NumPorts-1:0] a_req_q;
+  logic [NumPorts-1:0] a_reentered_q;
+  lock_idx_t [NumPorts-1:0] a_from_q;
+  lock_mask_t [NumPorts-1:0] a_match;
+  logic [NumPorts-1:0] b_valid_q;
+  row_req_t [NumPorts-1:0] b_req_q;
+  logic [NumPorts-1:0] b_reentered_q;
+  lock_idx_t [NumPorts-1:0] b_from_q;
+  lock_mask_t [NumPorts-1:0] b_match_q;
+  lock_mask_t [NumPorts-1:0] b_match_d;
+  lock_mask_t [NumPorts-1:0] b_current;
+  lock_mask_t [NumPorts-1:0] b_locks;
+  logic [NumPorts-1:0] b_locked;
+  logic [NumPorts-1:0] b_pass;
+  logic [NumPorts-1:0] b_park;
+  logic [NumPorts-1:0] b_take;
+  logic [NumPorts-1:0] b_leave_reentered;
+  logic [NumPorts-1:0] a_move;
+  logic [NumPorts-1:0] a_take;
+  logic [NumPorts-1:0] c_take;
+  logic [NumPorts-1:0] accept;
+  logic [NumPorts-1:0] claim_room;
+  claim_t claims_q;
+
+  // output skid, so checked_ready reaches no input ready
+  row_req_t skid_q[NumPorts][SkidDepth];
+  logic [NumPorts-1:0] skid_head_q;
+  logic [NumPorts-1:0][1:0] skid_count_q;
+  logic [NumPorts-1:0] skid_pop;
+
+  // hold queue
+  hold_mask_t hold_valid_q;
+  hold_mask_t hold_ready_q;
+  hold_mask_t hold_pipe_q;
+  lock_idx_t hold_lock_q[NumHold];
+  hold_idx_t hold_free_idx;
+  logic hold_free_found;
+  logic park_turn_q;
+  logic [NumPorts-1:0] park_grant;
+  logic park_any;
+  logic park_pipe;
+  row_req_t park_req;
+  hold_idx_t [NumPorts-1:0] reenter_next_q;
+  logic [NumPorts-1:0] reenter_found;
+  hold_idx_t [NumPorts-1:0] reenter_idx;
+  logic reenter_turn_q;
+  logic reenter_fire;
+  logic reenter_pipe;
+  logic [NumPorts-1:0] read_pending_q;
+  lock_idx_t [NumPorts-1:0] read_from_q;
+  logic [NumPorts-1:0] reentry_valid_q;
+  row_req_t [NumPorts-1:0] reentry_req_q;
+  lock_idx_t [NumPorts-1:0] reentry_from_q;
+  logic [NumPorts-1:0] reentry_load;
+  row_req_t hold_rdata;
+  logic [NumPorts-1:0] park_valid_q;
+  slot_t [NumPorts-1:0] park_slot_q;
+  logic [NumPorts-1:0] unpark_valid_q;
+  slot_t [NumPorts-1:0] unpark_slot_q;
+
+  // requests in flight per epoch
+  inflight_t [1:0] inflight_q;
+
+  always_comb begin
+    unblock_mask = '0;
+    if (unblock_valid) unblock_mask[unblock_idx] = 1'b1;
+  end
+
+  // check stage: compare in A, decide in B
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < NumLocks; i++) begin
+        a_match[p][i] = entry_valid[i] &&
+            entry_key[i] == key_of(a_req_q[p].table_id, a_req_q[p].row);
+      end
+    end
+  end
+
+  // B keeps its match vector current with every insert and free it sees, and
+  // a row is locked only by its blocking entry
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      b_current[p] = b_match_q[p] & ~free_mask;
+      b_locks[p] = b_current[p] & entry_blocking & ~unblock_mask;
+      b_locked[p] = b_locks[p] != '0 && !b_req_q[p].direct;
+      c_take[p] = skid_count_q[p] != 2'(SkidDepth);
+      b_pass[p] = b_valid_q[p] && !b_locked[p] && c_take[p];
+      b_park[p] = b_valid_q[p] && b_locked[p] && park_grant[p];
+      b_take[p] = !b_valid_q[p] || b_pass[p] || b_park[p];
+      b_leave_reentered[p] = b_reentered_q[p] && (b_pass[p] || b_park[p]);
+      a_move[p] = a_valid_q[p] && b_take[p];
+      a_take[p] = !a_valid_q[p] || a_move[p];
+      reentry_load[p] = a_take[p] && reentry_valid_q[p];
+      claim_room[p] = claims_q + claim_t'(p) < claim_t'(NumHold);
+      req_ready[p] = active && a_take[p] && !reentry_valid_q[p] && claim_room[p];
+      accept[p] = req_valid[p] && req_ready[p];
+      if (a_move[p]) begin
+        b_match_d[p] = (a_match[p] & ~free_mask) |
+            (insert_mask & {NumLocks{insert_key == key_of(a_req_q[p].table_id, a_req_q[p].row)}});
+      end else begin
+        b_match_d[p] = b_current[p] |
+            (insert_mask & {NumLocks{insert_key == key_of(b_req_q[p].table_id, b_req_q[p].row)}});
+      end
+    end
+  end
+
+  // one park per cycle, alternating between pipes when both need it
+  always_comb begin
+    park_grant = '0;
+    if (b_valid_q[0] && b_locked[0] && (!park_turn_q || !(b_valid_q[1] && b_locked[1]))) begin
+      park_grant[0] = 1'b1;
+    end else if (b_valid_q[1] && b_locked[1]) begin
+      park_grant[1] = 1'b1;
+    end
+  end
+
+  assign park_any  = park_grant != '0;
+  assign park_fire = park_any;
+  assign park_pipe = park_grant[1];
+  assign park_req  = b_req_q[park_pipe];
+  assign park_lock = first_lock(b_locks[park_pipe]);
+
+  always_comb begin
+    hold_free_idx   = first_hold(~hold_valid_q);
+    hold_free_found = hold_valid_q != '1;
+  end
+
+  // re-entry, one hold entry read per cycle, round robin over the hold queue
+  // so that every ready entry re-enters within one pass
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      hold_mask_t candidates;
+      hold_mask_t later;
+      for (int h = 0; h < NumHold; h++) begin
+        candidates[h] = hold_valid_q[h] && hold_ready_q[h] && hold_pipe_q[h] == 1'(p);
+        later[h] = candidates[h] && hold_idx_t'(h) >= reenter_next_q[p];
+      end
+      reenter_idx[p]   = later != '0 ? first_hold(later) : first_hold(candidates);
+      reenter_found[p] = candidates != '0 && !read_pending_q[p] && !reentry_valid_q[p];
+    end
+    reenter_fire = reenter_found != '0;
+    reenter_pipe = reenter_found[1] && (reenter_turn_q || !reenter_found[0]);
+  end
+
+  mrb_ram_1r1w #(
+      .Width($bits(row_req_t)),
+      .Depth(NumHold)
+  ) u_hold (
+      .clk         (clk),
+      .read_enable (reenter_fire),
+      .read_addr   (reenter_idx[reenter_pipe]),
+      .rdata       (hold_rdata),
+      .write_enable(park_any),
+      .write_addr  (hold_free_idx),
+      .wdata       (park_req)
+  );
+
+  // request path registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q       <= '0;
+      a_req_q         <= '0;
+      a_reentered_q   <= '0;
+      a_from_q        <= '0;
+      b_valid_q       <= '0;
+      b_req_q         <= '0;
+      b_reentered_q   <= '0;
+      b_from_q        <= '0;
+      b_match_q       <= '0;
+      claims_q        <= '0;
+      park_turn_q     <= 1'b0;
+      reenter_turn_q  <= 1'b0;
+      reenter_next_q  <= '0;
+      read_pending_q  <= '0;
+      read_from_q     <= '0;
+      reentry_valid_q <= '0;
+      reentry_req_q   <= '0;
+      reentry_from_q  <= '0;
+      park_valid_q    <= '0;
+      park_slot_q     <= '0;
+      unpark_valid_q  <= '0;
+      unpark_slot_q   <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (reentry_load[p]) begin
+          a_valid_q[p]     <= 1'b1;
+          a_req_q[p]       <= reentry_req_q[p];
+          a_reentered_q[p] <= 1'b1;
+          a_from_q[p]      <= reentry_from_q[p];
+        end else if (accept[p]) begin
+          a_valid_q[p]     <= 1'b1;
+          a_req_q[p]       <= req[p];
+          a_reentered_q[p] <= 1'b0;
+        end else if (a_move[p]) begin
+          a_valid_q[p] <= 1'b0;
+        end
+
+        if (a_move[p]) begin
+          b_valid_q[p]     <= 1'b1;
+          b_req_q[p]       <= a_req_q[p];
+          b_reentered_q[p] <= a_reentered_q[p];
+          b_from_q[p]      <= a_from_q[p];
+        end else if (b_take[p]) begin
+          b_valid_q[p] <= 1'b0;
+        end
+        b_match_q[p] <= b_match_d[p];
+
+        if (reentry_load[p]) reentry_valid_q[p] <= 1'b0;
+        if (read_pending_q[p]) begin
+          reentry_valid_q[p] <= 1'b1;
+          reentry_req_q[p]   <= hold_rdata;
+          reentry_from_q[p]  <= read_from_q[p];
+        end
+        read_pending_q[p] <= reenter_fire && reenter_pipe == 1'(p);
+        if (reenter_fire && reenter_pipe == 1'(p)) begin
+          read_from_q[p]    <= hold_lock_q[reenter_idx[p]];
+          reenter_next_q[p] <= reenter_idx[p] + 1'b1;
+        end
+
+        park_valid_q[p]   <= b_park[p];
+        park_slot_q[p]    <= b_req_q[p].slot;
+        unpark_valid_q[p] <= reentry_load[p];
+        unpark_slot_q[p]  <= reentry_req_q[p].slot;
+      end
+      claims_q <= claims_q + claim_t'(accept[0]) + claim_t'(accept[1]) - claim_t'(b_pass[0]) -
+          claim_t'(b_pass[1]);
+      if (b_valid_q == 2'b11 && b_locked == 2'b11) park_turn_q <= !park_turn_q;
+      if (reenter_found == 2'b11) reenter_turn_q <= !reenter_turn_q;
+    end
+  end
+
+  // output skid
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      checked_valid[p] = skid_count_q[p] != '0;
+      checked[p] = skid_q[p][skid_head_q[p]];
+      skid_pop[p] = checked_valid[p] && checked_ready[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_head_q  <= '0;
+      skid_count_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (skid_pop[p]) skid_head_q[p] <= !skid_head_q[p];
+        skid_count_q[p] <= skid_count_q[p] + 2'(b_pass[p]) - 2'(skid_pop[p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (b_pass[p]) begin
+        row_req_t entry;
+        entry = b_req_q[p];
+        entry.epoch = epoch;
+        skid_q[p][skid_head_q[p]^(skid_count_q[p]!='0)] <= entry;
+      end
+    end
+  end
+
+  assign park_valid = park_valid_q;
+  assign park_slot = park_slot_q;
+  assign unpark_valid = unpark_valid_q;
+  assign unpark_slot = unpark_slot_q;
+  assign leave_valid = b_leave_reentered;
+  assign leave_lock = b_from_q;
+  assign epoch_empty = {inflight_q[1] == '0, inflight_q[0] == '0};
+
+  // hold entry flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= '0;
+      hold_ready_q <= '0;
+      hold_pipe_q  <= '0;
+      for (int h = 0; h < NumHold; h++) hold_lock_q[h] <= '0;
+    end else begin
+      for (int h = 0; h < NumHold; h++) begin
+        if (unblock_valid && hold_valid_q[h] && hold_lock_q[h] == unblock_idx) begin
+          hold_ready_q[h] <= 1'b1;
+        end
+      end
+      if (reenter_fire) hold_valid_q[reenter_idx[reenter_pipe]] <= 1'b0;
+      if (park_any) begin
+        hold_valid_q[hold_free_idx] <= 1'b1;
+        hold_ready_q[hold_free_idx] <= 1'b0;
+        hold_pipe_q[hold_free_idx]  <= park_pipe;
+        hold_lock_q[hold_free_idx]  <= park_lock;
+      end
+    end
+  end
+
+  // requests in flight per epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        inflight_q[e] <= inflight_q[e] +
+            (epoch == 1'(e) ? inflight_t'(b_pass[0]) + inflight_t'(b_pass[1]) : '0) -
+            inflight_t'(delivered_valid[0] && delivered_epoch[0] == 1'(e)) -
+            inflight_t'(delivered_valid[1] && delivered_epoch[1] == 1'(e));
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [$clog2(NumHold+1)-1:0] hold_count;
+  lock_mask_t [NumPorts-1:0] pass_block;
+
+  always_comb begin
+    hold_count = '0;
+    for (int h = 0; h < NumHold; h++) hold_count += $bits(hold_count)'(hold_valid_q[h]);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < NumLocks; i++) begin
+        pass_block[p][i] = entry_valid[i] && entry_blocking[i] && !unblock_mask[i] &&
+            entry_key[i] == key_of(b_req_q[p].table_id, b_req_q[p].row);
+      end
+    end
+  end
+
+  initial begin
+    assert (NumPorts == 2)
+    else $fatal(1, "mrb_rowlock_check: two pipes expected");
+  end
+
+  mrb_rowlock_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(hold_count) <= NumHold && 32'(claims_q) <= NumHold);
+  mrb_rowlock_park_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) park_any |-> hold_free_found);
+  for (genvar p = 0; p < NumPorts; p++) begin : g_pipe_check
+    mrb_rowlock_one_block :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pass_block[p]));
+    mrb_rowlock_pass_unlocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        b_pass[p] && !b_req_q[p].direct |-> pass_block[p] == '0);
+    mrb_rowlock_checked_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked_valid[p] && !checked_ready[p] |=> checked_valid[p] && $stable(
+        checked[p]
+    ));
+    mrb_rowlock_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
+        req[p]
+    ));
+    mrb_rowlock_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delivered_valid[p] |-> inflight_q[delivered_epoch[p]] >=
+        InflightWidth'(delivered_valid[0] && delivered_epoch[0] == delivered_epoch[p]) +
+        InflightWidth'(delivered_valid[1] && delivered_epoch[1] == delivered_epoch[p]));
+  end
+
+  for (genvar h = 0; h < NumHold; h++) begin : g_hold_check
+    mrb_rowlock_held_until_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid_q[h] && !hold_ready_q[h] |-> entry_blocking[hold_lock_q[h]]);
+  end
+`endif
+
+endmodule
