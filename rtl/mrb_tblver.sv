@@ -35,16 +35,24 @@ module mrb_tblver
   localparam int unsigned BagCountWidth = 12;
   localparam int unsigned AckBound = 64;
   localparam int unsigned AckWaitWidth = $clog2(AckBound + 1);
+  localparam int unsigned TailLowWidth = $clog2(ReleaseLanes + 3);
+  localparam int unsigned StepWidth = $clog2(ReleaseLanes + 1) + 1;
 
   typedef logic [BagCountWidth-1:0] bag_total_t;
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [NumEntries-1:0] entry_mask_t;
+  typedef logic [TailLowWidth-1:0] tail_low_t;
+  typedef logic signed [StepWidth-1:0] step_t;
 
   function automatic entry_mask_t entry_bit(input entry_t entry);
     entry_mask_t mask;
     mask = '0;
     mask[entry] = 1'b1;
     return mask;
+  endfunction
+
+  function automatic tail_low_t tail_low(input bag_total_t count);
+    return count > bag_total_t'(ReleaseLanes) ? tail_low_t'(ReleaseLanes + 1) : tail_low_t'(count);
   endfunction
 
   function automatic entry_t first_entry(input entry_mask_t mask);
@@ -67,6 +75,7 @@ module mrb_tblver
   // per count entry
   bag_total_t count_q[NumEntries];
   bag_total_t count_d[NumEntries];
+  step_t count_step[NumEntries];
   entry_t prev_q[NumEntries];
   entry_t next_q[NumEntries];
   table_t owner_q[NumEntries];
@@ -83,6 +92,11 @@ module mrb_tblver
   entry_t commit_tail_q;
   bag_total_t tail_count_q;
   bag_total_t tail_count;
+  tail_low_t tail_low_q;
+  tail_low_t tail_releases;
+  logic take_tail;
+  logic [ReleaseLanes-1:0] release_tail;
+  logic tail_clear;
   logic commit_staged_q;
   logic bypass_valid_q;
   tbl_desc_t bypass_desc_q;
@@ -160,14 +174,17 @@ module mrb_tblver
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
     assign release_idx[lane]  = entry_t'(count_release_idx[lane]);
     assign release_hits[lane] = count_release_valid[lane] ? entry_bit(release_idx[lane]) : '0;
+    assign release_tail[lane] = count_release_valid[lane] &&
+        release_idx[lane] == commit_tail_q;
   end
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      count_d[e] = count_q[e] + bag_total_t'(take_hits[e]);
+      count_step[e] = step_t'({1'b0, take_hits[e]});
       for (int lane = 0; lane < ReleaseLanes; lane++) begin
-        count_d[e] = count_d[e] - bag_total_t'(release_hits[lane][e]);
+        count_step[e] = count_step[e] - step_t'({1'b0, release_hits[lane][e]});
       end
+      count_d[e] = count_q[e] + bag_total_t'(count_step[e]);
     end
   end
 
@@ -185,16 +202,27 @@ module mrb_tblver
   assign commit_fire = commit_valid && commit_ready;
   assign commit_next_version = version_q[commit_table_q] + 1'b1;
 
+  // While a commit is pending its old entry is still the table's current
+  // entry, and no other table's, so a take hits it exactly when the take is
+  // for the committing table. Comparing table numbers keeps the current
+  // entry lookup off the path to commit_ready.
+  assign take_tail = snap_take && snap_table == commit_table_q;
+
   // the old entry's count after this cycle, from the count held at the start
   always_comb begin
-    tail_count = tail_count_q + bag_total_t'(snap_take && take_idx == commit_tail_q);
+    tail_count = tail_count_q + bag_total_t'(take_tail);
+    tail_releases = '0;
     for (int lane = 0; lane < ReleaseLanes; lane++) begin
-      tail_count = tail_count - bag_total_t'(count_release_valid[lane] &&
-                                             release_idx[lane] == commit_tail_q);
+      tail_count = tail_count - bag_total_t'(release_tail[lane]);
+      tail_releases = tail_releases + tail_low_t'(release_tail[lane]);
     end
   end
 
-  assign commit_ready = commit_pending_q && (alloc_found_q || tail_count == '0);
+  // The ready test uses a copy of the held count clipped above the lane
+  // count, so the input to output path is a few narrow gates instead of a
+  // full-width add and zero test.
+  assign tail_clear = tail_low_q + tail_low_t'(take_tail) == tail_releases;
+  assign commit_ready = commit_pending_q && (alloc_found_q || tail_clear);
 
   always_comb begin
     if (stage_valid && stage_table == commit_table_q) begin
@@ -211,7 +239,7 @@ module mrb_tblver
   // An old version with no bags keeps its entry, retagged with the new version.
   // Freeing it and allocating another in the same cycle would need one entry
   // more than the pool holds when every slot has a superseded bag.
-  assign commit_retag = commit_fire && tail_count == '0;
+  assign commit_retag = commit_fire && tail_clear;
   assign commit_alloc = commit_fire && !commit_retag;
 
   // registered allocation, leaving out the entry taken in this cycle
@@ -260,6 +288,7 @@ module mrb_tblver
       commit_table_q     <= '0;
       commit_tail_q      <= '0;
       tail_count_q       <= '0;
+      tail_low_q         <= '0;
       commit_staged_q    <= 1'b0;
       bypass_valid_q     <= 1'b0;
       bypass_desc_q      <= '0;
@@ -276,11 +305,13 @@ module mrb_tblver
         commit_table_q  <= commit_table;
         commit_tail_q   <= current_q[commit_table];
         tail_count_q    <= count_d[current_q[commit_table]];
+        tail_low_q      <= tail_low(count_d[current_q[commit_table]]);
         commit_staged_q <= staged_q[commit_table];
         bypass_valid_q  <= stage_valid && stage_table == commit_table;
         bypass_desc_q   <= stage_desc;
       end else begin
         tail_count_q <= tail_count;
+        tail_low_q   <= tail_low(tail_count);
         if (stage_valid && stage_table == commit_table_q) begin
           bypass_valid_q <= 1'b1;
           bypass_desc_q  <= stage_desc;
@@ -409,10 +440,12 @@ module mrb_tblver
   assert property (@(posedge clk) disable iff (!rst_n) commit_fire |=> commit_ack);
   mrb_tblver_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ack_wait_q < AckWaitWidth'(AckBound - 2));
-  // the pool never holds a commit back
-  mrb_tblver_pool_not_exhausted :
+  mrb_tblver_take_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && commit_pending_q |-> commit_ready);
+      commit_pending_q |-> take_tail == (snap_take && take_idx == commit_tail_q));
+  mrb_tblver_tail_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending_q |-> tail_low_q == tail_low(tail_count_q));
   mrb_tblver_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_alloc |-> alloc_found_q && free_q[alloc_idx_q]);

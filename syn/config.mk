@@ -15,6 +15,7 @@ export SYNTH_HDL_FRONTEND = slang
 
 # synthesis
 export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(syn_dir)/share_modules.tcl
 export ADDER_MAP_FILE :=
 
 # the RAM wrappers map arrays over 4,096 bits onto these macros

@@ -23,7 +23,13 @@ wns=${BASH_REMATCH[1]}
 cells=${BASH_REMATCH[3]}
 echo "$line"
 section() { sed -n "/^== $1\$/,/^== /p" "$report" | sed '1d;$d'; }
-section "worst start and end points" | grep -E '^\S+\s+\S+\s+-?[0-9.]+\s*$' | head -20
+# rows end in the slack, and a pin can carry its cell name in parentheses
+paths=$(section "worst start and end points" | awk 'NF >= 3 && $NF ~ /^-?[0-9]+(\.[0-9]+)?$/')
+if [[ -z "$paths" ]]; then
+  echo "synth: $unit report lists no start and end points" >&2
+  exit 1
+fi
+head -20 <<<"$paths"
 units=$(section "units" | sed '1d')
 if [[ -z "$units" ]]; then
   echo "synth: $unit report has no unit rows" >&2
