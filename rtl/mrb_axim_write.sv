@@ -407,13 +407,16 @@ module mrb_axim_write
 
 `ifndef SYNTHESIS
   logic [Ids-1:0] id_busy_q;
+  logic [RunWidth:0] runs_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       id_busy_q <= '0;
+      runs_open_q <= '0;
     end else begin
       if (burst_close) id_busy_q[id_index_t'(next_id)] <= 1'b1;
       if (b_valid_q) id_busy_q[b_index] <= 1'b0;
+      runs_open_q <= runs_open_q + (RunWidth + 1)'(run_take) - (RunWidth + 1)'($countones(done_valid_q));
     end
   end
 
@@ -453,6 +456,13 @@ module mrb_axim_write
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_q |-> run_bursts_q[b_run] != '0);
   mrb_axim_write_idle_in_release :
   assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> !aw_valid && !w_valid);
+  mrb_axim_write_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_close |-> !id_busy_q[id_index_t'(next_id)]);
+  mrb_axim_write_run_free :
+  assert property (@(posedge clk) disable iff (!rst_n) run_take |-> run_bursts_q[next_run] == '0);
+  mrb_axim_write_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !active_q && id_busy_q == '0 && !b_valid_q && done_valid_q == '0 |-> runs_open_q == '0);
   mrb_axim_write_b_held :
   assert property (@(posedge clk) disable iff (!rst_n) !(b_valid && b_ready) |=> $stable(b_q));
 `endif

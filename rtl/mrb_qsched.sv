@@ -425,6 +425,9 @@ module mrb_qsched
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     mrb_qsched_inflight_range :
     assert property (@(posedge clk) disable iff (!rst_n) inflight_q[q] <= FullCap);
+    mrb_qsched_strict_priority :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue && eligible[q] |-> queue_cfg[q].priority_level <= queue_cfg[pick_queue].priority_level);
   end
 `endif
 
