@@ -16,10 +16,12 @@ rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
 rtl/mrb_fetch_bags.sv
 rtl/mrb_fetch_job.sv
+rtl/mrb_fetch_index_pool.sv
 rtl/mrb_fetch_slots.sv
 rtl/mrb_fetch_issue.sv
 rtl/mrb_fetch.sv
 rtl/mrb_tblver.sv
+rtl/mrb_rowlock_check.sv
 rtl/mrb_rowlock.sv
 rtl/mrb_dedup.sv
 rtl/mrb_cache_tags.sv

@@ -18,10 +18,12 @@ rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
 rtl/mrb_fetch_bags.sv
 rtl/mrb_fetch_job.sv
+rtl/mrb_fetch_index_pool.sv
 rtl/mrb_fetch_slots.sv
 rtl/mrb_fetch_issue.sv
 rtl/mrb_fetch.sv
 rtl/mrb_tblver.sv
+rtl/mrb_rowlock_check.sv
 rtl/mrb_rowlock.sv
 rtl/mrb_dedup.sv
 rtl/mrb_cache_tags.sv
@@ -46,6 +48,8 @@ rtl/mrb_optim_scale.sv
 rtl/mrb_optim_elem.sv
 rtl/mrb_optim_engine.sv
 rtl/mrb_optim_port.sv
+rtl/mrb_optim_lock.sv
+rtl/mrb_optim_report.sv
 rtl/mrb_optim.sv
 rtl/mrb_core.sv
 rtl/mrb_train.sv
