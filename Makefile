@@ -2,6 +2,7 @@ VARIANT ?= infer
 SEED ?= 1
 TEST ?=
 UNITS ?= 1
+COVERAGE ?= 1
 JOBS ?= $(shell nproc)
 
 TOP := mrb_$(VARIANT)
@@ -13,7 +14,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer train
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test perf mutants model synth clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth clean
 
 all: lint test elab
 
@@ -57,8 +58,14 @@ elab:
 	exit $$status
 
 test:
-	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) UNITS=$(UNITS) \
+	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) UNITS=$(UNITS) COVERAGE=$(COVERAGE) \
 	  bash dv/run_tests.sh
+
+# merges the data of both variants' test runs, as .ci/run places them
+coverage:
+	@python3 dv/coverage/report.py --seed $(SEED) --units dv/tests/units.list $(BUILD)/coverage \
+	  --tests dv/tests/infer.list $(BUILD)/coverage --tests dv/tests/train.list $(BUILD)/train/coverage \
+	  --exclusions dv/coverage/exclusions.txt --known dv/tests/known_failures.list --work $(BUILD)/coverage_report
 
 perf:
 	@for test in perf_arrival_bf16 perf_determ_bf16; do \
@@ -78,6 +85,9 @@ model:
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
 	  timeout 300 $(BUILD)/model/$$name || exit 1; \
 	done
+
+formal:
+	@JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/run.sh
 
 FLOW_HOME ?= /opt/orfs/flow
 UNIT ?= $(TOP)

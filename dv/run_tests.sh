@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Builds and runs the unit and top-level tests listed in dv/tests and prints one result line per test.
 # The unit tests do not depend on the variant, so UNITS=0 leaves them out of a second variant's run.
+# With COVERAGE=1 every testbench is built with line, branch and cover point coverage, and each run writes
+# its data to $BUILD/coverage for make coverage.
 set -u
 
 variant=${VARIANT:-infer}
@@ -9,6 +11,7 @@ only=${TEST:-}
 jobs=${JOBS:-4}
 build=${BUILD:-build}
 units=${UNITS:-1}
+coverage=${COVERAGE:-0}
 top=mrb_${variant}
 case "$variant" in
   infer) tb_sources=dv/tb/sources.f ;;
@@ -16,11 +19,13 @@ case "$variant" in
 esac
 results=$build/test/results
 logs=$build/test/logs
-mkdir -p "$results" "$logs" "$build/dv"
+coverage_data=$build/coverage
+mkdir -p "$results" "$logs" "$build/dv" "$coverage_data"
 rm -f "$results"/*
 
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
   rtl/lint.vlt -f "rtl/$top.f")
+[ "$coverage" = 1 ] && vflags+=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
 build_unit() {
   local name=$1; shift
@@ -36,8 +41,12 @@ run_one() {
     echo "FAIL $name seed=$test_seed: no binary (see $logs/build_*.log)" >"$results/${name}_$test_seed"
     return
   fi
-  timeout 900 "$binary" +verilator+rand+reset+2 +verilator+seed+"$test_seed" +seed="$test_seed" "$@" >"$log" 2>&1
+  rm -f "$coverage_data/${name}_$test_seed.dat"
+  local start=$SECONDS
+  timeout 900 "$binary" +verilator+rand+reset+2 +verilator+seed+"$test_seed" +seed="$test_seed" \
+    +verilator+coverage+file+"$coverage_data/${name}_$test_seed.dat" "$@" >"$log" 2>&1
   local status=$?
+  echo "run time: $((SECONDS - start)) s" >>"$log"
   if [ $status -eq 0 ] && grep -q "^PASS" "$log"; then
     echo "PASS $name seed=$test_seed" >"$results/${name}_$test_seed"
   else
@@ -65,7 +74,7 @@ elif [ -z "$tops" ] || [ ! -f "$tb_sources" ]; then
 elif [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
   mkdir -p "$build/unit/$tb"
   # shellcheck disable=SC2046
-  verilator "${vflags[@]}" -j 4 $(cat "$tb_sources") --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
+  verilator "${vflags[@]}" -j "$jobs" $(cat "$tb_sources") --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
     >"$logs/build_$tb.log" 2>&1 &
   top_build=$!
 fi

@@ -868,8 +868,14 @@ package mrb_ref_pkg;
           bit [31:0] lo = r2f_up(r.sum[i] - bound);
           bit [31:0] hi = r2f_down(r.sum[i] + bound);
           real seen_real = out_to_real(seen, j.out_fmt);
+          real largest = f2r(32'h7f7f_ffff);
           real lo_real;
           real hi_real;
+
+          // a partial sum in some arrival order can overflow when the interval passes the largest binary32
+          if (seen_real > largest && r.sum[i] + bound > largest) continue;
+          if (seen_real < -largest && r.sum[i] - bound < -largest) continue;
+
           if (j.pool == TbPoolMean) begin
             lo = f32_mul(lo, rc);
             hi = f32_mul(hi, rc);

@@ -865,6 +865,8 @@
         "patch_evict": test_patch_evict();
         "repeat_row": test_repeat_row();
         "slverr_commit": test_slverr_commit();
+        "job_stream": test_job_stream();
+        "lone_bag": test_lone_bag();
         default: tb_error($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -263,9 +263,11 @@
     endtask
 
     // each queue's share of rows against its share of the weights
-    function void check_shares(string what, int queues[$], int weights[$], longint rows[$], real tolerance);
+    function void check_shares(string what, int queues[$], int weights[$], longint rows[$]);
+      int tolerance_pct = 10;
       longint total = 0;
       int weight_sum = 0;
+      void'($value$plusargs("SHARE_TOLERANCE=%d", tolerance_pct));
       foreach (queues[i]) begin
         total += rows[i];
         weight_sum += weights[i];
@@ -277,38 +279,75 @@
       foreach (queues[i]) begin
         real share = real'(rows[i]) / real'(total);
         real expected = real'(weights[i]) / real'(weight_sum);
+        real tolerance = real'(tolerance_pct) / 100.0;
         tb_note($sformatf("%s: queue %0d weight %0d, %0d rows, share %0.3f, expected %0.3f", what, queues[i], weights[i],
                           rows[i], share, expected));
         if (share < expected * (1.0 - tolerance) || share > expected * (1.0 + tolerance))
-          tb_error($sformatf("%s: queue %0d took %0.3f of the rows, weight share %0.3f, tolerance %0.0f%%", what,
-                             queues[i], share, expected, 100.0 * tolerance));
+          tb_error($sformatf("%s: queue %0d took %0.3f of the rows, weight share %0.3f, tolerance %0d%%", what,
+                             queues[i], share, expected, tolerance_pct));
       end
     endfunction
 
-    // rows output by the listed jobs over a window that closes early when a job runs low
-    task measure_rows(input mrb_job jobs[$], input int length, input int min_length, output longint rows[$]);
+    // Every measured queue must stay backlogged and the ports busy for the whole window. Otherwise a queue can
+    // lack a formed bag at a decision, and the specification then promises no share.
+    task measure_rows(input string what, input mrb_job jobs[$], input longint target, input int tail,
+                      output longint rows[$]);
       longint start[$];
+      longint total = 0;
       longint unsigned opened = cycle;
+      longint unsigned limit = 64 * target;
+      bit low = 0;
       rows.delete();
       foreach (jobs[i]) start.push_back(rows_out(jobs[i]));
-      while (cycle - opened < length) begin
-        bit low = 0;
+      for (int p = 0; p < 2; p++) mem[p].start_window();
+      while (total < target && cycle - opened < limit && !low) begin
         @(posedge clk);
-        foreach (jobs[i]) if (bags_left(jobs[i]) < 130) low = 1;
-        if (low) break;
+        total = 0;
+        foreach (jobs[i]) begin
+          total += rows_out(jobs[i]) - start[i];
+          if (bags_left(jobs[i]) - tail <= 130) low = 1;
+        end
       end
-      if (cycle - opened < min_length)
-        tb_error($sformatf("window closed after %0d cycles, %0d needed", cycle - opened, min_length));
+      for (int p = 0; p < 2; p++) mem[p].measuring = 0;
       foreach (jobs[i]) rows.push_back(rows_out(jobs[i]) - start[i]);
+      tb_note($sformatf("%s: %0d rows in %0d cycles, read-beat slots used %0.3f and %0.3f", what, total, cycle - opened,
+                        mem[0].utilization(), mem[1].utilization()));
+      if (low) tb_error($sformatf("%s: a queue ran low on bags after %0d of %0d rows", what, total, target));
+      else if (total < target) tb_error($sformatf("%s: %0d of %0d rows in %0d cycles", what, total, target, limit));
+      for (int p = 0; p < 2; p++)
+        if (mem[p].utilization() < 0.90)
+          tb_error($sformatf("%s: port %0d used %0.1f%% of read-beat slots, so the ports did not limit dispatch", what,
+                             p, 100.0 * mem[p].utilization()));
     endtask
 
-    // the target traffic keeps the ports busy, so every queue has a bag waiting at each grant
-    task sched_table(output mrb_tbl_desc d);
+    // wait until the listed jobs have output this many rows together
+    task wait_rows(input mrb_job jobs[$], input longint count);
+      longint start[$];
+      longint total = 0;
+      foreach (jobs[i]) start.push_back(rows_out(jobs[i]));
+      while (total < count) begin
+        @(posedge clk);
+        total = 0;
+        foreach (jobs[i]) total += rows_out(jobs[i]) - start[i];
+      end
+    endtask
+
+    // bags of the given sizes, then one-row bags that drain quickly once the measuring is over
+    function mrb_job sched_job(int q, mrb_tbl_desc d, int bags, int rows_lo, int rows_hi, int tail);
+      mrb_job j = uniform_job(q, 40, d.rows, bags, rows_lo, rows_hi);
+      for (int b = 0; b < tail; b++) j.add_bag({longint'($urandom % d.rows)});
+      return j;
+    endfunction
+
+    // Rows of 1 KiB keep the ports, not bag forming, the limit, so that each queue
+    // has its next bag formed at every decision.
+    task sched_table(output mrb_tbl_desc d, input int dim = 256);
+      void'($value$plusargs("SCHED_DIM=%d", dim));
       target_memory();
-      make_table(40, TbFmtBf16, 128, 4_194_304, 0, d, 0);
+      make_table(40, TbFmtFp32, dim, 4_194_304, 0, d, 0);
     endtask
 
-    // strict priority: nothing of a lower level leaves while a higher level has bags to dispatch
+    // strict priority: a lower level gets a bag only when no higher-level queue has one formed
     task test_sched_priority();
       mrb_tbl_desc d;
       mrb_job high;
@@ -317,26 +356,36 @@
       bit seen_middle = 0;
       bit seen_low = 0;
       int slots = 128;
+      void'($value$plusargs("SCHED_SLOTS=%d", slots));
+      max_cycles = 4_000_000;
       start_block();
-      sched_table(d);
+      sched_table(d, 512);
       u_host.queue_setup(0, 4, 3, 1, 0);
       u_host.queue_setup(1, 4, 2, 1, 0);
       u_host.queue_setup(2, 4, 0, 1, 0);
-      high = uniform_job(0, 40, d.rows, 400, 32, 32);
-      middle = uniform_job(1, 40, d.rows, 100, 32, 32);
-      low = uniform_job(2, 40, d.rows, 40, 32, 32);
+      high = uniform_job(0, 40, d.rows, 300, 16, 16);
+      middle = uniform_job(1, 40, d.rows, 80, 16, 16);
+      low = uniform_job(2, 40, d.rows, 30, 16, 16);
       u_host.job(high);
       while (high.next_bag < 50) @(posedge clk);
       u_host.job(low);
       u_host.job(middle);
+      for (int p = 0; p < 2; p++) mem[p].start_window();
+
+      // every bag dispatched is in a slot until it is output, so at most 128 higher-level bags remain
       while (!(seen_middle && seen_low) && sb.outstanding() != 0) begin
         @(posedge clk);
         if (!seen_middle && middle.next_bag > 0) begin
           seen_middle = 1;
+          for (int p = 0; p < 2; p++) mem[p].measuring = 0;
           tb_note($sformatf("level 2 first vector with %0d level 3 bags not yet output", bags_left(high)));
           if (bags_left(high) > slots)
             tb_error($sformatf("level 2 bag output while level 3 still had %0d bags, more than the %0d slots",
                                bags_left(high), slots));
+          for (int p = 0; p < 2; p++)
+            if (mem[p].utilization() < 0.90)
+              tb_error($sformatf("port %0d used %0.1f%% of read-beat slots under level 3, so the ports did not limit it",
+                                 p, 100.0 * mem[p].utilization()));
         end
         if (!seen_low && low.next_bag > 0) begin
           seen_low = 1;
@@ -347,7 +396,7 @@
                                bags_left(high) + bags_left(middle), slots));
         end
       end
-      drain(2_000_000);
+      drain(3_000_000);
       check_completion_counts();
     endtask
 
@@ -359,18 +408,28 @@
       int weights[$] = '{1, 2, 4, 7};
       int sizes_lo[$] = '{32, 8, 12, 16};
       int sizes_hi[$] = '{32, 40, 12, 16};
-      int counts[$] = '{330, 390, 880, 750};
+      int tail = 150;
+      longint warm = 6000;
+      longint window = 36_000;
+      void'($value$plusargs("SCHED_WINDOW=%d", window));
+      max_cycles = 8_000_000;
       start_block();
       sched_table(d);
-      for (int q = 0; q < 4; q++) u_host.queue_setup(q, 4, 1, weights[q], 0);
-      for (int q = 0; q < 4; q++) jobs.push_back(uniform_job(q, 40, d.rows, counts[q], sizes_lo[q], sizes_hi[q]));
+
+      // enough bags that every queue stays backlogged through the warm-up and the window
+      for (int q = 0; q < 4; q++) begin
+        real needed = real'(warm + window) * weights[q] / 14.0 * 1.15;
+        u_host.queue_setup(q, 4, 1, weights[q], 0);
+        jobs.push_back(sched_job(q, d, int'(needed * 2 / (sizes_lo[q] + sizes_hi[q])) + 140, sizes_lo[q], sizes_hi[q],
+                                 tail));
+      end
       foreach (jobs[q]) u_host.job(jobs[q]);
 
-      // vectors leave a full set of slots thousands of cycles after their grant, so skip the first fill
-      repeat (15_000) @(posedge clk);
-      measure_rows(jobs, 25_000, 10_000, rows);
-      check_shares("weights 1:2:4:7", '{0, 1, 2, 3}, weights, rows, 0.10);
-      drain(2_000_000);
+      // a vector leaves long after its grant, so the slots turn over before the window opens
+      wait_rows(jobs, warm);
+      measure_rows("weights 1:2:4:7", jobs, window, tail, rows);
+      check_shares("weights 1:2:4:7", '{0, 1, 2, 3}, weights, rows);
+      drain(6_000_000);
       check_completion_counts();
     endtask
 
@@ -383,51 +442,55 @@
       int weights[$] = '{1, 2, 2, 3};
       int sizes_lo[$] = '{24, 8, 16, 20};
       int sizes_hi[$] = '{24, 40, 16, 20};
-      int counts[$] = '{630, 630, 880, 730};
+      int phase_weights[4][4] = '{'{1, 2, 2, 3}, '{1, 2, 2, 0}, '{1, 2, 2, 3}, '{1, 2, 2, 6}};
+      int tail = 150;
       int at_pause;
-      int settle = 8000;
-      int length = 10_000;
-      longint unsigned quiet_since;
+      int after_pause;
+      longint per_weight = 1500;
+      longint settle = 4000;
+      void'($value$plusargs("SCHED_WINDOW=%d", per_weight));
+      max_cycles = 16_000_000;
       start_block();
       sched_table(d);
-      for (int q = 0; q < 4; q++) u_host.queue_setup(q, 4, 0, weights[q], 0);
-      for (int q = 0; q < 4; q++) jobs.push_back(uniform_job(q, 40, d.rows, counts[q], sizes_lo[q], sizes_hi[q]));
+
+      // each window has per_weight rows for each unit of its weight sum
+      for (int q = 0; q < 4; q++) begin
+        real needed = 0.0;
+        foreach (phase_weights[k]) begin
+          int sum = phase_weights[k][0] + phase_weights[k][1] + phase_weights[k][2] + phase_weights[k][3];
+          needed += real'(sum * per_weight + settle) * phase_weights[k][q] / sum;
+        end
+        u_host.queue_setup(q, 4, 0, weights[q], 0);
+        jobs.push_back(sched_job(q, d, int'(needed * 1.15 * 2 / (sizes_lo[q] + sizes_hi[q])) + 140, sizes_lo[q],
+                                 sizes_hi[q], tail));
+      end
       for (int q = 0; q < 3; q++) others.push_back(jobs[q]);
       foreach (jobs[q]) u_host.job(jobs[q]);
-      repeat (15_000) @(posedge clk);
-      measure_rows(jobs, length, 4000, rows);
-      check_shares("all running", '{0, 1, 2, 3}, weights, rows, 0.10);
+      wait_rows(jobs, settle);
+      measure_rows("all running", jobs, 8 * per_weight, tail, rows);
+      check_shares("all running", '{0, 1, 2, 3}, weights, rows);
 
-      // bags granted before the pause still leave, at most one per slot
+      // only the bags already dispatched may leave after the pause, and they hold at most 128 slots
       u_host.queue_pause(3, 1, 0, weights[3]);
       at_pause = jobs[3].next_bag;
-      quiet_since = cycle;
-      while (cycle - quiet_since < 3000 && jobs[3].next_bag - at_pause <= 128) begin
-        int seen = jobs[3].next_bag;
-        @(posedge clk);
-        if (jobs[3].next_bag != seen) quiet_since = cycle;
-      end
-      if (jobs[3].next_bag - at_pause > 128)
-        tb_error($sformatf("paused queue output %0d bags after the pause", jobs[3].next_bag - at_pause));
-      tb_note($sformatf("paused queue output %0d bags after the pause", jobs[3].next_bag - at_pause));
-      at_pause = jobs[3].next_bag;
-      repeat (settle - 3000) @(posedge clk);
-      measure_rows(others, length, 4000, rows);
-      check_shares("queue 3 paused", '{0, 1, 2}, '{1, 2, 2}, rows, 0.10);
-      if (jobs[3].next_bag != at_pause)
-        tb_error($sformatf("paused queue output %0d bags long after the pause", jobs[3].next_bag - at_pause));
+      wait_rows(others, settle);
+      measure_rows("queue 3 paused", others, 5 * per_weight, tail, rows);
+      check_shares("queue 3 paused", '{0, 1, 2}, '{1, 2, 2}, rows);
+      after_pause = jobs[3].next_bag - at_pause;
+      tb_note($sformatf("paused queue output %0d bags after the pause", after_pause));
+      if (after_pause > 128) tb_error($sformatf("paused queue output %0d bags after the pause", after_pause));
 
       u_host.queue_pause(3, 0, 0, weights[3]);
-      repeat (settle) @(posedge clk);
-      measure_rows(jobs, length, 4000, rows);
-      check_shares("queue 3 resumed", '{0, 1, 2, 3}, weights, rows, 0.10);
+      wait_rows(jobs, settle);
+      measure_rows("queue 3 resumed", jobs, 8 * per_weight, tail, rows);
+      check_shares("queue 3 resumed", '{0, 1, 2, 3}, weights, rows);
 
       weights[3] = 6;
       u_host.queue_pause(3, 0, 0, weights[3]);
-      repeat (settle) @(posedge clk);
-      measure_rows(jobs, length, 4000, rows);
-      check_shares("queue 3 reweighted", '{0, 1, 2, 3}, weights, rows, 0.10);
-      drain(2_000_000);
+      wait_rows(jobs, settle);
+      measure_rows("queue 3 reweighted", jobs, 11 * per_weight, tail, rows);
+      check_shares("queue 3 reweighted", '{0, 1, 2, 3}, weights, rows);
+      drain(8_000_000);
       check_completion_counts();
     endtask
 
@@ -557,9 +620,21 @@
       if (hits == 0) tb_error("no row was served from the cache, so the set saw no allocation");
     endtask
 
+    // a row element for repeat_row: most sums of 65,535 copies overflow binary32, some land next to its largest value
+    function bit [31:0] large_element(int i, bit [31:0] ordinary);
+      bit sign = 1'($urandom);
+      case (i % 4)
+        0: return {sign, 8'(urand_range(242, 254)), 23'($urandom)};
+        1: return {sign, 31'(r2f(3.4028234663852886e38 / 65535.0 * (1.0 + real'(urand_range(-8, 8)) / 262144.0)))};
+        2: return {sign, 8'(urand_range(224, 230)), 23'($urandom)};
+        default: return ordinary;
+      endcase
+    endfunction
+
     // one row 65,535 times in a bag, SUM and MEAN in both orders
     task test_repeat_row();
       mrb_tbl_desc d;
+      int first = $urandom % 60;
       max_cycles = 6_000_000;
       start_block();
       make_table(3, TbFmtFp32, 16, 64, 0, d);
@@ -567,7 +642,11 @@
       for (int q = 0; q < 4; q++) begin
         mrb_job j = new();
         longint picks[$];
-        longint row = $urandom % 64;
+        longint row = first + q;
+        for (int i = 0; i < d.dim; i++) begin
+          longint unsigned addr = d.row_addr(row) + 4 * i;
+          store.write32(addr, large_element(i, store.read32(addr)));
+        end
         j.queue = q;
         j.table_id = 3;
         j.pool = q < 2 ? TbPoolSum : TbPoolMean;
@@ -582,6 +661,87 @@
       drain(5_500_000);
       check_completion_counts();
       if (sb.vectors_checked != 8) tb_error($sformatf("%0d vectors checked, 8 expected", sb.vectors_checked));
+    endtask
+
+    // a stream of one-bag jobs on one queue
+    task test_job_stream();
+      int count = 200;
+      int skip = 10;
+      mrb_tbl_desc d;
+      mrb_job jobs[$];
+      longint unsigned first_cycle;
+      real per_job;
+      int bound;
+      start_block();
+      target_memory();
+      bound = 2 * (mem[0].latency + mem[0].jitter) + 96;
+      void'($value$plusargs("JOB_BOUND=%d", bound));
+      make_table(21, TbFmtBf16, 128, 4_194_304, 0, d, 0);
+      setup_queues(1, 8);
+      for (int k = 0; k < count; k++) jobs.push_back(uniform_job(0, 21, d.rows, 1, 8, 8));
+      foreach (jobs[k]) u_host.job(jobs[k]);
+
+      // the first records include the start-up, so the rate is taken between later ones
+      while (sb.jobs_done[0] < skip && sb.outstanding() != 0) @(posedge clk);
+      first_cycle = cycle;
+      while (sb.jobs_done[0] < count && sb.outstanding() != 0) @(posedge clk);
+      if (sb.jobs_done[0] < count) tb_error($sformatf("%0d of %0d records seen", sb.jobs_done[0], count));
+      per_job = real'(cycle - first_cycle) / real'(count - skip);
+      $display("job_stream cycles_per_job=%0.1f (bound %0d, memory latency %0d to %0d)", per_job, bound,
+               mem[0].latency, mem[0].latency + mem[0].jitter);
+      if (per_job > real'(bound)) tb_error($sformatf("%0.1f cycles per one-bag job, bound %0d", per_job, bound));
+      drain();
+      check_completion_counts();
+    endtask
+
+    // one bag of 65,535 distinct rows, which one pipe and its port serve alone
+    task test_lone_bag();
+      mrb_tbl_desc d;
+      mrb_job j = new();
+      longint picks[$];
+      longint unsigned start;
+      longint unsigned beats[2];
+      longint unsigned expected_beats;
+      int target_pct = 90;
+      int port;
+      void'($value$plusargs("LONE_TARGET=%d", target_pct));
+      max_cycles = 3_000_000;
+      start_block();
+      target_memory();
+      make_table(22, TbFmtBf16, 128, 4_194_304, 0, d, 0);
+      setup_queues(1);
+
+      // an odd step over a power-of-two row count visits distinct rows
+      start = longint'($urandom) % d.rows;
+      for (int i = 0; i < 65535; i++) picks.push_back(longint'((start + longint'(i) * 64'd2_654_435_761) % d.rows));
+      j.queue = 0;
+      j.table_id = 22;
+      j.out_fmt = TbOutBf16;
+      j.tag = $urandom;
+      j.add_bag(picks);
+      u_host.job(j);
+      expected_beats = 65535 * longint'(d.stride / 64);
+
+      while (mem[0].beats_total + mem[1].beats_total < 4000 && sb.outstanding() != 0) @(posedge clk);
+      for (int p = 0; p < 2; p++) begin
+        beats[p] = mem[p].beats_total;
+        mem[p].start_window();
+      end
+      while (mem[0].beats_total - beats[0] < expected_beats * 3 / 4 - 4000 &&
+             mem[1].beats_total - beats[1] < expected_beats * 3 / 4 - 4000 && sb.outstanding() != 0)
+        @(posedge clk);
+      for (int p = 0; p < 2; p++) mem[p].measuring = 0;
+      port = mem[1].beats_window > mem[0].beats_window ? 1 : 0;
+      $display("lone_bag port%0d_util=%0.2f (target %0d%%, window %0d cycles, %0d beats on the other port)", port,
+               mem[port].utilization(), target_pct, mem[port].cycles_window, mem[1-port].beats_window);
+      if (mem[port].beats_total - beats[port] < expected_beats / 2)
+        tb_error($sformatf("only %0d read beats on port %0d in the window", mem[port].beats_total - beats[port], port));
+      if (mem[port].utilization() * 100.0 < real'(target_pct))
+        tb_error($sformatf("port %0d used %0.1f%% of read-beat slots for one bag, target %0d%%", port,
+                           100.0 * mem[port].utilization(), target_pct));
+      drain(2_500_000);
+      check_completion_counts();
+      if (sb.vectors_checked != 1) tb_error($sformatf("%0d vectors checked, 1 expected", sb.vectors_checked));
     endtask
 
     // SLVERR inside a burst while the same table is committed

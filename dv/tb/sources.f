@@ -6,3 +6,4 @@ dv/tb/mrb_ref_model.sv
 dv/tb/mrb_host.sv
 dv/tb/tb_mrb_infer.sv
 dv/tb/mrb_tb_exit.cpp
+dv/tb/mrb_tb_coverage.cpp

@@ -6,3 +6,7 @@ dv/tb/mrb_ref_model.sv
 dv/tb/mrb_host.sv
 dv/tb/tb_mrb_train.sv
 dv/tb/mrb_tb_exit.cpp
+dv/tb/mrb_tb_coverage.cpp
++define+MRB_RAM_MACROS
+-f
+dv/models/models.f
