@@ -134,10 +134,16 @@ by at least six cycles. While a gradient bag waits for ``bag_valid``,
 left, so the bags of one queue leave in bag order. ``job_end`` waits for
 every ``bag_valid`` of its job.
 
-The reorder window's sequence numbers are 16 bits wide, so a segment of more
-than 65,535 entries ends the job with ``BAD_OFFSETS`` before it is
-dispatched. An error response on the ``rows`` array ends the job with
-``OFFSET_READ`` at the segment whose row it held.
+Segment entry counts are 36 bits wide in ``bag.rows``, in the slot state and
+in ``retire.count``, and a segment of up to 2^36 - 1 entries is dispatched as
+one bag. The sequence number ``seq`` of a row is its position modulo 2^16.
+Every unit that orders rows by ``seq`` compares modulo 2^16, which is exact
+because the reorder window holds at most 64 rows of a bag and the head row is
+the only other row of it in flight. The count that ``mrb_pool`` reports in
+``bag_done`` keeps 17 bits, because only MEAN reads it. A lookup bag of more
+than 65,535 indices still ends its job with ``BAD_OFFSETS``. An error response
+on the ``rows`` array ends the job with ``OFFSET_READ`` at the segment whose
+row it held.
 
 Version snapshots
 -----------------
@@ -175,6 +181,42 @@ until every request of the older epoch has been delivered. On release,
 ``mrb_rowlock`` sends ``inval`` and waits for ``inval_done`` before it frees
 the held requests and pulses ``release_ack``.
 
+Index buffer
+------------
+
+Each pipe reads the index and weight arrays of its bags as single 64-byte
+beats into two chunk pools of ``Cfg.index_chunks / 2`` chunks, one for index
+words and one for weights. A slot takes a chunk from the pool's free list when
+its read is issued, and the read's tag names the pool and the chunk. The
+chunks of a slot are linked in issue order, so rows are picked in index order
+while reads return in any order. A chunk goes back to the free list when the
+pick leaves it or takes the bag's last row. A poisoned bag returns all its
+chunks with the run that retires its remaining rows, after its reads in
+flight have returned.
+
+A slot that holds no chunk of a pool may always take one. A slot that already
+holds one takes another only while the pool has more free chunks than there
+are slots holding none. The free count therefore never falls below the number
+of empty slots, so a large bag cannot starve a new bag of its first chunk.
+A slot that waits for a chunk holds none and is granted within one round of
+the request arbiter, and a slot that holds one waits only for its oldest read
+to return, so no slot can deadlock on the pool.
+
+.. list-table:: Rules for ``Cfg.index_chunks``
+   :header-rows: 1
+
+   * - rule
+     - reason
+   * - A power of two, at least ``2 * Cfg.slots_per_pipe`` and at most 256.
+     - Every slot has a floor of one chunk in each pool, and a read tag
+       carries seven bits of chunk number.
+   * - ``8 * (Cfg.index_chunks / 2 - Cfg.slots_per_pipe + 1)`` is at least
+       the index read latency in cycles.
+     - A lone bag of int64 indices then has enough reads in flight to issue
+       one row per cycle. The default of 256 chunks with 64 slots leaves 65
+       chunks to one bag, 520 int64 or 1,040 int32 indices, against a memory
+       latency of 400 cycles.
+
 Row locks
 ---------
 
@@ -201,23 +243,37 @@ optimizer locks chained behind a host lock could fill the table, and the
 host could then neither lock another row nor send the release that lets them
 go on.
 
-Locks enter the table in the order they were placed (one per cycle). The
-entries of one row form a chain: only the oldest blocks requests, and each
-later entry names its predecessor. An entry that starts blocking flips the
-epoch and is acknowledged when the older epoch has drained. A host lock of a row that the host already holds is looked up ahead
-of the order queue and acknowledged at once.
+Locks enter the table in the order they were placed, one per cycle, through
+a three-stage engine. The first stage reads the optimizer ticket's key, the
+second compares the key with every entry, and the third inserts the lock as
+the newest entry of its row. The entries of one row form a chain: only the
+oldest blocks requests, and each later entry names its predecessor. A lock
+inserted in the cycle before is not yet seen by the compare, so the third
+stage takes it as the predecessor when the keys match. An entry that starts
+blocking flips the epoch and is acknowledged when the older epoch has
+drained. A host command is compared ahead of the order queue, alone in the
+engine, and holds the order queue until it has decided. A host lock of a row
+that the host already holds is therefore acknowledged at once, and its place
+in the order queue is skipped.
 
-On release the entry is invalidated through ``inval``, stops
-blocking and becomes a ghost that still heads its row's chain. The requests
-held on it become ready and re-enter, round robin over the hold queue. Each
-entry counts the requests parked on it, and the ghost is freed once that
-count is zero. Only then does its successor start blocking, so a held request
-waits for at most one lock of its row and is never parked a second time by
-the next lock of the chain. A host lock of the row looks for a live entry
-only, so a relock while the ghost remains is placed behind it and not
-acknowledged at once. ``direct`` requests pass without the
+On release the entry is invalidated through ``inval``. In the cycle after
+``inval_done`` it stops blocking, its release is acknowledged, and it becomes
+a ghost that still heads its row's chain. The requests held on it become
+ready and re-enter, round robin over the hold queue. Each entry counts the
+requests parked on it, and the ghost is freed once that count is zero. Only
+then does its successor start blocking, so a held request waits for at most
+one lock of its row and is never parked a second time by the next lock of
+the chain. A host lock of the row looks for a live entry only, so a relock
+while the ghost remains is placed behind it and not acknowledged at once.
+One invalidation is outstanding at a time. The next entry to release is
+picked while the cache works on the last one, and ``inval`` is offered again
+as soon as ``inval_done`` arrives. ``direct`` requests pass without the
 check but are counted in the epoch. A two-entry skid per pipe sits between
 the check and ``checked``, so ``checked_ready`` reaches no input ready.
+
+The check stages, the hold queue, the skid and the per-epoch counts of
+requests in flight are in ``mrb_rowlock_check``. The entries, the engine, the
+epochs, the grants and the releases are in ``mrb_rowlock``.
 
 .. list-table:: Optimizer lock channel
    :header-rows: 1
@@ -238,20 +294,25 @@ Optimizer
 
 ``mrb_optim`` (training variant only) snoops ``bag_valid`` and keeps the
 gradient context of every pipe and slot in a RAM. It takes the row format of a gradient bag
-from ``out_fmt``. For each gradient header
-from ``mrb_out`` it reads that context, then either accepts the header
-(space reserved) or waits. A skipped bag or a vector in error takes no
-ticket: its beats are dropped and it completes with ``grad_done`` and
-``count_release``.
+from ``out_fmt``. A gradient header from ``mrb_out`` is taken into a
+one-entry stage while its context is read. In the next cycle it is decided:
+it reserves its space and moves to a two-entry queue of headers whose beats
+are due, or it waits in the stage. Beats are taken for the head of that
+queue, so the next header is decided while the beats of the last one flow.
+A skipped bag or a vector in error takes no ticket: its beats are dropped
+and it completes with ``grad_done`` and ``count_release``.
 
 Every other row takes the next ticket, in order, and contiguous space in two
 rings sized from ``Cfg.optim_beats``: half for gradients, and a quarter per
 port for rows. The gradient beats are written to the gradient ring and, for
 Adagrad, go through the sum of squares (sixteen multipliers, a balanced tree
-of adders and a serial sum per row). The serial sum uses one adder shared by
-five lanes, each lane adding once per pass of the adder pipeline, so five
-rows are summed at once. The mean square ``S * R`` is kept per ticket, with R
-taken from a constant table of 1/dim.
+of adders and a serial sum per row). The serial sum has two banks, each with
+one adder shared by five lanes, and each lane adds once per pass of its
+bank's adder pipeline, so ten rows are summed at once. A row takes a lane at
+its first beat. An Adagrad header is decided only while more lanes are free
+than there are decided Adagrad rows still waiting for their first beat. The
+mean square ``S * R`` is kept per ticket, with R taken from a constant table
+of 1/dim.
 
 Locks are requested in ticket order. On the lock acknowledge the row and,
 for Adagrad, the state word are read on the bag's port into the row ring.
@@ -260,11 +321,21 @@ ready row with the lowest ticket enters the factor pipeline (``G + m``,
 square root, ``+ eps``, divide), one row per cycle. SGD rows pass through it
 and keep the learning rate as their factor. The elementwise engine then
 updates sixteen elements per cycle and writes the new row to the port's
-output buffer, whose space it reserves before it starts the row. The port
+output buffer, whose space it reserves before it starts the row. The next
+row is set up (seed read and row hash) while the current one issues its
+groups, so rows follow each other without a gap. The port
 writes the row on client ``WriteOptRow`` and the state word on
 ``WriteOptState``. When both ``wr_done`` have arrived (or the read failed)
 the lock is released, and its acknowledge produces ``grad_done`` and
 ``count_release``. Tickets and ring space are retired in ticket order.
+Lock and release commands are issued by ``mrb_optim_lock`` and the
+completions by ``mrb_optim_report``.
+
+Ring space is allocated contiguously and freed in ticket order once the
+engine has read it. A row that waits for its lock therefore holds its own
+space and that of every later row, and a row held by a long host lock stops
+new updates once the gradient ring or the tickets run out. Freeing tickets
+out of order would not remove that stall while the rings free in order.
 
 .. list-table:: Optimizer latencies
    :header-rows: 1
@@ -279,6 +350,51 @@ the lock is released, and its acknowledge produces ``grad_done`` and
      - 9
    * - ``mrb_fp_sqrt``
      - 27
+
+The gradient channel and the elementwise engine each take sixteen elements
+per cycle, so at dimension 128 the optimizer finishes at most one row every
+eight cycles. With a 400-cycle memory a row holds its ticket, and at the top
+level its lock entry, across a read and a write latency. The 128 tickets and
+the 96 optimizer lock entries then bound the rate near 0.1 rows per cycle.
+The rates below were measured by ``tb_mrb_optim`` at dimension 128, with
+headers sent while the beats of the last one flow unless noted, and are
+counted between the first and the last completion of 1,000 rows.
+
+.. list-table:: Optimizer update rate
+   :header-rows: 1
+
+   * - Rows
+     - Optimizer
+     - Memory latency (cycles)
+     - Rows per cycle
+   * - FP32
+     - SGD
+     - 400
+     - 0.091
+   * - FP32
+     - Adagrad
+     - 400
+     - 0.089
+   * - BF16
+     - SGD
+     - 400
+     - 0.103
+   * - BF16
+     - Adagrad
+     - 400
+     - 0.102
+   * - BF16, each header after the last beat
+     - Adagrad
+     - 400
+     - 0.091
+   * - FP32
+     - Adagrad
+     - 100
+     - 0.126
+   * - BF16
+     - SGD
+     - 100
+     - 0.125
 
 Dedup and cache
 ---------------

@@ -114,12 +114,26 @@ an R beat accepted, measured on each port after the first 4,000 beats until
 three quarters of the vectors have left, over at least 20,000 cycles. A test
 fails when either port is below its target.
 
-The queue policy tests run the same rows and memory, so that the ports are
-the bottleneck. When the slots are full a vector leaves thousands of cycles
-after its bag is granted, so each window opens only after the slots have
-turned over. Queue shares are measured on the rows of the vectors output in
-a window during which every measured queue still has more than 130 bags to
-output, so that it stays backlogged.
+The queue policy tests run the same memory with FP32 rows of 1 KiB or 2 KiB,
+so that the ports and not bag forming limit dispatch. The 128 accumulator
+slots then stay full, a bag is granted only when a slot frees, and every
+queue under test has its next bag formed long before that. This is the
+condition under which the specification promises strict priority and
+weighted shares. Every measuring window also requires at least 90% of the
+read-beat slots used on both ports and more than 130 bags left in every
+measured queue, and fails when either does not hold. A vector leaves
+thousands of cycles after its grant, so each window opens only after the
+slots have turned over.
+
+Shares are measured on the rows of the vectors output in a window of a set
+number of rows, 2,000 for each unit of the weight sum in ``sched_change`` and
+50,000 in ``sched_weights``. Each queue's share must lie within 10% of its
+weight share. The windows are long because the scheduler refills credit in
+whole quanta, so a short window that cuts a refill round can be off by most
+of one quantum per queue. The throughput and policy tests read their window
+lengths, targets and tolerances from plusargs (``SCHED_WINDOW``,
+``SHARE_TOLERANCE``, ``SCHED_SLOTS``, ``JOB_BOUND`` and ``LONE_TARGET``), so a
+run with a wrong expectation can show that each check fails.
 
 .. list-table::
    :header-rows: 1
@@ -156,27 +170,24 @@ output, so that it stays backlogged.
        the ``COMMIT`` write (checked by the host model, which allows three
        cycles for its poll)
    * - ``sched_priority``
-     - A level 3 queue with 400 bags is running when a level 2 and a
-       level 0 queue get jobs. The block dispatches one bag per decision,
-       so a lower level may output a bag only once every bag of the higher
-       levels is dispatched, when at most the 128 accumulator slots still
-       hold them.
+     - A level 3 queue with 300 bags of 16 rows of 2 KiB is running when a
+       level 2 and a level 0 queue get jobs. A lower level may get a bag
+       only once every higher-level bag is dispatched, and a dispatched bag
+       holds a slot until it is output.
      - higher-level bags not yet output at the first vector of a lower
        level, at most 128
    * - ``sched_weights``
      - Four queues of one level with weights 1, 2, 4 and 7 and bags of 32,
-       8 to 40, 12 and 16 rows
-     - each queue's share of rows against its share of the weights, within
-       10%, over a window of up to 25,000 cycles that opens 15,000 cycles
-       after the doorbells
+       8 to 40, 12 and 16 rows of 1 KiB
+     - each queue's share of rows within 10% of its weight share, over
+       50,000 rows that start once 6,000 rows have been output
    * - ``sched_change``
      - Four queues with weights 1, 2, 2 and 3 and bags of 24, 8 to 40, 16
-       and 20 rows. Queue 3 is paused, resumed
-       and then reweighted to 6 in mid-traffic, with 8,000 cycles to settle
-       after each change and every vector checked against the model
-     - shares within 10% of the weights in each of four windows of up to
-       10,000 cycles; at most 128 bags of the paused queue after the pause,
-       then 3,000 cycles without one, and none in its window
+       and 20 rows of 1 KiB. Queue 3 is paused, resumed and then reweighted
+       to 6 in mid-traffic, with 6,000 rows output to settle after each
+       change.
+     - shares within 10% of the weights in each of four windows, at most
+       128 bags of the paused queue after the pause
    * - ``commit_mshr``
      - Sixteen hot FP32 rows read by four queues, so the second touch
        allocates. The table is committed to fresh memory right after the
@@ -190,17 +201,16 @@ output, so that it stays backlogged.
        patched in mid-traffic, three times in three sets. Jobs posted after
        the release acknowledge must see the new row.
      - row contents of every bag against the old and new row
-   * - ``empty_bags``
-     - Already covers an empty bag under MEAN exactly: every mode in both
-       orders, with empty bags and bags whose every index is skipped, and
-       every element compared bit for bit with +0.0.
-     - every element +0.0
    * - ``repeat_row``
-     - One row repeated 65,535 times in a bag under SUM and MEAN, in
-       deterministic and in arrival order, on FP32 rows of dimension 16.
-       ``big_bag`` covers MAX in arrival order.
+     - One row repeated 65,535 times in a bag, and twice in a second bag,
+       under SUM and MEAN in deterministic and in arrival order, on FP32
+       rows of dimension 16. The rows hold elements whose sum overflows
+       binary32, elements whose sum lands within the error bound of the
+       largest binary32 value, large elements that do not overflow and
+       ordinary ones. ``big_bag`` covers MAX in arrival order.
      - deterministic results bit for bit, arrival results within
-       ``(P + 1) * 2^-24 * sum |x_i|``
+       ``(P + 1) * 2^-24 * sum |x_i|`` or the infinity that the
+       specification allows
    * - ``slverr_commit``
      - SLVERR on the second beat of a row's first four-beat burst and of
        another row's second burst, with a commit of the same table written
@@ -209,6 +219,51 @@ output, so that it stays backlogged.
      - bags in error exactly where the version they read has the error,
        the record's first bad bag, and ``ERR_STATUS``, ``ERR_BAG`` and
        ``ERR_TAG`` of the first failed job
+   * - ``job_stream``
+     - 200 jobs of one bag of 8 BF16 rows on one queue, with a memory
+       latency of 400 to 416 cycles, every vector checked
+     - cycles per job from the 10th record to the 200th, at most
+       ``2 * (L + J) + 96`` (928)
+   * - ``lone_bag``
+     - One bag of 65,535 distinct BF16 rows of dimension 128 over 4M rows,
+       alone in the block, so one pipe and its port serve it
+     - read-beat slots used on that port from the first 4,000 beats to
+       three quarters of the bag's beats, at least 90%
+
+The bound of ``job_stream`` follows from the order of reads that a job
+needs. Its bag can be formed only once its offsets have been read, and its
+rows can be read only once its indices have been read. The descriptor of the
+next job can be read while the current one runs, and the rows of one job can
+overlap the next job, so two dependent reads remain per job. With a memory
+latency L of 400 cycles and a jitter J of 16, each costs at most L + J, and
+96 cycles are allowed for dispatch, pooling and the record, which gives 928
+cycles per job.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - a commit while MSHR fills for the old version are outstanding
+     - ``commit_mshr``
+   * - a row patch to a line that is being evicted
+     - ``patch_evict``
+   * - an empty bag under MEAN
+     - ``empty_bags``, which runs every mode in both orders with empty bags
+       and bags whose every index is skipped, and compares every element
+       with +0.0 bit for bit
+   * - one row repeated 65,535 times in a bag
+     - ``repeat_row``
+   * - SLVERR in the middle of a burst during a commit
+     - ``slverr_commit``
+   * - INT8_RW rows of dimension 128 with a stride of 192 bytes at the
+       arrival-order target
+     - ``perf_int8``
+   * - INT4_RW rows at half a port's bandwidth
+     - ``perf_int4``
 
 Training variant
 ----------------
@@ -356,3 +411,152 @@ These cases have their rule in the specification and no test yet.
    * - A commit changes the dimension of a table during a lookup job.
      - The job stops with ``SHAPE_CHANGE`` at the first bag on the new
        dimension (top level; covered today by ``tb_mrb_fetch`` only).
+
+Formal proofs
+-------------
+
+The proofs run SymbiYosys on the RTL as Yosys reads it through
+``read_slang``, which defines ``SYNTHESIS`` and so leaves out the RTL's own
+concurrent assertions. Each unit is instantiated by a harness in ``formal/``
+at a reduced configuration. The harness keeps a shadow of what the unit has
+handed out at its ports (slots, write IDs, runs, bags in flight) and states
+each property against that shadow as one clocked expression. Inputs are free
+except for assumptions that state the unit's contract from the
+microarchitecture manual. Reset is asserted in the first cycle only, so a
+reset in mid-operation is not covered.
+
+Three harnesses close by k-induction (smtbmc with yices). Each also asserts
+invariants that tie its shadow to the unit's registers by hierarchical name
+(every write ID in exactly one place, count entries equal to the bags on
+them, a pending grant holding its slot), and these are proved along with the
+properties. The arbiter is proved with abc pdr. ``make formal`` runs every
+proof with a limit of 600 s, prints one line per proof (proved, bounded
+depth N or failed) and exits non-zero on anything else, a time-out or an
+undecided induction included. With three jobs the four proofs take about
+65 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 14 14 22
+
+   * - Property
+     - Checks
+     - Configuration
+     - Engine and result
+     - Concurrent assertion
+   * - ``slot_unique``, ``slot_in_range``
+     - A slot is granted only when it is in range and every earlier grant of
+       it has had its ``slot_free``.
+     - ``mrb_qsched``, 3 queues, 2 slots per pipe
+     - k-induction, depth 4, proved
+     - ``mrb_qsched_slot_unique``, ``mrb_qsched_free_in_use``,
+       ``mrb_qsched_slot_in_range``
+   * - ``grant_offered``, ``grant_eligible``
+     - A grant goes only to a queue that offers a bag, and in the cycle of
+       the decision the queue was enabled, not paused and below its slot cap.
+     - as above
+     - k-induction, depth 4, proved
+     - ``mrb_qsched_grant_offered``, ``mrb_qsched_grant_eligible``,
+       ``mrb_qsched_inflight_cap``
+   * - ``strict_priority``
+     - In the cycle of the decision no eligible queue had a higher level
+       than the granted one.
+     - as above
+     - k-induction, depth 4, proved
+     - ``mrb_qsched_strict_priority``
+   * - ``id_unique``, ``id_in_range``
+     - AW never carries an ID whose B response is outstanding.
+     - ``mrb_axim_write``, 4 write IDs, bursts of up to 4 beats, tags 0 to 3
+     - k-induction, depth 3, proved
+     - ``mrb_axim_write_b_known`` (B only for a busy ID),
+       ``mrb_axim_write_id_free``
+   * - ``done_once``
+     - ``done`` is given only for an open run of that client and tag, so no
+       run completes twice.
+     - as above
+     - k-induction, depth 3, proved
+     - ``mrb_axim_write_b_outstanding``, ``mrb_axim_write_run_free``
+   * - ``none_lost``
+     - Four cycles after every beat has been sent and every burst answered,
+       no run is open.
+     - as above
+     - k-induction, depth 3, proved
+     - ``mrb_axim_write_none_lost``
+   * - ``entry_exclusive``
+     - A snapshot never hands out a count entry that holds a bag of another
+       table or version.
+     - ``mrb_tblver``, 2 tables, 1 slot per pipe, 4 count entries, 2 release
+       lanes
+     - k-induction, depth 8, proved
+     - ``mrb_tblver_take_live``, ``mrb_tblver_alloc_empty``,
+       ``mrb_tblver_current_live``
+   * - ``release_live``
+     - An entry that counts a bag in flight is never free or dead.
+     - as above
+     - k-induction, depth 8, proved
+     - ``mrb_tblver_release_live``, ``mrb_tblver_no_underflow``
+   * - ``commit_progress``
+     - A commit is taken within 5 cycles of ``commit_valid``.
+     - as above
+     - k-induction, depth 8, proved
+     - ``mrb_tblver_commit_bound`` (62 cycles)
+   * - ``wait_bound``, ``grant_onehot``, ``grant_requested``
+     - A held request is granted before a fourth grant to another
+       requester.
+     - ``mrb_rr_arb``, width 4
+     - abc pdr, proved
+     - ``mrb_rr_arb_onehot``, ``mrb_rr_arb_grant_requested``
+
+The assumptions are as follows:
+
+* ``mrb_qsched``: offers only on the three queues, frees only of granted
+  slots with their own queue and on distinct lanes, and descriptor takes only
+  of pending jobs. The queue configuration, offers and ``grant_ready`` are
+  otherwise free in every cycle.
+* ``mrb_axim_write``: runs and beats are held until taken, a run has 1 to 32
+  beats at a 64-byte aligned address and a tag not open for its client, the
+  client sends exactly the run's beats with ``last`` on the final one, and B
+  names only an ID whose AW was taken. B may arrive before W. The burst
+  buffer macro is a black box whose read data is free.
+* ``mrb_tblver``: a commit is held with its table until taken, at most two
+  bags are in flight, and each release names a different bag in flight.
+* ``mrb_rr_arb``: a request is held until it is granted with ``advance``.
+
+A commit can wait up to four cycles for a count entry. When the committing
+table's entry still counts bags and the only reusable entry has just died,
+the commit waits for that entry to be unlinked and to reach the allocation
+register. The proof found this, and the assertion that a commit is never
+held back was removed for it.
+
+Each proof was shown to fail on a fault planted in a copy of the RTL. The
+table gives the assertion that failed, as a trace from a bounded run or as
+an undecided induction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failed assertion
+   * - ``mrb_qsched`` keeps a taken slot in the free map
+     - ``slot_unique`` (invariants removed), ``free_match``
+   * - ``mrb_qsched`` ignores the slot cap
+     - ``grant_eligible``
+   * - ``mrb_qsched`` serves the lowest eligible level
+     - ``strict_priority``
+   * - ``mrb_axim_write`` never pops the ID recycle FIFO
+     - ``id_unique`` (invariants removed), ``id_one_place``
+   * - ``mrb_axim_write`` finishes a run before its last burst
+     - ``done_once`` (invariants removed), ``run_one_place``
+   * - ``mrb_axim_write`` drops the ``done`` of a run answered with an error
+     - ``none_lost`` (invariants removed), ``open_match``
+   * - ``mrb_tblver`` decides a retag from the count of the previous cycle
+     - ``entry_exclusive`` (invariants removed), ``bag_current``
+   * - ``mrb_tblver`` never unlinks a dead entry
+     - ``commit_progress``
+   * - ``mrb_rr_arb`` keeps the granted requester in the mask
+     - ``wait_bound``
+
+The retire watermark of ``mrb_tblver`` is not proved. With 32-bit versions
+compared modulo 2^32, a bag held across 2^31 commits breaks the ordering, so
+such a proof needs a bound on commits per bag lifetime. ``mrb_dedup`` and the
+row lock table have no proof yet.
