@@ -52,7 +52,7 @@ run_one() {
   else
     local reason
     reason=$(grep -m1 -E "^FAIL|Assertion failed|%Error" "$log" | cut -c1-200)
-    [ $status -eq 124 ] && reason="time-out"
+    [ $status -eq 124 ] && reason="wall-clock time-out"
     echo "FAIL $name seed=$test_seed: exit $status ${reason:-no PASS line}" >"$results/${name}_$test_seed"
   fi
 }

@@ -25,7 +25,7 @@ run_mutant() {
     echo -e "$id\tbuild error" >"$work/$id.result"
   elif grep -q "^PASS $test" "$work/$id.log"; then
     echo -e "$id\tsurvived" >"$work/$id.result"
-  elif grep -q "time-out" "$work/$id.log"; then
+  elif grep -q "^FAIL $test.*wall-clock time-out" "$work/$id.log"; then
     echo -e "$id\twall-clock time-out" >"$work/$id.result"
   elif grep -qE "^(KNOWN )?FAIL $test" "$work/$id.log"; then
     echo -e "$id\tkilled" >"$work/$id.result"
