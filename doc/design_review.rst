@@ -66,7 +66,7 @@ Faults and fixes
      - medium
      - Covered by the previous fix. Each pipe looks up one line per cycle,
        and a row never has more lines than beats.
-     - no test yet (INT8 throughput)
+     - top-level ``perf_int8`` (INT8_RW dimension 128, stride 192)
    * - Uniform traffic frees an MSHR every 6.4 cycles and takes it within 2.
        A hot row finds no free MSHR most of the time and is fetched again by
        every bag.
@@ -80,14 +80,14 @@ Faults and fixes
      - high
      - Gradient-array reads are a request class of their own that skips the
        lock check, dedup and cache.
-     - no test yet (training variant not built)
+     - top-level ``grad_keys`` on ``mrb_train``
    * - The last gradient bags of version 5 complete, version 5 retires and
        the host reuses its memory while the optimizer still holds rows
        between lock and write.
      - high
      - A gradient bag keeps its version count until its row has been
        written and unlocked.
-     - no test yet (training variant not built)
+     - top-level ``grad_retire`` on ``mrb_train``
    * - A gradient job is running on table 5 (4,194,304 rows) when version 6
        with 1,048,576 rows is committed. A later segment names row
        3,000,000. Its entries are valid bag numbers and the shape check
@@ -96,9 +96,7 @@ Faults and fixes
      - Each segment's row is checked against the row count of the version
        it uses. Out of range, it is skipped or the job aborts by policy, and
        the row is never locked or written.
-     - top-level ``grad_long`` on ``mrb_train``, a known failure: segments
-       are still limited to 65,535 entries and longer ones are rejected with
-       ``BAD_OFFSETS``
+     - top-level ``grad_oor`` on ``mrb_train``
    * - One set with ways 0 to 6 filling and way 7 holding row A. A hit on A
        waits behind replays for over 1,000 cycles. Row B then allocates way
        7, its fill overwrites the line, and A's read returns B's data.
@@ -114,9 +112,8 @@ Faults and fixes
      - medium
      - Gradient segments are exempt from the 65,535 limit, with 36-bit entry
        counts, so every row is one segment and gets one update.
-     - top-level ``grad_long`` on ``mrb_train``, a known failure: segments
-       are still limited to 65,535 entries and longer ones are rejected with
-       ``BAD_OFFSETS``
+     - top-level ``grad_long`` on ``mrb_train``, and the 70,000-entry
+       segment of ``tb_mrb_fetch``
    * - A bag lists row X 65,535 times and the host locks X for 800 cycles.
        Every request for X is parked, a small hold queue fills and the
        request path stalls for every queue.

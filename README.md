@@ -43,7 +43,11 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   producer and consumer) and 64 tables (staging, commit with acknowledge and
   version, retire watermark), row locks, counters and three level interrupts.
 - Job rings in memory, descriptors of 128 bytes, CSR offsets and indices in
-  int32 or int64, up to 2^20 bags of up to 65,535 indices.
+  int32 or int64, up to 2^20 bags of up to 65,535 indices, and gradient
+  segments of up to 2^36 - 1 entries.
+- Index and weight reads of each pipe share two pools of
+  `Cfg.index_chunks / 2` chunks, with a floor of one chunk per slot, so one
+  large bag can keep a port busy.
 - Strict priority between four levels and deficit round robin by rows within
   a level, with refunds for withdrawn grants.
 - Index range policies zero, skip and abort, with poisoned bags that still
@@ -51,8 +55,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 - Table commit without draining, a version count pool (192 entries, 324 in
   `mrb_train`), retire watermark per table.
 - A row lock table shared by host patches and the optimizer, with locks of
-  one row granted in order, a hold queue, parking of the bag, and the
-  two-epoch drain.
+  one row granted in order, a lock pipeline that takes one lock per cycle,
+  a hold queue, parking of the bag, and the two-epoch drain.
 - A 64-entry dedup window, a 256 KiB 8-way cache banked by set with version
   tags, second-touch allocation into any way from either pipe, retired lines
   preferred as victims, 64 MSHRs with merging, and row invalidation.
@@ -96,14 +100,19 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | `make lint` | Verilator `-Wall` and slang on both variants, and the register header |
 | `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests) |
 | `make elab` | Yosys reads both variants whole and fails on a latch, a loop, an undriven or a multiply driven net |
+| `make coverage` | merges the coverage data of both variants' test runs and prints line, branch and cover point figures (after `make test` of both variants, as `.ci/run` runs them) |
+| `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make perf` | the two throughput tests of `VARIANT` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`; not run in CI) |
-| `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit, or of a variant with `UNIT=mrb_infer` (not run in CI) |
+| `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit, or of a whole variant with `VARIANT=infer` or `train` (not run in CI) |
 
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
-`make elab`, the unit and top-level tests of `mrb_infer`, the top-level tests
-of `mrb_train`, and `make mutants`. The waivers of `make lint` are in
+`make elab`, the unit and top-level tests of `mrb_infer` and the top-level
+tests of `mrb_train` side by side, `make coverage`, `make formal` and `make
+mutants`. Every testbench that `make test` builds has line and branch
+coverage on (`COVERAGE=0` turns it off), and the `mrb_train` top-level
+testbench runs on the simulation models of the ASAP7 macros. The waivers of `make lint` are in
 `rtl/lint.vlt`, each with its reason. The NumPy check uses the PyPI packages
 `numpy` and `ml-dtypes`. The RAM wrappers use the ASAP7 fakeram and
 fakeregfile macros when `SYNTHESIS` (or `MRB_RAM_MACROS`) is defined, with
@@ -113,24 +122,33 @@ simulation models of the macros in `dv/models/`.
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 99% and 99% on `mrb_infer`, 99% and 99% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 65% and 65% on both variants (missed) | `make perf` (`perf_determ_bf16`) |
+| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on `mrb_infer`, 99% and 99% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
+| the same in deterministic order | 75% | 66% and 68% on `mrb_infer`, 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 91% | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
-| rows per cycle kept by queues on other tables while one table is committed and patched repeatedly | 85% | 97% for the worst queue (`mrb_infer`) | `make test TEST=commit_load` |
+| rows per cycle kept by queues on other tables while one table is committed and patched repeatedly | 85% | 97.1% for the worst queue (`mrb_infer`) | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
 | cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 225 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
-| optimizer rows per cycle, dim 128 BF16, Adagrad, 400-cycle memory | not bounded below the ports | 0.064 (unit testbench) | `make test TEST=tb_mrb_optim` |
-| unit tests | pass | 18 of 18 pass | `make test` |
-| top-level tests of `mrb_infer` | pass | 38 of 42 pass, 4 known failures | `make test` |
+| cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 859.6 | `make test TEST=job_stream` |
+| rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
+| read-beat slots of its port used by that bag at the top level, BF16 | 90% | 52.3% (missed) | `make test TEST=lone_bag` |
+| cycles for eight bags of 65,535 rows of one row each | not set | 329,756 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
+| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
+| unit tests | pass | 19 of 19 pass | `make test` |
+| top-level tests of `mrb_infer` | pass | 40 of 44 pass, 4 known failures | `make test` |
 | top-level tests of `mrb_train` | pass | 55 of 61 pass, 6 known failures | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 301.8 ps, 10,442 cells | `make synth UNIT=mrb_qsched` |
-| `mrb_tblver` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -442.6 ps (`snap_table` to `commit_ready`), 157,885 cells | `make synth UNIT=mrb_tblver` |
+| `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -868.3 ps (`snap_table` to `alloc_idx_q`), `commit_ready` +81.7 ps (was -442.6 ps), 158,422 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
+| `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
+| `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
+| RTL line and branch coverage, unit and `mrb_infer` top-level tests, Verilator coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
+| cover points of the test plan | all hit | 112 of 114 on `mrb_infer` | `make coverage` |
+| SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
 
@@ -141,42 +159,48 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 
 ## Known issues
 
-- Deterministic order misses its target after two attempts: 65% of read-beat
-  slots per port against 75% on both variants (`perf_determ_bf16`). Head rows
-  now bypass the reorder window, but the rows in flight per pipe stay bounded
-  by the 64-row window plus the bags whose head is in flight.
-- Gradient segments are limited to 65,535 entries and a longer one is
-  rejected with `BAD_OFFSETS`, against 2^36 - 1 in the specification, because
-  sequence numbers are 16 bits (`grad_long`, a known failure).
-- `commit_load` is listed as a known failure on `mrb_train`. A queue on
-  another table kept 80% of its rate during commits against 85% on one build
-  (97% on `mrb_infer`), and 127% on the build that fixed a fetch request that
-  moved while it waited. The rate counts whole 32-row bags, so the check is
-  coarse, and the figure is not yet stable.
-- Before the scoreboard fix that checks every lookup vector written to
-  memory, the `mrb_train` top-level tests did not compare the vectors of most
-  lookup jobs, so only runs from that fix on count.
-- `sched_priority`, `sched_weights` and `sched_change` fail. They expect a
-  higher level, or every queue of a level, to be eligible at every decision,
-  which the specification does not promise. One queue forms its bags at about
-  0.31 rows per cycle, so a lone queue cannot fill the ports, and the shares
-  at the ports drift from the weights. The tests are to be aligned with the
-  specification, and the per-queue bag rate raised.
-- The index buffer still holds four chunks per slot, so a lone bag issues
-  about 64 int32 indices per memory latency and a 65,535-row bag takes about
-  471,000 cycles (`big_bag`). `Cfg.index_chunks` must equal four times
-  `Cfg.slots_per_pipe`.
+- Deterministic order misses its target after two attempts: 66% to 67% of
+  read-beat slots per port against 75% on both variants (`perf_determ_bf16`).
+  Head rows bypass the reorder window, but the rows in flight per pipe stay
+  bounded by the 64-row window plus the bags whose head is in flight.
+- One 65,535-row bag of distinct rows keeps 52% of its port's read-beat slots
+  busy against 90% (`lone_bag`, a known failure). The shared index buffer
+  issues 0.994 rows per cycle for such a bag at unit level, so the limit lies
+  downstream of it and has not been found.
+- `sched_weights` fails on both variants and `sched_change` on `mrb_infer`.
+  With port-bound traffic the weight-1 queue of weights 1:2:4:7 takes 0.064
+  of the rows against 0.071, beyond the 10% tolerance, and the same 2,304
+  rows appear at two row sizes, which points at the credit refill of
+  `mrb_qsched`. The specification also does not state the refill amount that
+  bounds the error over a short window.
+- One queue forms its bags at about 0.31 rows per cycle at the target
+  traffic, so a lone queue cannot fill the ports. The specification promises
+  priority and weights only while every queue of a level has its next bag
+  formed.
+- `commit_load` fails on `mrb_train`: a queue on another table kept 78.8% of
+  its rate during commits against 85% (97.1% on `mrb_infer`). The rate counts
+  whole 32-row bags, so the check is coarse, and the figure has moved between
+  80% and 127% on earlier builds.
+- The optimizer misses its rate after two attempts: 0.09 to 0.10 rows per
+  cycle at dimension 128 with 400-cycle memory in `tb_mrb_optim` (0.064
+  before), against about 0.25 (FP32) and 0.5 (BF16) that two ports carry. The
+  gradient channel and the engine take 16 elements per cycle (0.125 rows per
+  cycle at dimension 128), 128 tickets and 96 lock entries held across a
+  read and a write latency bound it near 0.1, and at the top level the cache
+  walks all 16 lines of a row for each release, about 21 cycles, which caps
+  the optimizer near 0.045 rows per cycle.
+- Gradient bags of one queue are dispatched one at a time, 0.125 bags per
+  cycle against 0.25 for lookup bags (`tb_mrb_fetch`). A pipelined version
+  failed the unit test and was not landed.
 - The next job's descriptor is prefetched but its first offsets are not, so a
-  stream of one-bag jobs on one queue still costs about two memory latencies
-  per job.
-- Gradient bags of one queue are dispatched one at a time, about 7 cycles
-  each, and the optimizer takes about 0.064 rows per cycle at dimension 128
-  in its unit testbench: its header lookup is not overlapped with the beats,
-  a lock takes 3 to 4 cycles, and releases invalidate one row at a time.
-- Optimizer tickets retire in order, so a row held by a long host lock stalls
-  new updates once all 128 tickets are out.
+  stream of one-bag jobs on one queue costs about 860 cycles per job with
+  400-cycle memory (`job_stream`).
+- Optimizer tickets and the gradient ring retire in order, so a row held by a
+  long host lock stalls new updates once the ring or the 128 tickets run out.
 - Software may hold at most 32 row locks. A 33rd lock command stalls the APB
   write until one is freed.
+- A gradient segment is charged at most 131,071 rows by the scheduler, so
+  weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
   response, which also holds the fetch unit's single `job_end` register for
   other queues meanwhile. One output buffer serves both ports, so a stalled
@@ -184,38 +208,45 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- No full-design synthesis has finished: two attempts at `make synth
-  UNIT=mrb_infer` were stopped by their time limits on a loaded machine, so
-  there is no full-design slack, cell count or area, and no layout.
-- `mrb_tblver` misses timing at unit level (-442.6 ps from `snap_table` to
-  `commit_ready`, a path the count rework added), and its 64 active
-  descriptors (6,976 bits) are still in flops above the 4,096-bit limit for
-  arrays outside the RAM wrappers, because the snapshot is combinational.
+- No full-design synthesis has finished. Three attempts at `make synth
+  VARIANT=infer` were stopped (two at 90 minutes on a loaded machine, one in
+  its second coarse pass after 50 minutes). Identical module copies are now
+  shared before mapping (626 modules become 80), and the remaining long step
+  is ABC with the speed script on the largest flat modules (`mrb_tblver` at
+  about 129,000 gates took over 43 minutes alone). There is no full-design
+  slack, cell count or area, and no layout.
+- Unit synthesis misses timing in three units. `mrb_tblver` (area script):
+  -868.3 ps from `snap_table` to `alloc_idx_q` through the 192-entry search
+  after an allocation, and the combinational snapshot at -266.6 ps; its 64
+  active descriptors (6,976 bits) are still in flops above the 4,096-bit
+  limit for arrays outside the RAM wrappers. `mrb_dequant`: -548.6 ps from
+  `out_ready` to the buffer macros' read enables (a fix that reached +170.2
+  ps cost a queue 24% of its rate in `commit_load` and was not landed).
+  `mrb_fetch_slots`: -1,800.4 ps through the pick arbiter into the chunk
+  pools' head update (-1,143.5 ps before the pools).
+- Row picks carry their chunk numbers in the `run_count` field of `pick_t`
+  until the package gains fields for them.
 - Paths not timed yet: the MEAN and head-update pickers in `mrb_pool` and
-  `mrb_out` (priority encoders over 128 and 64 entries), the share counters of
-  `mrb_rowlock` (a 128-bit population count) and the record address of
+  `mrb_out`, the share counters of `mrb_rowlock` and the record address of
   `mrb_out`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_rowlock.sv`, `mrb_fetch_job.sv` and `mrb_out.sv` are over the
-  600-line guideline and are to be split.
-- The simulation models of the ASAP7 macros are used by unit and top-level
-  tests only when built with `+define+MRB_RAM_MACROS -f dv/models/models.f`,
-  which no listed test does. The models assume that read data hold between
-  reads, which the Liberty files do not state.
-- The Murphi row protocol model took 587 s on a loaded machine, over the
-  300 s limit of `make model`. Neither model covers two pipes, eight ways or
-  the rule that keeps two fills off one cache data RAM, which
-  `tb_mrb_cache_race` tests instead.
-- The reference model does not yet accept the infinity that the
-  specification allows for an arrival-order sum that overflows, so
-  `repeat_row` uses rows of ordinary size.
+- `mrb_fetch_job.sv`, `mrb_out.sv` and `mrb_optim.sv` are over the 600-line
+  guideline.
+- Two of 114 cover points are not hit (`cov_access_after_reset`,
+  `cov_slverr_commit`), although `reset_first` and `slverr_commit` run those
+  cases; the cover properties are narrower than the tests' timing
+  (`coverage_points`, a known failure). A test that stops on an assertion
+  writes no coverage data, so `make coverage` then fails.
+- The proofs cover `mrb_qsched`, the write side of `mrb_axim`, `mrb_tblver`
+  (two release lanes) and `mrb_rr_arb`, with reset in the first cycle only.
+  The row lock table, dedup, the retire watermark and weighted fairness are
+  not proved.
+- The pipelined lock engine of `mrb_rowlock` has had no design review, and
+  the Murphi row protocol model still models one lock at a time. That model
+  took 587 s on a loaded machine, over the 300 s limit of `make model`.
 - `patch_evict` cannot see an eviction at the ports and only makes one
   likely, and `slverr_commit` times the commit from the expected latency.
-- No SymbiYosys proofs, coverage measurement or gate-level reset check yet.
-- `.ci/run` took about 80 minutes on 8 cores, with other builds sharing the
-  machine, against the half-hour aim. Most of it is the C++ compile of the two
-  top-level testbenches and of the unit testbench of every mutant copy.
-- `tb_mrb_train.sv` and `tb_mrb_infer.sv` repeat their clock, reset and
-  watchdog code, and `mrb_rr_arb` moves its pick while a request waits, which
-  callers must allow for.
+- No gate-level reset check yet.
+- `mrb_rr_arb` moves its pick while a request waits, which callers must
+  allow for.
