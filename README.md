@@ -138,16 +138,16 @@ simulation models of the macros in `dv/models/`.
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
 | unit tests | pass | 19 of 19 pass | `make test` |
 | top-level tests of `mrb_infer` | pass | 40 of 44 pass, 4 known failures | `make test` |
-| top-level tests of `mrb_train` | pass | 55 of 61 pass, 6 known failures | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
+| top-level tests of `mrb_train` | pass | 60 of 63 pass, 3 known failures | `make test VARIANT=train` |
+| planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 301.8 ps, 10,442 cells | `make synth UNIT=mrb_qsched` |
 | `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -868.3 ps (`snap_table` to `alloc_idx_q`), `commit_ready` +81.7 ps (was -442.6 ps), 158,422 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
 | `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
-| RTL line and branch coverage, unit and `mrb_infer` top-level tests, Verilator coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
-| cover points of the test plan | all hit | 112 of 114 on `mrb_infer` | `make coverage` |
+| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
+| cover points of the test plan | all hit | 122 of 126 (missed) | `make coverage` |
 | SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
@@ -167,11 +167,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   busy against 90% (`lone_bag`, a known failure). The shared index buffer
   issues 0.994 rows per cycle for such a bag at unit level, so the limit lies
   downstream of it and has not been found.
-- `sched_weights` fails on both variants and `sched_change` on `mrb_infer`.
-  With port-bound traffic the weight-1 queue of weights 1:2:4:7 takes 0.064
-  of the rows against 0.071, beyond the 10% tolerance, and the same 2,304
-  rows appear at two row sizes, which points at the credit refill of
-  `mrb_qsched`. The specification also does not state the refill amount that
+- `sched_weights` and `sched_change` fail on `mrb_infer` (both pass on
+  `mrb_train`). With port-bound traffic the weight-1 queue of weights 1:2:4:7
+  takes 0.064 of the rows against 0.071, beyond the 10% tolerance, and the
+  same 2,304 rows appear at two row sizes, which points at the credit refill
+  of `mrb_qsched`. The specification also does not state the refill amount that
   bounds the error over a short window.
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
@@ -233,10 +233,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   dead count entries are unlinked one per cycle.
 - `mrb_fetch_job.sv`, `mrb_out.sv` and `mrb_optim.sv` are over the 600-line
   guideline.
-- Two of 114 cover points are not hit (`cov_access_after_reset`,
-  `cov_slverr_commit`), although `reset_first` and `slverr_commit` run those
-  cases; the cover properties are narrower than the tests' timing
-  (`coverage_points`, a known failure). A test that stops on an assertion
+- Four of 126 cover points are not hit (`cov_access_after_reset`,
+  `cov_slverr_commit`, `cov_grad_bf16`, `cov_grad_fp16`), although
+  `reset_first`, `slverr_commit` and the gradient tests run those cases; the
+  cover properties are narrower than the tests (`coverage_points`, a known
+  failure). A test that stops on an assertion
   writes no coverage data, so `make coverage` then fails.
 - The proofs cover `mrb_qsched`, the write side of `mrb_axim`, `mrb_tblver`
   (two release lanes) and `mrb_rr_arb`, with reset in the first cycle only.
@@ -250,3 +251,6 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 - No gate-level reset check yet.
 - `mrb_rr_arb` moves its pick while a request waits, which callers must
   allow for.
+- `.ci/run` took 72 minutes on 8 cores against the half-hour aim: about 40
+  for lint, both variants' builds and tests, coverage and the proofs, and 36
+  for the 42 mutants, each of which builds its own unit testbench.
