@@ -18,22 +18,23 @@ class ReportError(Exception):
     pass
 
 
+def list_entries(list_file):
+    for line in Path(list_file).read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            yield line, words
+
+
 def expected_runs(args, skipped):
     runs = []
     for list_file, folder in args.tests:
-        for line in Path(list_file).read_text().splitlines():
-            words = line.split()
-            if not words or words[0].startswith("#"):
-                continue
+        for line, words in list_entries(list_file):
             if len(words) < 2:
                 raise ReportError(f"{list_file}: no seed in '{line}'")
             if words[0] not in skipped:
                 runs.append(Path(folder) / f"{words[0]}_{words[1]}.dat")
     for list_file, folder in args.units:
-        for line in Path(list_file).read_text().splitlines():
-            words = line.split()
-            if not words or words[0].startswith("#"):
-                continue
+        for _, words in list_entries(list_file):
             if words[0] not in skipped:
                 runs.append(Path(folder) / f"{words[0]}_{args.seed}.dat")
     return runs
