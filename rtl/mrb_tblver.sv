@@ -36,13 +36,11 @@ module mrb_tblver
   localparam int unsigned AckBound = 64;
   localparam int unsigned AckWaitWidth = $clog2(AckBound + 1);
   localparam int unsigned TailLowWidth = $clog2(ReleaseLanes + 3);
-  localparam int unsigned StepWidth = $clog2(ReleaseLanes + 1) + 1;
 
   typedef logic [BagCountWidth-1:0] bag_total_t;
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [NumEntries-1:0] entry_mask_t;
   typedef logic [TailLowWidth-1:0] tail_low_t;
-  typedef logic signed [StepWidth-1:0] step_t;
 
   function automatic entry_mask_t entry_bit(input entry_t entry);
     entry_mask_t mask;
@@ -75,7 +73,6 @@ module mrb_tblver
   // per count entry
   bag_total_t count_q[NumEntries];
   bag_total_t count_d[NumEntries];
-  step_t count_step[NumEntries];
   entry_t prev_q[NumEntries];
   entry_t next_q[NumEntries];
   table_t owner_q[NumEntries];
@@ -180,11 +177,10 @@ module mrb_tblver
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      count_step[e] = step_t'({1'b0, take_hits[e]});
+      count_d[e] = count_q[e] + bag_total_t'(take_hits[e]);
       for (int lane = 0; lane < ReleaseLanes; lane++) begin
-        count_step[e] = count_step[e] - step_t'({1'b0, release_hits[lane][e]});
+        count_d[e] = count_d[e] - bag_total_t'(release_hits[lane][e]);
       end
-      count_d[e] = count_q[e] + bag_total_t'(count_step[e]);
     end
   end
 
