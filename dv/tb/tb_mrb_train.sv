@@ -81,15 +81,16 @@ module tb_mrb_train;
   cov_grad_adagrad :
   cover property (@(posedge clk) disable iff (!rst_n)
       bag_valid && bag.grad && bag.optimizer == OptAdagrad);
+  // a gradient bag's fmt names its FP32 entries and out_fmt the table's row format
   cov_grad_fp32 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      bag_valid && bag.grad && bag.fmt == FmtFp32);
+      bag_valid && bag.grad && bag.out_fmt == OutFp32);
   cov_grad_bf16 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      bag_valid && bag.grad && bag.fmt == FmtBf16);
+      bag_valid && bag.grad && bag.out_fmt == OutBf16);
   cov_grad_fp16 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      bag_valid && bag.grad && bag.fmt == FmtFp16);
+      bag_valid && bag.grad && bag.out_fmt == OutFp16);
   cov_grad_skipped :
   cover property (@(posedge clk) disable iff (!rst_n)
       bag_valid && bag.grad && bag.grad_skip);
