@@ -147,14 +147,16 @@ simulation models of the macros in `dv/models/`.
 | `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
-| cover points of the test plan | all hit | 122 of 126 (missed) | `make coverage` |
+| cover points of the test plan | all hit | 124 of 126 (missed; 122 in the CI run before the gradient format points read the row format) | `make coverage` |
 | SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
 
 The `mrb_fp_add`, `mrb_fp_mul` and `mrb_qsched` figures and the two Murphi
 runs were measured before the latest changes to those units and were not
-repeated. Arrival-order vectors are checked against the error bound and
+repeated. The `mrb_tblver` figure was measured with a signed form of the
+per-entry count update that has since gone back to its plain form, and was
+not repeated. Arrival-order vectors are checked against the error bound and
 deterministic vectors and optimizer rows bit for bit in every top-level test.
 
 ## Known issues
@@ -233,11 +235,10 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   dead count entries are unlinked one per cycle.
 - `mrb_fetch_job.sv`, `mrb_out.sv` and `mrb_optim.sv` are over the 600-line
   guideline.
-- Four of 126 cover points are not hit (`cov_access_after_reset`,
-  `cov_slverr_commit`, `cov_grad_bf16`, `cov_grad_fp16`), although
-  `reset_first`, `slverr_commit` and the gradient tests run those cases; the
-  cover properties are narrower than the tests (`coverage_points`, a known
-  failure). A test that stops on an assertion
+- Two of 126 cover points are not hit (`cov_access_after_reset`,
+  `cov_slverr_commit`), although `reset_first` and `slverr_commit` run those
+  cases; the cover properties are narrower than the tests' timing
+  (`coverage_points`, a known failure). A test that stops on an assertion
   writes no coverage data, so `make coverage` then fails.
 - The proofs cover `mrb_qsched`, the write side of `mrb_axim`, `mrb_tblver`
   (two release lanes) and `mrb_rr_arb`, with reset in the first cycle only.
