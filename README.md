@@ -147,7 +147,7 @@ simulation models of the macros in `dv/models/`.
 | `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
-| cover points of the test plan | all hit | 124 of 126 (missed; 122 in the CI run before the gradient format points read the row format) | `make coverage` |
+| cover points of the test plan | all hit | 122 of 126 in the last full run (missed); the two gradient format points were then corrected and `grad_sgd` alone hits them | `make coverage` |
 | SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
