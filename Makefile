@@ -74,7 +74,7 @@ perf:
 	done
 
 mutants:
-	@JOBS=$(JOBS) MUTANTS="$(MUTANTS)" bash dv/mutants/run.sh
+	@JOBS=$(JOBS) MUTANTS="$(MUTANTS)" SHARE_PID="$(SHARE_PID)" SHARE_JOBS="$(SHARE_JOBS)" bash dv/mutants/run.sh
 
 model:
 	@mkdir -p $(BUILD)/model

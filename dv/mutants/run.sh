@@ -10,6 +10,17 @@ work=$root/build/mutants
 mkdir -p "$work"
 rm -f "$work"/*.result
 
+# while the process SHARE_PID runs, mutants take only SHARE_JOBS slots
+share_pid=${SHARE_PID:-}
+share_jobs=${SHARE_JOBS:-$jobs}
+
+# mutants of one test differ in one generated C++ file, so ccache serves the rest of each build
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
+  export CCACHE_BASEDIR=$root
+fi
+
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$work/$id
@@ -43,17 +54,51 @@ prove_mutant() {
   fi
 }
 
+slots() {
+  if [ -n "$share_pid" ] && kill -0 "$share_pid" 2>/dev/null; then
+    echo "$share_jobs"
+  else
+    echo "$jobs"
+  fi
+}
+
+wait_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$(slots)" ]; do sleep 0.5; done
+}
+
+# first mutant of each test, which fills the cache for the others
+declare -A leader
+followers=()
 while IFS=$'\t' read -r id file line kind old new test; do
   [ -z "$only" ] || echo " $only " | grep -q " $id " || continue
   if grep -q "^$id"$'\t' "$waivers"; then
     echo -e "$id\twaived" >"$work/$id.result"
   elif [ -f "dv/mutants/eqy/$id.eqy" ]; then
+    wait_slot
     prove_mutant "$id" &
-  else
+  elif [ -z "${leader[$test]:-}" ]; then
+    leader[$test]=$id
+    wait_slot
     run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+  else
+    followers+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
   fi
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.5; done
 done < <(tail -n +2 "$table")
+
+# the rest, each once its leader has a result
+while [ ${#followers[@]} -gt 0 ]; do
+  waiting=()
+  for row in "${followers[@]}"; do
+    IFS=$'\t' read -r id file line old new test <<<"$row"
+    if [ -e "$work/${leader[$test]}.result" ] && [ "$(jobs -rp | wc -l)" -lt "$(slots)" ]; then
+      run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+    else
+      waiting+=("$row")
+    fi
+  done
+  followers=("${waiting[@]}")
+  [ ${#followers[@]} -eq 0 ] || sleep 1
+done
 wait
 
 killed=0 proved=0 waived=0 other=0

@@ -109,8 +109,11 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
 `make elab`, the unit and top-level tests of `mrb_infer` and the top-level
-tests of `mrb_train` side by side, `make coverage`, `make formal` and `make
-mutants`. Every testbench that `make test` builds has line and branch
+tests of `mrb_train` side by side, then `make coverage`. `make formal` starts
+once lint has passed, and `make mutants` starts at once with two of the cores
+and takes them all when the other steps have ended. Each step writes its
+output and wall time to `build/steps/`, and the run ends with every step's
+time and the total. Every testbench that `make test` builds has line and branch
 coverage on (`COVERAGE=0` turns it off), and the `mrb_train` top-level
 testbench runs on the simulation models of the ASAP7 macros. The waivers of `make lint` are in
 `rtl/lint.vlt`, each with its reason. The NumPy check uses the PyPI packages
@@ -252,6 +255,13 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 - No gate-level reset check yet.
 - `mrb_rr_arb` moves its pick while a request waits, which callers must
   allow for.
-- `.ci/run` took 72 minutes on 8 cores against the half-hour aim: about 40
-  for lint, both variants' builds and tests, coverage and the proofs, and 36
-  for the 42 mutants, each of which builds its own unit testbench.
+- `.ci/run` took 72 minutes on 8 cores against the half-hour aim (30
+  minutes), measured by `bash .ci/run` before the mutants shared a compiler
+  cache and ran beside the tests. About 40 minutes went to lint, both
+  variants' builds and tests, coverage and the proofs, and 36 to the 42
+  mutants. The present schedule has not been timed by a full run. Its
+  gain rests on one measurement: a `tb_mrb_cache` build took 69 s in
+  Verilator and 525 s in the C++ compiler (two jobs, lightly loaded machine),
+  and a mutant changed one of its 42 C++ files. With `ccache`, a second copy
+  of the tree rebuilt `tb_mrb_fp_sqrt` wholly from the cache.
+  The Verilator step of every mutant remains.
