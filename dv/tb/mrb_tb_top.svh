@@ -1,5 +1,6 @@
   import "DPI-C" function void mrb_tb_exit(int code);
   import "DPI-C" function void mrb_tb_coverage_write();
+  import "DPI-C" function void mrb_tb_coverage_at_exit();
 
   logic clk = 0;
   logic rst_n = 1;
@@ -44,6 +45,7 @@
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     verbose = $test$plusargs("VERBOSE");
+    mrb_tb_coverage_at_exit();
     void'($urandom(seed));
     store = mrb_mem_store::get();
     for (int p = 0; p < NumPorts; p++) mem[p] = new(p);
