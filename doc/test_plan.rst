@@ -158,17 +158,19 @@ run with a wrong expectation can show that each check fails.
        bandwidth, so the target is 90% of that half.
      - read-beat slots used on each port, at least 45%
    * - ``commit_load``
-     - Fifteen queues run the arrival-order target traffic on three BF16
-       tables while the host commits a fourth table every 1,200 to 1,800
-       cycles to fresh memory with other contents, patches one of its rows
-       after every third commit, and posts a job on that table after each
-       acknowledge. The same jobs run first without commits or patches, from
-       the same seed and after a reset. Every job posted after an
-       acknowledge must read only the new version or a later one.
-     - rows per cycle of each other queue over 40,000 cycles, at least 85%
-       of the rate without commits; every acknowledge within 64 cycles of
-       the ``COMMIT`` write (checked by the host model, which allows three
-       cycles for its poll)
+     - Fifteen queues run the arrival-order target traffic, each on a BF16
+       table of its own, while the host commits a sixteenth table every
+       1,200 to 1,800 cycles to fresh memory with other contents, patches
+       one of its rows after every third commit, and posts a job on that
+       table after each acknowledge. The same jobs run first without commits
+       or patches, after a reset, with the random generator seeded alike at
+       the first doorbell of each run. Every job posted after an acknowledge
+       must read only the new version or a later one.
+     - read beats of each other queue's table on both ports, from 8,000 to
+       108,000 cycles after the first doorbell, at least 85% of the count
+       without commits; every acknowledge within 64 cycles of the ``COMMIT``
+       write (checked by the host model, which allows three cycles for its
+       poll)
    * - ``sched_priority``
      - A level 3 queue with 300 bags of 16 rows of 2 KiB is running when a
        level 2 and a level 0 queue get jobs. A lower level may get a bag
@@ -194,13 +196,20 @@ run with a wrong expectation can show that each check fails.
        16th to 22nd read of the current version, with a memory latency of
        800 cycles, six times. Jobs posted after each acknowledge must read
        only the new version. The cache counters must show hits or merges.
-     - version of every bag of the later jobs, bit-exact or bounded results
+     - version of every bag of the later jobs, bit-exact or bounded results;
+       in each round at least one read of the old version outstanding at the
+       memory when the ``COMMIT`` write starts
    * - ``patch_evict``
      - 24 rows of one cache set, found with the cache's set function, are
        read by four queues so the set keeps evicting, and one of them is
-       patched in mid-traffic, three times in three sets. Jobs posted after
-       the release acknowledge must see the new row.
-     - row contents of every bag against the old and new row
+       patched in mid-traffic, three times in three sets. The lock is
+       requested only while the memory holds a read of another row of the
+       set that is not that row's first read, which the cache allocates into
+       the full set. Jobs posted after the release acknowledge must see the
+       new row.
+     - row contents of every bag against the old and new row; in each round
+       at least one locked cycle with such a fill outstanding, counted from
+       the memory model's request log
    * - ``repeat_row``
      - One row repeated 65,535 times in a bag, and twice in a second bag,
        under SUM and MEAN in deterministic and in arrival order, on FP32
@@ -213,12 +222,14 @@ run with a wrong expectation can show that each check fails.
        specification allows
    * - ``slverr_commit``
      - SLVERR on the second beat of a row's first four-beat burst and of
-       another row's second burst, with a commit of the same table written
-       so that the acknowledge falls when the error beat returns, three
-       times with both orders
-     - bags in error exactly where the version they read has the error,
-       the record's first bad bag, and ``ERR_STATUS``, ``ERR_BAG`` and
-       ``ERR_TAG`` of the first failed job
+       another row's second burst, three times with both orders. The memory
+       holds the burst with the first error beat once its latency has passed,
+       and returns it first when the ``COMMIT`` write of the same table
+       starts, 0, 2 or 4 cycles later by round.
+     - the error beat returned within 12 cycles after the ``COMMIT`` setup
+       phase, from the memory model's log; bags in error exactly where the
+       version they read has the error, the record's first bad bag, and
+       ``ERR_STATUS``, ``ERR_BAG`` and ``ERR_TAG`` of the first failed job
    * - ``job_stream``
      - 200 jobs of one bag of 8 BF16 rows on one queue, with a memory
        latency of 400 to 416 cycles, every vector checked
@@ -239,8 +250,16 @@ latency L of 400 cycles and a jitter J of 16, each costs at most L + J, and
 96 cycles are allowed for dispatch, pooling and the record, which gives 928
 cycles per job.
 
+Read beats are counted rather than output rows in ``commit_load``, because
+up to 128 bags are in flight and a count of finished bags over the window
+is off by as many as are in flight at its ends. A read beat is counted when
+it is accepted, so the count has no such error, and each queue's table is
+its own so that every beat belongs to one queue.
+
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test of this table is in both ``infer.list`` and ``train.list``.
 
 .. list-table::
    :header-rows: 1
@@ -264,6 +283,22 @@ Corner cases of the requirements
      - ``perf_int8``
    * - INT4_RW rows at half a port's bandwidth
      - ``perf_int4``
+
+Cover points and coverage data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points are in ``dv/tb/mrb_tb_cover.svh``. Two of them depend on
+exact timing. ``cov_access_after_reset`` counts an APB setup phase in the
+first working cycle after a reset, which begins at the third rising edge
+after the release (as ``reset_first`` and ``reset_mid`` drive it).
+``cov_slverr_commit`` counts a SLVERR beat inside a burst within eight
+cycles of a commit acknowledge, before or after it.
+
+Every top-level run writes its coverage data when it ends, failed or not.
+A run that stops on a failed assertion or ``$fatal`` writes it too, from an
+exit callback that Verilator runs before it exits. A run stopped by the
+wall-clock limit of ``dv/run_tests.sh`` or by a crash writes none, and
+``make coverage`` then fails and names the missing file.
 
 Training variant
 ----------------

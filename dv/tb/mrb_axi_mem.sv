@@ -318,6 +318,21 @@ package mrb_mem_pkg;
     longint unsigned aw_cycle;
   } wr_txn_t;
 
+  // a read beat answered with an error, as the tests see it
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned addr;
+    bit [1:0] resp;
+    bit last;
+  } rd_error_beat_t;
+
+  // read beats returned for one address range
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned beats;
+  } beat_range_t;
+
   // a write as the scoreboard sees it: issued at AW, done at the B handshake
   typedef struct {
     int port;
@@ -367,6 +382,16 @@ package mrb_mem_pkg;
     longint unsigned ar_total;
     longint unsigned now;
 
+    // request log
+    rd_error_beat_t error_beats[$];
+    beat_range_t beat_ranges[$];
+
+    // bursts that touch the hold range wait while holding is set, and go first once it is cleared
+    bit holding;
+    bit hold_first;
+    longint unsigned hold_lo;
+    longint unsigned hold_hi;
+
     // write state
     wr_txn_t aw_order[$];
     wr_txn_t b_pending[$];
@@ -394,6 +419,8 @@ package mrb_mem_pkg;
       foreach (per_id[i]) per_id[i].delete();
       outstanding = 0;
       rsp = '0;
+      holding = 0;
+      hold_first = 0;
       burst_id = -1;
       rready_low = 0;
       prev_ar_wait = 0;
@@ -425,13 +452,64 @@ package mrb_mem_pkg;
       if (outstanding >= 256) fail("more than 256 reads outstanding");
     endfunction
 
+    function bit in_hold(rd_txn_t txn);
+      return txn.addr < hold_hi && txn.addr + 64 * txn.beats > hold_lo;
+    endfunction
+
     function int pick_id();
       int ready_ids[$];
       if (burst_id >= 0 && per_id[burst_id].size() != 0 && !chance(interleave_pct)) return burst_id;
+      if (hold_first && !holding)
+        for (int i = 0; i < 256; i++)
+          if (per_id[i].size() != 0 && per_id[i][0].ready_at <= now && in_hold(per_id[i][0])) return i;
       for (int i = 0; i < 256; i++)
-        if (per_id[i].size() != 0 && per_id[i][0].ready_at <= now) ready_ids.push_back(i);
+        if (per_id[i].size() != 0 && per_id[i][0].ready_at <= now && !(holding && in_hold(per_id[i][0])))
+          ready_ids.push_back(i);
       if (ready_ids.size() == 0) return -1;
       return ready_ids[$urandom % ready_ids.size()];
+    endfunction
+
+    function void hold(longint unsigned lo, longint unsigned bytes);
+      hold_lo = lo;
+      hold_hi = lo + bytes;
+      holding = 1;
+      hold_first = 1;
+    endfunction
+
+    function void release_hold();
+      holding = 0;
+    endfunction
+
+    function void end_hold();
+      holding = 0;
+      hold_first = 0;
+    endfunction
+
+    // bursts of the hold range whose latency has passed
+    function int held_ready();
+      int count = 0;
+      foreach (per_id[i])
+        foreach (per_id[i][k])
+          if (per_id[i][k].ready_at <= now && in_hold(per_id[i][k])) count++;
+      return count;
+    endfunction
+
+    // reads accepted and not yet complete whose burst overlaps [lo, lo + bytes)
+    function int reads_in(longint unsigned lo, longint unsigned bytes);
+      int count = 0;
+      foreach (per_id[i])
+        foreach (per_id[i][k])
+          if (per_id[i][k].addr < lo + bytes && per_id[i][k].addr + 64 * per_id[i][k].beats > lo) count++;
+      return count;
+    endfunction
+
+    function int count_beats(longint unsigned lo, longint unsigned bytes);
+      beat_range_t range;
+      range.lo = lo;
+      range.hi = lo + bytes;
+      range.beats = 0;
+      beat_ranges.push_back(range);
+      return beat_ranges.size() - 1;
     endfunction
 
     // called at every rising edge with the values just before it, returns the next outputs
@@ -469,8 +547,19 @@ package mrb_mem_pkg;
       if (rsp.r_valid) begin
         if (req.r_ready) begin
           rd_txn_t txn = per_id[rsp.r.id][0];
+          longint unsigned beat_addr = txn.addr + 64 * txn.next_beat;
           beats_total++;
           rready_low = 0;
+          foreach (beat_ranges[i])
+            if (beat_addr >= beat_ranges[i].lo && beat_addr < beat_ranges[i].hi) beat_ranges[i].beats++;
+          if (rsp.r.resp != AxiRespOkay) begin
+            rd_error_beat_t beat;
+            beat.cycle = cycle;
+            beat.addr = beat_addr;
+            beat.resp = rsp.r.resp;
+            beat.last = rsp.r.last;
+            error_beats.push_back(beat);
+          end
           txn.next_beat++;
           if (txn.next_beat == txn.beats) begin
             void'(per_id[rsp.r.id].pop_front());

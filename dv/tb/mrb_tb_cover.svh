@@ -15,6 +15,10 @@
   logic [NumPorts-1:0] retire_skip;
   longint unsigned last_read_cycle;
   longint unsigned last_commit_ack_cycle;
+  longint unsigned last_error_mid_burst_cycle;
+  int unsigned edges_since_release;
+  logic access_after_reset;
+  logic slverr_near_commit;
 
   assign bag_valid = dut.u_core.bag_valid;
   assign bag = dut.u_core.bag;
@@ -47,6 +51,32 @@
   always @(posedge clk) begin
     if (rst_n && read_beat != '0) last_read_cycle = cycle;
     if (rst_n && dut.u_core.commit_ack) last_commit_ack_cycle = cycle;
+  end
+
+  // an APB setup phase in the first working cycle, which starts at the third rising edge after the release
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_release = 0;
+      access_after_reset <= 1'b0;
+    end else begin
+      if (edges_since_release < 16) edges_since_release++;
+      access_after_reset <= edges_since_release == 4 && apb_req.psel && !apb_req.penable;
+    end
+  end
+
+  // a SLVERR beat inside a burst within eight cycles of a commit acknowledge, before or after it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slverr_near_commit <= 1'b0;
+    end else begin
+      logic slverr_mid_burst;
+      slverr_mid_burst = 1'b0;
+      for (int p = 0; p < NumPorts; p++)
+        if (read_error_mid_burst[p] && read_error_resp[p] == AxiRespSlvErr) slverr_mid_burst = 1'b1;
+      if (slverr_mid_burst) last_error_mid_burst_cycle = cycle;
+      slverr_near_commit <= (slverr_mid_burst && last_commit_ack_cycle != 0 && cycle - last_commit_ack_cycle <= 8) ||
+          (dut.u_core.commit_ack && last_error_mid_burst_cycle != 0 && cycle - last_error_mid_burst_cycle <= 8);
+    end
   end
 
   // a commit against fills of the same table, and a row invalidation walking a set with a line in replacement
@@ -164,7 +194,7 @@
   cov_reset_mid_traffic :
   cover property (@(posedge clk) $fell(rst_n) && last_read_cycle != 0 && cycle - last_read_cycle < 16);
   cov_access_after_reset :
-  cover property (@(posedge clk) rst_n && !$past(rst_n) && apb_req.psel);
+  cover property (@(posedge clk) access_after_reset);
 
   // commits and patches
   cov_commit_running :
@@ -181,7 +211,7 @@
       patch_meets_evict);
   cov_slverr_commit :
   cover property (@(posedge clk) disable iff (!rst_n)
-      read_error_mid_burst != '0 && cycle - last_commit_ack_cycle < 8);
+      slverr_near_commit);
   cov_cache_hit :
   cover property (@(posedge clk) disable iff (!rst_n)
       dut.u_core.count_inc[CntCacheHits] != '0);

@@ -156,36 +156,44 @@
 
     // other tables keep their rate while one table is committed and patched
     task test_commit_load();
-      mrb_tbl_desc shared[3];
+      localparam int Queues = 15;
+      mrb_tbl_desc tables[Queues];
       mrb_tbl_desc hot_table;
-      mrb_job plan[15];
+      mrb_job plan[Queues];
       mrb_job hot_plan[$];
       int gaps[$];
-      real rate[2][15];
-      int window = 40_000;
-      int bags = 70;
+      int ranges[Queues];
+      longint unsigned beats[2][Queues];
+      longint unsigned total[2];
+      int window = 100_000;
+      int settle = 8_000;
+      int bags = 130;
       longint hot_row = 4242;
       int commits = 0;
+      real worst = 0.0;
       void'($value$plusargs("LOAD_BAGS=%d", bags));
       void'($value$plusargs("LOAD_WINDOW=%d", window));
 
       for (int run = 0; run < 2; run++) begin
-        mrb_job jobs[15];
+        mrb_job jobs[Queues];
         mrb_job after_ack[$];
         longint ack_version[$];
-        int start_bags[15];
-        longint unsigned beats_at_start = mem[0].beats_total + mem[1].beats_total;
+        longint unsigned start_beats[Queues];
         bit measuring = 1;
         if (run == 1) apply_reset();
         start_block();
         target_memory();
 
-        // tables, loaded again after the reset
+        // one table per measured queue, so its read beats are found by address
         if (run == 0) begin
-          for (int i = 0; i < 3; i++) make_table(20 + i, TbFmtBf16, 128, 4_194_304, 0, shared[i], 0);
+          for (int q = 0; q < Queues; q++) begin
+            make_table(20 + q, TbFmtBf16, 128, 4_194_304, 0, tables[q], 0);
+            for (int p = 0; p < 2; p++)
+              ranges[q] = mem[p].count_beats(tables[q].base, tables[q].rows * longint'(tables[q].stride));
+            plan[q] = uniform_job(q, 20 + q, tables[q].rows, bags, 32, 32);
+          end
           make_table(7, TbFmtBf16, 128, 65_536, 0, hot_table, 0);
-          for (int q = 0; q < 15; q++) plan[q] = uniform_job(q, 20 + q % 3, shared[q%3].rows, bags, 32, 32);
-          for (int k = 0; k < window / 1500 + 4; k++) begin
+          for (int k = 0; k < (settle + window) / 1200 + 4; k++) begin
             mrb_job j = uniform_job(15, 7, hot_table.rows, 6, 8, 32);
             for (int b = 0; b < j.num_bags(); b++) begin
               for (longint unsigned i = j.offsets[b]; i < j.offsets[b+1]; i++)
@@ -197,23 +205,28 @@
           end
         end else begin
           longint version;
-          for (int i = 0; i < 3; i++) u_host.tbl_load(20 + i, shared[i], version);
+          for (int q = 0; q < Queues; q++) u_host.tbl_load(20 + q, tables[q], version);
           u_host.tbl_load(7, hot_table, version);
         end
         setup_queues(16, 5);
-        for (int q = 0; q < 15; q++) begin
+
+        // both runs draw the same memory latencies until their traffic differs
+        void'($urandom(seed + 1000));
+        for (int q = 0; q < Queues; q++) begin
           jobs[q] = clone_job(plan[q]);
           u_host.job(jobs[q]);
         end
 
-        while (mem[0].beats_total + mem[1].beats_total - beats_at_start < 4000) @(posedge clk);
-        foreach (jobs[q]) start_bags[q] = jobs[q].next_bag;
         fork
           begin
+            repeat (settle) @(posedge clk);
+            foreach (start_beats[q]) start_beats[q] = table_beats(ranges[q]);
             repeat (window) @(posedge clk);
             measuring = 0;
+            total[run] = 0;
             foreach (jobs[q]) begin
-              rate[run][q] = real'(rows_out(jobs[q]) - 32 * start_bags[q]) / real'(window);
+              beats[run][q] = table_beats(ranges[q]) - start_beats[q];
+              total[run] += beats[run][q];
               if (bags_left(jobs[q]) < 8)
                 tb_error($sformatf("queue %0d ran out of bags inside the window (run %0d)", q, run));
             end
@@ -251,16 +264,25 @@
       end
 
       if (commits < 10) tb_error($sformatf("only %0d commits inside the window", commits));
-      for (int q = 0; q < 15; q++) begin
-        real kept = rate[0][q] == 0.0 ? 0.0 : rate[1][q] / rate[0][q];
-        tb_note($sformatf("queue %0d: %0.4f rows per cycle alone, %0.4f under commits, %0.1f%% kept", q, rate[0][q],
-                          rate[1][q], 100.0 * kept));
-        if (kept < 0.85) tb_error($sformatf("queue %0d kept %0.1f%% of its rate during commits, at least 85%% required",
-                                            q, 100.0 * kept));
+      for (int q = 0; q < Queues; q++) begin
+        real kept = beats[0][q] == 0 ? 0.0 : real'(beats[1][q]) / real'(beats[0][q]);
+        if (q == 0 || kept < worst) worst = kept;
+        tb_note($sformatf("queue %0d: %0d read beats alone, %0d under commits, %0.2f%% kept", q, beats[0][q],
+                          beats[1][q], 100.0 * kept));
+        if (beats[0][q] == 0) tb_error($sformatf("queue %0d read nothing in the window without commits", q));
+        else if (kept < 0.85)
+          tb_error($sformatf("queue %0d kept %0.2f%% of its read beats during commits, at least 85%% required", q,
+                             100.0 * kept));
       end
-      tb_note($sformatf("%0d commits, worst acknowledge %0d cycles after the COMMIT write", commits,
-                        u_host.commit_worst));
+      $display("commit_load worst_kept=%0.2f%% all_kept=%0.2f%% (target 85%%, window %0d cycles, %0d commits)",
+               100.0 * worst, total[0] == 0 ? 0.0 : 100.0 * real'(total[1]) / real'(total[0]), window, commits);
+      tb_note($sformatf("worst acknowledge %0d cycles after the COMMIT write", u_host.commit_worst));
     endtask
+
+    // read beats of one counted range on both ports
+    function longint unsigned table_beats(int range);
+      return mem[0].beat_ranges[range].beats + mem[1].beat_ranges[range].beats;
+    endfunction
 
     // each queue's share of rows against its share of the weights
     function void check_shares(string what, int queues[$], int weights[$], longint rows[$]);
@@ -522,8 +544,20 @@
         // the second touch of a hot row allocates, so wait past one read per hot row
         reads_before = read_ranges[range].reads;
         while (read_ranges[range].reads < hot + 4 + round % 3) @(posedge clk);
-        if (mem[0].outstanding + mem[1].outstanding == 0) tb_note("no read outstanding at the commit");
-        commit_fresh(30, current, next, version);
+        fork
+          commit_fresh(30, current, next, version);
+          begin
+            longint unsigned bytes = current.rows * longint'(current.stride);
+            int in_flight;
+            do @(posedge clk);
+            while (!(apb_req.psel && apb_req.pwrite && apb_req.paddr == u_host.RegCommit));
+            in_flight = mem[0].reads_in(current.base, bytes) + mem[1].reads_in(current.base, bytes);
+            tb_note($sformatf("round %0d: %0d reads of the old version outstanding at the COMMIT write", round,
+                              in_flight));
+            if (in_flight == 0) tb_error($sformatf("round %0d: no read of the old version outstanding at the commit",
+                                                   round));
+          end
+        join
         current = next;
         for (int q = 4; q < 8; q++) begin
           mrb_job j = uniform_job(q, 30, hot, 16, 4, 12, q % 2 == 0 ? TbOrderArrival : TbOrderDeterministic);
@@ -553,6 +587,16 @@
         if (int'(mrb_cache_pkg::base_set(6'(t), 32'(r), width)) == set) picked.push_back(r);
     endfunction
 
+    // rows of the set whose read now outstanding is not their first, so the cache allocates them into the full set
+    function int set_fills(mrb_tbl_desc d, longint set_rows[$], int set_ranges[$]);
+      int count = 0;
+      foreach (set_rows[i])
+        if (read_ranges[set_ranges[i]].reads >= 2 &&
+            mem[0].reads_in(d.row_addr(set_rows[i]), d.stride) + mem[1].reads_in(d.row_addr(set_rows[i]), d.stride) != 0)
+          count++;
+      return count;
+    endfunction
+
     // row patch to a line of a set under eviction pressure
     task test_patch_evict();
       mrb_tbl_desc d;
@@ -564,14 +608,23 @@
       setup_queues(6, 4);
       for (int round = 0; round < 3; round++) begin
         longint set_rows[$];
+        int set_ranges[$];
         longint target;
         int set = (first_set + 37 * round) % MrbDefaultCfg.cache_sets;
+        int locked_cycles = 0;
+        int fill_cycles = 0;
+        bit patched = 0;
         rows_in_set(31, rows, set, 24, set_rows);
         if (set_rows.size() < 24) begin
           tb_error($sformatf("only %0d rows of table 31 fall in set %0d", set_rows.size(), set));
           break;
         end
         target = set_rows.pop_front();
+        foreach (set_rows[i]) begin
+          int range;
+          watch_range(d.row_addr(set_rows[i]), d.stride, range);
+          set_ranges.push_back(range);
+        end
         fork
           begin
             for (int wave = 0; wave < 4; wave++) begin
@@ -598,11 +651,34 @@
           end
           begin
             bit [7:0] data[] = new[row_size(d.fmt, d.dim)];
+            longint unsigned start;
             repeat (urand_range(1200, 2500)) @(posedge clk);
+            start = cycle;
+            while (set_fills(d, set_rows, set_ranges) == 0 && cycle - start < 20_000) @(posedge clk);
             foreach (data[i]) data[i] = (i % 4 == 3) ? 8'h41 : 8'($urandom);
             u_host.row_patch(31, target, data);
+            patched = 1;
+          end
+
+          // fills into the set seen at the memory while the row is locked
+          begin
+            bit locked = 0;
+            while (!patched) begin
+              @(posedge clk);
+              if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready === 1'b1 &&
+                  apb_req.paddr == u_host.RegLockCmd)
+                locked = apb_req.pwdata[9:8] == 2'd1;
+              if (locked) begin
+                locked_cycles++;
+                if (set_fills(d, set_rows, set_ranges) != 0) fill_cycles++;
+              end
+            end
           end
         join
+        tb_note($sformatf("set %0d row %0d: a fill into the set outstanding in %0d of %0d locked cycles", set, target,
+                          fill_cycles, locked_cycles));
+        if (fill_cycles == 0)
+          tb_error($sformatf("no fill into set %0d was outstanding while row %0d was locked", set, target));
         for (int q = 4; q < 6; q++) begin
           mrb_job j = new();
           j.queue = q;
@@ -752,19 +828,35 @@
       mrb_job posted[$];
       longint bad_rows[$] = '{77, 200};
       int bad_offsets[$] = '{64, 320};
+      int error_slack = 12;
       start_block();
-      for (int p = 0; p < 2; p++) mem[p].jitter = 8;
+      for (int p = 0; p < 2; p++) begin
+        mem[p].jitter = 8;
+        mem[p].interleave_pct = 0;
+        mem[p].rgap_pct = 0;
+      end
       make_table(32, TbFmtFp32, 128, 1024, 0, d, 0);
       current = d;
       setup_queues(3, 4);
       for (int round = 0; round < 3; round++) begin
-        int range;
         mrb_tbl_desc next;
         longint version;
+        longint unsigned setup_cycle;
+        longint unsigned error_cycle;
+        int logged[2];
         mrb_job j = new();
+        longint unsigned held_addr;
+
+        // a 4 KiB boundary 128 bytes into the row would make the error beat the last of a two-beat burst
+        while (((current.row_addr(bad_rows[0]) + 128) & 64'hfff) == 0) bad_rows[0]++;
+        held_addr = current.row_addr(bad_rows[0]) + bad_offsets[0];
+
         // beat 1 of the first burst and beat 1 of the second burst
         foreach (bad_rows[i]) store.add_error(current.row_addr(bad_rows[i]) + bad_offsets[i], 64, AxiRespSlvErr);
-        watch_range(current.row_addr(bad_rows[0]), 64, range);
+        for (int p = 0; p < 2; p++) begin
+          mem[p].hold(held_addr, 64);
+          logged[p] = mem[p].error_beats.size();
+        end
         j.queue = 0;
         j.table_id = 32;
         j.order = round % 2 == 0 ? TbOrderDeterministic : TbOrderArrival;
@@ -780,14 +872,39 @@
         posted.push_back(j);
         u_host.job(uniform_job(1, 32, current.rows, 20, 1, 8));
 
-        // commit so that the error beat returns while the commit is taken
+        // the burst with the error beat waits in the memory until the COMMIT write starts
         stage_fresh(32, current, next);
-        while (read_ranges[range].reads == 0) @(posedge clk);
-        repeat (mem[0].latency - urand_range(0, 12)) @(posedge clk);
-        u_host.tbl_commit(32, version);
+        setup_cycle = cycle;
+        while (mem[0].held_ready() + mem[1].held_ready() == 0 && cycle - setup_cycle < 100_000) @(posedge clk);
+        if (mem[0].held_ready() + mem[1].held_ready() == 0) tb_error("the row with the error beat was never read");
+        fork
+          u_host.tbl_commit(32, version);
+          begin
+            do @(posedge clk);
+            while (!(apb_req.psel && apb_req.pwrite && apb_req.paddr == u_host.RegCommit));
+            setup_cycle = cycle;
+            repeat (2 * round) @(posedge clk);
+            for (int p = 0; p < 2; p++) mem[p].release_hold();
+          end
+        join
         current = next;
         u_host.job(uniform_job(2, 32, current.rows, 20, 1, 8));
         drain();
+        for (int p = 0; p < 2; p++) mem[p].end_hold();
+
+        // the memory log shows whether the error beat met the commit
+        error_cycle = 0;
+        for (int p = 0; p < 2; p++)
+          for (int i = logged[p]; i < mem[p].error_beats.size(); i++)
+            if (mem[p].error_beats[i].addr == held_addr && !mem[p].error_beats[i].last &&
+                (error_cycle == 0 || mem[p].error_beats[i].cycle < error_cycle))
+              error_cycle = mem[p].error_beats[i].cycle;
+        tb_note($sformatf("round %0d: COMMIT write set up at %0d, SLVERR beat at %0d", round, setup_cycle,
+                          error_cycle));
+        if (error_cycle == 0) tb_error($sformatf("round %0d: no SLVERR beat inside a burst was returned", round));
+        else if (error_cycle < setup_cycle || error_cycle > setup_cycle + error_slack)
+          tb_error($sformatf("round %0d: SLVERR beat at %0d, outside %0d cycles from the COMMIT write at %0d", round,
+                             error_cycle, error_slack, setup_cycle));
       end
       check_completion_counts();
       foreach (posted[i])
