@@ -422,17 +422,53 @@ have their next bag formed (its offsets read), and picks among those only.
 Between priority levels the choice is strict: a queue is picked only when no
 queue of a higher level is eligible at that decision. The scheduler therefore
 never idles while any queue is eligible, and a lower level gets bags whenever
-every higher-level queue is waiting for its next bag to be formed. Within one
-level the choice is deficit round robin charged by rows. The credit of every
-queue of the level is refilled in proportion to its weight when no queue of
-the level that still has work holds credit. A queue that holds credit but
-whose next bag is not yet formed is waited for, at most 64 cycles, before
-the level is refilled without it, and a queue with no work left loses its
-credit. Over an interval in which every queue of the level always has its
-next bag formed, the rows dispatched by each queue are proportional to its
-weight, within one bag per queue. Pausing, resuming or reweighting a queue
-takes effect at the next decision and does not change the credit of the
-other queues.
+every higher-level queue is waiting for its next bag to be formed.
+
+Within one level the choice is deficit round robin charged by rows. Every
+queue holds a credit in rows. The eligible queues of the level whose credit is
+positive are served in round-robin order, and each grant charges the bag's row
+count (1 for an empty bag, at most 131,071). A charge can take the credit below
+zero, and the deficit is carried into the next round. When no queue of the
+level that still has work holds credit, every enabled and unpaused queue of the
+level is refilled by its quantum.
+
+.. list-table:: Credit rules
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - quantum ``Q``
+     - ``32 * w`` rows, where ``w`` is the queue's weight (0 counts as 1)
+   * - credit after a refill, queue with work left
+     - at most ``2 * Q``
+   * - credit after a refill, queue without work
+     - at most ``Q``
+   * - wait for a queue in credit whose next bag is not formed
+     - at most 64 cycles, then the level is refilled without it
+
+A queue has work left while it has a bag formed, a job pending in its ring or
+bags in flight. A queue without work keeps its credit, so a queue whose next
+bag is late does not lose its turn, but the cap of one quantum bounds the burst
+it can take when it returns. A grant withdrawn because its job stopped gives
+its charge back. Pausing, resuming or reweighting a queue takes effect at the
+next decision and does not change the credit of the other queues. A reweighted
+queue keeps its credit until its next refill.
+
+The rows that a queue gets over a short window are bounded. Take an interval
+that begins after the level's first refill since its weights last changed, and
+in which no higher level is eligible and every queue of the level always has its
+next bag formed and is below its cap. If the level dispatches ``R`` rows in the
+interval, queue ``i`` dispatches ``R_i`` rows with
+
+.. code-block:: text
+
+   | R_i - (w_i / W) * R |  <  3 * Q_i + B_i + (w_i / W) * sum_j B_j
+
+where ``W`` is the sum of the weights of the level and ``B_j`` is the largest
+charge of queue ``j`` so far. The bound follows because every queue of the
+level is refilled the same number of times in the interval, and the credit of
+queue ``i`` stays above ``-B_i`` and at most ``2 * Q_i`` (at most ``Q_i`` after
+the interval's first refill).
 
 Job descriptor
 ~~~~~~~~~~~~~~

@@ -81,13 +81,16 @@ are both high. ``slot_free`` returns it.
 
 Within the highest level that has an eligible queue, queues in credit are
 served round robin and each grant charges the bag's rows (one for an empty
-bag). The level is refilled by ``weight * 256`` rows per queue, up to twice
-that, only when no queue of the level that has work left (an offer, a pending
-job or bags in flight) holds credit and is below its cap. An eligible queue
-out of credit therefore waits for a queue in credit that is between two
-offers, for at most 64 cycles, after which the level is refilled anyway. A
-queue with no work left drops its credit. A grant withdrawn because its job
-stopped returns its slot and its charge.
+bag). The level is refilled by ``weight * 32`` rows per queue only when no
+queue of the level that has work left (an offer, a pending job or bags in
+flight) holds credit and is below its cap. The refill stops at twice the
+quantum for a queue with work left and at one quantum for a queue without
+work. An eligible queue out of credit therefore waits for a queue in credit
+that is between two offers, for at most 64 cycles, after which the level is
+refilled anyway. A queue keeps its credit when its work runs out, because its
+offer can be missing for a whole offsets read while none of its bags is in
+flight. A grant withdrawn because its job stopped returns its slot and its
+charge.
 
 In the cycle that ``mrb_fetch`` accepts a grant it drives ``snap_table``,
 reads ``snap`` (combinational from ``mrb_tblver``) and pulses ``snap_take``

@@ -25,7 +25,7 @@ module mrb_qsched
   localparam int unsigned SlotsPerPipe = Cfg.slots_per_pipe;
   localparam int unsigned NumLevels = 4;
   localparam int unsigned CostWidth = SeqWidth + 1;
-  localparam int unsigned QuantumShift = 8;
+  localparam int unsigned QuantumShift = 5;
   localparam int unsigned QuantumWidth = 8 + QuantumShift;
   localparam int unsigned DeficitWidth = CostWidth + 2;
   localparam int unsigned InflightWidth = $clog2(NumPorts * MaxSlotsPerPipe + 1);
@@ -33,6 +33,7 @@ module mrb_qsched
   localparam int unsigned WaitLimit = 64;
   localparam int unsigned WaitWidth = $clog2(WaitLimit + 1);
   localparam logic [InflightWidth-1:0] FullCap = InflightWidth'(NumPorts * MaxSlotsPerPipe);
+  localparam logic signed [DeficitWidth-1:0] MaxCredit = DeficitWidth'(2 * 255 << QuantumShift);
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
   typedef logic [InflightWidth-1:0] inflight_t;
@@ -185,7 +186,11 @@ module mrb_qsched
       // weight zero counts as one
       quantum = {(queue_cfg[q].weight == '0 ? 8'd1 : queue_cfg[q].weight), QuantumShift'(0)};
       sum = restored[q] + deficit_t'(quantum);
-      limit = deficit_t'({quantum, 1'b0});
+
+      // A queue without work keeps its refill up to one quantum instead of losing it. Its offer
+      // can be missing for a whole offsets read while none of its bags is in flight, and
+      // dropping the credit then cost it the round.
+      limit = backlog[q] ? deficit_t'({quantum, 1'b0}) : deficit_t'(quantum);
       refilled[q] = sum > limit ? limit : sum;
     end
   end
@@ -284,9 +289,6 @@ module mrb_qsched
           deficit_q[q] <= charged[q];
         end else if (refill && top_members[q]) begin
           deficit_q[q] <= refilled[q];
-        end else if (!backlog[q] && !refund[q] && credit[q]) begin
-          // an idle queue keeps no credit, so it cannot hold its level back later
-          deficit_q[q] <= '0;
         end else if (refund[q]) begin
           deficit_q[q] <= restored[q];
         end
@@ -425,6 +427,9 @@ module mrb_qsched
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     mrb_qsched_inflight_range :
     assert property (@(posedge clk) disable iff (!rst_n) inflight_q[q] <= FullCap);
+    mrb_qsched_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        deficit_q[q] <= MaxCredit && deficit_q[q] > -deficit_t'(1 << CostWidth));
     mrb_qsched_strict_priority :
     assert property (@(posedge clk) disable iff (!rst_n)
         issue && eligible[q] |-> queue_cfg[q].priority_level <= queue_cfg[pick_queue].priority_level);
