@@ -105,7 +105,9 @@ module mrb_tblver
   entry_t commit_head;
   entry_t alloc_idx_q;
   logic alloc_found_q;
-  entry_mask_t alloc_candidates;
+  entry_mask_t alloc_rest;
+  entry_t alloc_keep_idx;
+  entry_t alloc_next_idx;
   logic commit_ack_q;
   table_t commit_ack_table_q;
   version_t commit_version_q;
@@ -238,8 +240,11 @@ module mrb_tblver
   assign commit_retag = commit_fire && tail_clear;
   assign commit_alloc = commit_fire && !commit_retag;
 
-  // registered allocation, leaving out the entry taken in this cycle
-  assign alloc_candidates = free_q & ~(commit_alloc ? entry_bit(alloc_idx_q) : '0);
+  // Both searches run on registered state and the allocation picks one at the
+  // end, so the commit decision never feeds the 192-entry search.
+  assign alloc_rest = free_q & ~entry_bit(alloc_idx_q);
+  assign alloc_keep_idx = first_entry(free_q);
+  assign alloc_next_idx = first_entry(alloc_rest);
 
   // unlink the lowest dead entry, leaving out the one unlinked in this cycle
   assign unlink_candidates = dead_q & ~(unlink_valid_q ? entry_bit(unlink_idx_q) : '0);
@@ -320,8 +325,8 @@ module mrb_tblver
       end
       if (stage_valid) staged_q[stage_table] <= 1'b1;
       retire_event_q <= advance;
-      alloc_idx_q    <= first_entry(alloc_candidates);
-      alloc_found_q  <= alloc_candidates != '0;
+      alloc_idx_q    <= commit_alloc ? alloc_next_idx : alloc_keep_idx;
+      alloc_found_q  <= commit_alloc ? alloc_rest != '0 : free_q != '0;
     end
   end
 
