@@ -160,6 +160,24 @@ and a commit on the same table in one cycle increment the old version's entry.
 ``mark_table``/``mark_version`` give the cache the retire watermark of a table
 (combinational). Lines whose version is below it are invalid.
 
+A commit whose old version still has bags takes a new count entry from
+``alloc_idx_q``. The next free entry is searched a cycle ahead, once over the
+free entries and once over the free entries less the one in ``alloc_idx_q``,
+and the commit of the current cycle only selects between the two results. The
+commit decision, which depends on ``snap_take`` and the releases of the same
+cycle, never reaches the search.
+
+The 64 active descriptors (6,976 bits) are held in flops, although they exceed
+the 4,096-bit limit for arrays outside the RAM wrappers. Both readers need the
+descriptor in the cycle that they present its table number. ``mrb_fetch``
+builds the bag context from ``snap`` in the grant cycle, and ``mrb_regs``
+latches ``info_desc`` in the cycle after it loads ``info_table``. The 1R1W
+wrapper has one read port with one cycle of latency, so moving the
+descriptors into it needs two copies (snapshot and register read) and both
+readers taking the descriptor one cycle later. The snapshot, register and
+watermark reads are one-hot AND-OR selects over the tables, which keeps the
+fanout of each table number bit to one decoder.
+
 Row requests
 ------------
 

@@ -62,6 +62,15 @@ module mrb_tblver
     return entry;
   endfunction
 
+  typedef logic [NumTables-1:0] table_mask_t;
+
+  function automatic table_mask_t table_bit(input table_t table_id);
+    table_mask_t mask;
+    mask = '0;
+    mask[table_id] = 1'b1;
+    return mask;
+  endfunction
+
   // per table
   tbl_desc_t active_q[NumTables];
   version_t version_q[NumTables];
@@ -136,15 +145,37 @@ module mrb_tblver
   logic retire_event_q;
   logic advance;
 
-  // snapshot and info reads
-  assign snap.desc = active_q[snap_table];
-  assign snap.version = version_q[snap_table];
-  assign snap.count_idx = count_idx_t'(current_q[snap_table]);
-  assign info_version = version_q[info_table];
-  assign info_retired = retired_q[info_table];
-  assign info_desc = active_q[info_table];
+  // The table reads are one-hot AND-OR selects rather than index muxes. Each
+  // decoded select then drives one bit slice, where a binary mux tree has its
+  // low table bit driving every leaf of every field.
+  always_comb begin
+    table_mask_t snap_select;
+    table_mask_t info_select;
+    snap_select = table_bit(snap_table);
+    info_select = table_bit(info_table);
+    snap = '0;
+    info_version = '0;
+    info_retired = '0;
+    info_desc = '0;
+    for (int t = 0; t < NumTables; t++) begin
+      snap.desc |= active_q[t] & {$bits(tbl_desc_t) {snap_select[t]}};
+      snap.version |= version_q[t] & {$bits(version_t) {snap_select[t]}};
+      snap.count_idx |= count_idx_t'(current_q[t]) & {$bits(count_idx_t) {snap_select[t]}};
+      info_version |= version_q[t] & {$bits(version_t) {info_select[t]}};
+      info_retired |= retired_q[t] & {$bits(version_t) {info_select[t]}};
+      info_desc |= active_q[t] & {$bits(tbl_desc_t) {info_select[t]}};
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_mark
-    assign mark_version[p] = retired_q[mark_table[p]];
+    always_comb begin
+      table_mask_t mark_select;
+      mark_select = table_bit(mark_table[p]);
+      mark_version[p] = '0;
+      for (int t = 0; t < NumTables; t++) begin
+        mark_version[p] |= retired_q[t] & {$bits(version_t) {mark_select[t]}};
+      end
+    end
   end
 
   assign commit_ack = commit_ack_q;
@@ -167,14 +198,13 @@ module mrb_tblver
   );
 
   // count updates, decoded once per port
-  assign take_idx  = current_q[snap_table];
+  assign take_idx  = entry_t'(snap.count_idx);
   assign take_hits = snap_take ? entry_bit(take_idx) : '0;
 
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
     assign release_idx[lane]  = entry_t'(count_release_idx[lane]);
     assign release_hits[lane] = count_release_valid[lane] ? entry_bit(release_idx[lane]) : '0;
-    assign release_tail[lane] = count_release_valid[lane] &&
-        release_idx[lane] == commit_tail_q;
+    assign release_tail[lane] = count_release_valid[lane] && release_idx[lane] == commit_tail_q;
   end
 
   always_comb begin
@@ -219,7 +249,7 @@ module mrb_tblver
   // The ready test uses a copy of the held count clipped above the lane
   // count, so the input to output path is a few narrow gates instead of a
   // full-width add and zero test.
-  assign tail_clear = tail_low_q + tail_low_t'(take_tail) == tail_releases;
+  assign tail_clear   = tail_low_q + tail_low_t'(take_tail) == tail_releases;
   assign commit_ready = commit_pending_q && (alloc_found_q || tail_clear);
 
   always_comb begin
@@ -445,8 +475,9 @@ module mrb_tblver
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_pending_q |-> take_tail == (snap_take && take_idx == commit_tail_q));
   mrb_tblver_tail_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_pending_q |-> tail_low_q == tail_low(tail_count_q));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pending_q |-> tail_low_q == tail_low(
+      tail_count_q
+  ));
   mrb_tblver_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_alloc |-> alloc_found_q && free_q[alloc_idx_q]);
