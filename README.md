@@ -157,9 +157,10 @@ simulation models of the macros in `dv/models/`.
 
 The `mrb_fp_add`, `mrb_fp_mul` and `mrb_qsched` figures and the two Murphi
 runs were measured before the latest changes to those units and were not
-repeated. The `mrb_tblver` figure was measured with a signed form of the
-per-entry count update that has since gone back to its plain form, and was
-not repeated. Arrival-order vectors are checked against the error bound and
+repeated. The `mrb_tblver` figure was measured before the free-entry search
+moved ahead of the allocation and before the one-hot table reads, with a
+signed form of the per-entry count update that has since gone back to its
+plain form, and was not repeated. Arrival-order vectors are checked against the error bound and
 deterministic vectors and optimizer rows bit for bit in every top-level test.
 
 ## Known issues
@@ -220,15 +221,22 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   is ABC with the speed script on the largest flat modules (`mrb_tblver` at
   about 129,000 gates took over 43 minutes alone). There is no full-design
   slack, cell count or area, and no layout.
-- Unit synthesis misses timing in three units. `mrb_tblver` (area script):
-  -868.3 ps from `snap_table` to `alloc_idx_q` through the 192-entry search
-  after an allocation, and the combinational snapshot at -266.6 ps; its 64
-  active descriptors (6,976 bits) are still in flops above the 4,096-bit
-  limit for arrays outside the RAM wrappers. `mrb_dequant`: -548.6 ps from
-  `out_ready` to the buffer macros' read enables (a fix that reached +170.2
+- Unit synthesis misses timing in three units. `mrb_tblver` (area script)
+  missed by -868.3 ps from `snap_table` to `alloc_idx_q` and by -266.6 ps on
+  the combinational snapshot. The free-entry search now runs a cycle ahead of
+  the allocation and the table reads are one-hot selects, and the unit has not
+  been synthesized again since. The snapshot stays a path from `snap_table`
+  back out to `mrb_fetch` in one cycle. Registering it needs `mrb_fetch` to
+  build the bag context a cycle after the grant. `mrb_dequant`: -548.6 ps
+  from `out_ready` to the buffer macros' read enables (a fix that reached +170.2
   ps cost a queue 24% of its rate in `commit_load` and was not landed).
   `mrb_fetch_slots`: -1,800.4 ps through the pick arbiter into the chunk
   pools' head update (-1,143.5 ps before the pools).
+- The 64 active descriptors of `mrb_tblver` (6,976 bits) are in flops, above
+  the 4,096-bit limit for arrays outside the RAM wrappers. `mrb_fetch` and
+  `mrb_regs` read a descriptor in the cycle that they present its table, and
+  the 1R1W wrapper answers a cycle later on one read port. Two copies of the
+  wrapper and a cycle more at both readers would be needed.
 - Row picks carry their chunk numbers in the `run_count` field of `pick_t`
   until the package gains fields for them.
 - Paths not timed yet: the MEAN and head-update pickers in `mrb_pool` and
