@@ -146,7 +146,7 @@ simulation models of the macros in `dv/models/`.
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 301.8 ps, 10,442 cells | `make synth UNIT=mrb_qsched` |
-| `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -868.3 ps (`snap_table` to `alloc_idx_q`), `commit_ready` +81.7 ps (was -442.6 ps), 158,422 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
+| `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -193.5 ps (`snap_table` to `commit_ready`), snapshot -190.8 ps, register to register +335.8 ps (was -868.3 ps to `alloc_idx_q`), 160,637 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
 | `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
@@ -157,10 +157,9 @@ simulation models of the macros in `dv/models/`.
 
 The `mrb_fp_add`, `mrb_fp_mul` and `mrb_qsched` figures and the two Murphi
 runs were measured before the latest changes to those units and were not
-repeated. The `mrb_tblver` figure was measured before the free-entry search
-moved ahead of the allocation and before the one-hot table reads, with a
-signed form of the per-entry count update that has since gone back to its
-plain form, and was not repeated. Arrival-order vectors are checked against the error bound and
+repeated. The `mrb_tblver` figure was measured with the free-entry search
+ahead of the allocation but before the one-hot table reads, which were not
+synthesized. Arrival-order vectors are checked against the error bound and
 deterministic vectors and optimizer rows bit for bit in every top-level test.
 
 ## Known issues
@@ -222,10 +221,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   about 129,000 gates took over 43 minutes alone). There is no full-design
   slack, cell count or area, and no layout.
 - Unit synthesis misses timing in three units. `mrb_tblver` (area script)
-  missed by -868.3 ps from `snap_table` to `alloc_idx_q` and by -266.6 ps on
-  the combinational snapshot. The free-entry search now runs a cycle ahead of
-  the allocation and the table reads are one-hot selects, and the unit has not
-  been synthesized again since. The snapshot stays a path from `snap_table`
+  misses by -193.5 ps from `snap_table` to `commit_ready` and by -190.8 ps on
+  the combinational snapshot, both input to output. Register to register it
+  meets timing since the free-entry search runs a cycle ahead of the
+  allocation. The one-hot table reads that followed have not been
+  synthesized. The snapshot stays a path from `snap_table`
   back out to `mrb_fetch` in one cycle. Registering it needs `mrb_fetch` to
   build the bag context a cycle after the grant. `mrb_dequant`: -548.6 ps
   from `out_ready` to the buffer macros' read enables (a fix that reached +170.2
