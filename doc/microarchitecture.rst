@@ -215,6 +215,17 @@ pick leaves it or takes the bag's last row. A poisoned bag returns all its
 chunks with the run that retires its remaining rows, after its reads in
 flight have returned.
 
+A pipe picks at most one row per cycle. The head row of a deterministic bag
+and the run of a poisoned or skipped bag are picked ahead of other rows, each
+group in round-robin order over the slots. The pick is registered together with the release or flush
+that it causes, and the pools apply that update in the next cycle. Each pool
+also keeps, for every slot, the chunk behind the head with its ready and
+error bits. A slot whose previous pick released its head chunk is judged and
+picked on that second chunk until the update lands, so one slot can still be
+picked in every cycle. Every chunk between the first and the last of a bag
+holds at least eight rows, and a bag that leaves two chunks on consecutive
+picks has just taken its last row, so one chunk of lookahead is enough.
+
 A slot that holds no chunk of a pool may always take one. A slot that already
 holds one takes another only while the pool has more free chunks than there
 are slots holding none. The free count therefore never falls below the number

@@ -21,6 +21,9 @@ module mrb_fetch_index_pool #(
     output logic [         Slots-1:0][ChunkWidth-1:0] head_chunk,
     output logic [         Slots-1:0]                 head_ready,
     output logic [         Slots-1:0]                 head_error,
+    output logic [         Slots-1:0][ChunkWidth-1:0] next_chunk,
+    output logic [         Slots-1:0]                 next_ready,
+    output logic [         Slots-1:0]                 next_error,
     output logic [         Slots-1:0]                 pending,
     output logic [         Slots-1:0]                 holding
 );
@@ -48,14 +51,19 @@ module mrb_fetch_index_pool #(
   logic [Slots-1:0] head_ready_q;
   logic [Slots-1:0] head_error_q;
 
+  // the chunk behind the head, valid while a slot holds two or more
+  chunk_t [Slots-1:0] second_q;
+  logic [Slots-1:0] second_ready_q;
+  logic [Slots-1:0] second_error_q;
+
   logic spare;
   chunk_t popped_head;
   chunk_t stack_base;
   chunk_t release_chunk;
   logic release_last;
-  chunk_t advance_chunk;
-  logic advance_ready;
-  logic advance_error;
+  chunk_t third_chunk;
+  logic third_ready;
+  logic third_error;
   logic take_fresh;
   logic [SlotIndexWidth-1:0] fill_owner;
   count_t flush_count;
@@ -69,26 +77,29 @@ module mrb_fetch_index_pool #(
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       may_take[s] = held_q[s] == '0 || spare;
-      holding[s]  = held_q[s] != '0;
-      pending[s]  = pending_q[s] != '0;
+      holding[s] = held_q[s] != '0;
+      pending[s] = pending_q[s] != '0;
+      next_ready[s] = second_ready_q[s] && held_q[s] > count_t'(1);
     end
   end
 
   assign head_chunk = head_q;
   assign head_ready = head_ready_q;
   assign head_error = head_error_q;
+  assign next_chunk = second_q;
+  assign next_error = second_error_q;
 
   // free stack, popped before a returned chunk is pushed in the same cycle
   assign take_chunk = free_head_q;
   assign popped_head = next_q[free_head_q];
   assign stack_base = take_valid ? popped_head : free_head_q;
 
+  // a release moves the second chunk to the head and the third behind it
   assign release_chunk = head_q[release_slot];
   assign release_last = held_q[release_slot] == count_t'(1);
-  assign advance_chunk = next_q[release_chunk];
-  assign advance_ready = full_q[advance_chunk] || (fill_valid && fill_chunk == advance_chunk);
-  assign advance_error = fill_valid && fill_chunk == advance_chunk ? fill_error :
-      error_q[advance_chunk];
+  assign third_chunk = next_q[second_q[release_slot]];
+  assign third_ready = full_q[third_chunk] || (fill_valid && fill_chunk == third_chunk);
+  assign third_error = fill_valid && fill_chunk == third_chunk ? fill_error : error_q[third_chunk];
 
   assign take_fresh = held_q[take_slot] == '0 ||
       (release_valid && release_slot == take_slot && release_last);
@@ -114,6 +125,9 @@ module mrb_fetch_index_pool #(
       pending_q <= '0;
       head_ready_q <= '0;
       head_error_q <= '0;
+      second_q <= '0;
+      second_ready_q <= '0;
+      second_error_q <= '0;
     end else begin
       // chunk state
       if (take_valid) begin
@@ -149,6 +163,8 @@ module mrb_fetch_index_pool #(
         automatic logic release_here = release_valid && release_slot == SlotIndexWidth'(s);
         automatic logic flush_here = flush_valid && flush_slot == SlotIndexWidth'(s);
         automatic logic fill_here = fill_valid && fill_owner == SlotIndexWidth'(s);
+        automatic logic fill_head = fill_here && fill_chunk == head_q[s];
+        automatic logic fill_second = fill_here && fill_chunk == second_q[s];
 
         if (flush_here) held_q[s] <= '0;
         else held_q[s] <= held_q[s] + count_t'(take_here) - count_t'(release_here);
@@ -156,19 +172,39 @@ module mrb_fetch_index_pool #(
         if (take_here) tail_q[s] <= take_chunk;
 
         if (flush_here) begin
-          head_ready_q[s] <= 1'b0;
+          head_ready_q[s]   <= 1'b0;
+          second_ready_q[s] <= 1'b0;
         end else if (release_here && !release_last) begin
-          head_q[s] <= advance_chunk;
-          head_ready_q[s] <= advance_ready;
-          head_error_q[s] <= advance_error;
-        end else if (take_here && (held_q[s] == '0 || release_here)) begin
+          head_q[s] <= second_q[s];
+          head_ready_q[s] <= second_ready_q[s] || fill_second;
+          head_error_q[s] <= fill_second ? fill_error : second_error_q[s];
+          if (held_q[s] == count_t'(2)) begin
+            second_q[s] <= take_chunk;
+            second_ready_q[s] <= 1'b0;
+          end else begin
+            second_q[s] <= third_chunk;
+            second_ready_q[s] <= third_ready;
+            second_error_q[s] <= third_error;
+          end
+        end else if (release_here) begin
           head_q[s] <= take_chunk;
           head_ready_q[s] <= 1'b0;
-        end else if (release_here) begin
-          head_ready_q[s] <= 1'b0;
-        end else if (fill_here && fill_chunk == head_q[s]) begin
-          head_ready_q[s] <= 1'b1;
-          head_error_q[s] <= fill_error;
+          second_ready_q[s] <= 1'b0;
+        end else begin
+          if (take_here && held_q[s] == '0) begin
+            head_q[s] <= take_chunk;
+            head_ready_q[s] <= 1'b0;
+          end else if (fill_head) begin
+            head_ready_q[s] <= 1'b1;
+            head_error_q[s] <= fill_error;
+          end
+          if (take_here && held_q[s] == count_t'(1)) begin
+            second_q[s] <= take_chunk;
+            second_ready_q[s] <= 1'b0;
+          end else if (fill_second) begin
+            second_ready_q[s] <= 1'b1;
+            second_error_q[s] <= fill_error;
+          end
         end
       end
     end
@@ -176,10 +212,16 @@ module mrb_fetch_index_pool #(
 
 `ifndef SYNTHESIS
   int unsigned held_total;
+  logic [Slots-1:0] second_wrong;
 
   always_comb begin
     held_total = 0;
-    for (int s = 0; s < Slots; s++) held_total += 32'(held_q[s]);
+    for (int s = 0; s < Slots; s++) begin
+      held_total += 32'(held_q[s]);
+      second_wrong[s] = held_q[s] > count_t'(1) && (second_q[s] != next_q[head_q[s]] ||
+          second_ready_q[s] != full_q[second_q[s]] ||
+          second_ready_q[s] && second_error_q[s] != error_q[second_q[s]]);
+    end
   end
 
   // no slot deadlocks on the pool. While the floor holds, a slot with no chunk is always
@@ -200,6 +242,8 @@ module mrb_fetch_index_pool #(
   mrb_fetch_index_pool_fill_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid |-> !full_q[fill_chunk] && pending_q[fill_owner] != '0);
+  mrb_fetch_index_pool_second :
+  assert property (@(posedge clk) disable iff (!rst_n) second_wrong == '0);
   mrb_fetch_index_pool_size :
   assert property (@(posedge clk) Chunks >= Slots && Chunks == 2 ** ChunkWidth);
 `endif

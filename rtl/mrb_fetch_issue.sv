@@ -152,9 +152,8 @@ module mrb_fetch_issue
   // index words in bank 0 and weights in bank 1, each addressed by its pool's chunk
   assign beat_bank = beat_payload[WeightPoolBit];
   assign beat_addr = bank_addr_t'(beat_payload[BankAddrWidth-1:0]);
-  // a row pick names its index and weight chunks in run_count
-  assign bank_read_addr[0] = bank_addr_t'(pick.run_count[0+:BankAddrWidth]);
-  assign bank_read_addr[1] = bank_addr_t'(pick.run_count[BankAddrWidth+:BankAddrWidth]);
+  assign bank_read_addr[0] = bank_addr_t'(pick.index_chunk);
+  assign bank_read_addr[1] = bank_addr_t'(pick.weight_chunk);
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     mrb_ram_1r1w #(

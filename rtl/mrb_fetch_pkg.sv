@@ -26,6 +26,11 @@ package mrb_fetch_pkg;
     logic [7:0] payload;
   } aux_tag_t;
 
+  // chunk number of the index or weight pool, seven bits in a read tag
+  localparam int unsigned ChunkIdWidth = 7;
+
+  typedef logic [ChunkIdWidth-1:0] chunk_id_t;
+
   // offset tags carry the stream in this payload bit, the segment rows of a gradient job or offsets
   localparam int unsigned RowsStreamBit = QueueWidth + 1;
 
@@ -94,9 +99,9 @@ package mrb_fetch_pkg;
     logic       poison_run;
     logic       skip_run;
     row_count_t run_count;
-    entry_t     index_entry;
+    chunk_id_t  index_chunk;
     logic [3:0] index_word;
-    entry_t     weight_entry;
+    chunk_id_t  weight_chunk;
     logic [3:0] weight_word;
     logic       index_error;
     logic       weight_error;

@@ -87,11 +87,17 @@ module mrb_fetch_slots
   logic        [          Slots-1:0]      skip_request;
   logic        [          Slots-1:0]      reserve;
   logic        [          Slots-1:0]      is_head;
+  logic        [          Slots-1:0]      run;
+  logic        [          Slots-1:0]      last_row;
+  logic        [          Slots-1:0][6:0] index_step;
+  logic        [          Slots-1:0][6:0] weight_step;
+  logic        [          Slots-1:0]      index_leave;
+  logic        [          Slots-1:0]      weight_leave;
 
   logic        [ SlotIndexWidth-1:0]      first_index;
-  logic                                   first_any;
+  logic                                   first_ready;
   logic        [ SlotIndexWidth-1:0]      any_index;
-  logic                                   any_any;
+  logic                                   any_ready;
   logic                                   pick_enable;
   logic                                   pick_fire;
   logic        [ SlotIndexWidth-1:0]      pick_index;
@@ -109,27 +115,58 @@ module mrb_fetch_slots
   logic        [          Slots-1:0]      weight_may_take;
   chunk_t                                 index_take_chunk;
   chunk_t                                 weight_take_chunk;
+  chunk_t      [          Slots-1:0]      index_head_chunk;
+  chunk_t      [          Slots-1:0]      weight_head_chunk;
+  logic        [          Slots-1:0]      index_head_ready;
+  logic        [          Slots-1:0]      weight_head_ready;
+  logic        [          Slots-1:0]      index_head_error;
+  logic        [          Slots-1:0]      weight_head_error;
+  chunk_t      [          Slots-1:0]      index_next_chunk;
+  chunk_t      [          Slots-1:0]      weight_next_chunk;
+  logic        [          Slots-1:0]      index_next_ready;
+  logic        [          Slots-1:0]      weight_next_ready;
+  logic        [          Slots-1:0]      index_next_error;
+  logic        [          Slots-1:0]      weight_next_error;
+  logic        [          Slots-1:0]      index_pending;
+  logic        [          Slots-1:0]      weight_pending;
+  logic        [          Slots-1:0]      index_holding;
+  logic        [          Slots-1:0]      weight_holding;
+  logic                                   fill_weight;
+
+  // pool updates of the last pick, applied a cycle after it
+  logic                                   index_release_q;
+  logic                                   weight_release_q;
+  logic                                   flush_q;
+  logic        [ SlotIndexWidth-1:0]      release_slot_q;
+
+  // chunk state as the next pick sees it
+  logic        [          Slots-1:0]      index_bypass;
+  logic        [          Slots-1:0]      weight_bypass;
   chunk_t      [          Slots-1:0]      index_chunk;
   chunk_t      [          Slots-1:0]      weight_chunk;
   logic        [          Slots-1:0]      index_ready;
   logic        [          Slots-1:0]      weight_ready;
   logic        [          Slots-1:0]      index_error;
   logic        [          Slots-1:0]      weight_error;
-  logic        [          Slots-1:0]      index_pending;
-  logic        [          Slots-1:0]      weight_pending;
-  logic        [          Slots-1:0]      index_holding;
-  logic        [          Slots-1:0]      weight_holding;
-  logic                                   fill_weight;
-  logic                                   pick_run;
-  logic                                   pick_last;
-  logic                                   index_release;
-  logic                                   weight_release;
-  logic        [                6:0]      pick_next_index;
-  logic        [                6:0]      pick_next_weight;
 
   logic        [          Slots-1:0]      poison_hit;
   logic        [      SpanWidth-1:0]      init_index_bytes;
   logic        [      SpanWidth-1:0]      init_weight_bytes;
+
+  // A slot whose head chunk is released by the previous pick still shows that chunk until the
+  // pool update lands, so its next pick takes the chunk behind it instead.
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      index_bypass[s]  = index_release_q && release_slot_q == SlotIndexWidth'(s);
+      weight_bypass[s] = weight_release_q && release_slot_q == SlotIndexWidth'(s);
+      index_chunk[s]   = index_bypass[s] ? index_next_chunk[s] : index_head_chunk[s];
+      index_ready[s]   = index_bypass[s] ? index_next_ready[s] : index_head_ready[s];
+      index_error[s]   = index_bypass[s] ? index_next_error[s] : index_head_error[s];
+      weight_chunk[s]  = weight_bypass[s] ? weight_next_chunk[s] : weight_head_chunk[s];
+      weight_ready[s]  = weight_bypass[s] ? weight_next_ready[s] : weight_head_ready[s];
+      weight_error[s]  = weight_bypass[s] ? weight_next_error[s] : weight_head_error[s];
+    end
+  end
 
   // fetch and pick candidates
   always_comb begin
@@ -153,6 +190,15 @@ module mrb_fetch_slots
           (row_request[s] && determ_q[s] && is_head[s]);
       reserve[s] = determ_q[s] && !is_head[s] && !poisoned_q[s] && !skip_q[s];
 
+      // a row pick gives back the chunk it leaves, or the chunk of the last row
+      run[s] = poisoned_q[s] || skip_q[s];
+      last_row[s] = seq_q[s] + 1'b1 == rows_q[s];
+      index_step[s] = index_pos_q[s] + (idx64_q[s] ? 7'd8 : 7'd4);
+      weight_step[s] = weight_pos_q[s] + 7'd4;
+      index_leave[s] = !run[s] && (last_row[s] || index_step[s][6] != index_pos_q[s][6]);
+      weight_leave[s] = !run[s] && wsum_q[s] &&
+          (last_row[s] || weight_step[s][6] != weight_pos_q[s][6]);
+
       fetch_request[s] = live[s] && !poisoned_q[s] && index_left_q[s] != '0 && index_may_take[s];
       fetch_request[Slots+s] = live[s] && !poisoned_q[s] && weight_left_q[s] != '0 &&
           weight_may_take[s];
@@ -165,30 +211,31 @@ module mrb_fetch_slots
   ) u_first_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (first_request & {Slots{pick_enable}}),
-      .advance    (1'b1),
+      .request    (first_request),
+      .advance    (pick_enable),
       .grant      (),
       .grant_index(first_index),
-      .grant_valid(first_any)
+      .grant_valid(first_ready)
   );
 
+  // the second arbiter runs beside the first rather than behind it, and moves on only when its
+  // grant is used
   mrb_rr_arb #(
       .Width(Slots)
   ) u_any_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    ((row_request | poison_request | skip_request) &
-                   {Slots{pick_enable && !first_any}}),
-      .advance    (1'b1),
+      .request    (row_request | poison_request | skip_request),
+      .advance    (pick_enable && !first_ready),
       .grant      (),
       .grant_index(any_index),
-      .grant_valid(any_any)
+      .grant_valid(any_ready)
   );
 
   // a gradient bag's first cycle leaves the address stage free for its header
   assign pick_enable = out_credit_q != '0 && !(init_valid && init.grad);
-  assign pick_fire   = first_any || any_any;
-  assign pick_index  = first_any ? first_index : any_index;
+  assign pick_fire   = pick_enable && (first_ready || any_ready);
+  assign pick_index  = first_ready ? first_index : any_index;
 
   // index and weight reads
   mrb_rr_arb #(
@@ -222,16 +269,6 @@ module mrb_fetch_slots
 
   // chunk pools
   assign fill_weight = beat_payload[WeightPoolBit];
-  assign pick_run = poisoned_q[pick_index] || skip_q[pick_index];
-  assign pick_last = seq_q[pick_index] + 1'b1 == rows_q[pick_index];
-  assign pick_next_index = index_pos_q[pick_index] + (idx64_q[pick_index] ? 7'd8 : 7'd4);
-  assign pick_next_weight = weight_pos_q[pick_index] + 7'd4;
-
-  // a chunk goes back once the pick leaves it or takes the last row of the bag
-  assign index_release = pick_fire && !pick_run &&
-      (pick_last || pick_next_index[6] != index_pos_q[pick_index][6]);
-  assign weight_release = pick_fire && !pick_run && wsum_q[pick_index] &&
-      (pick_last || pick_next_weight[6] != weight_pos_q[pick_index][6]);
 
   mrb_fetch_index_pool #(
       .Slots (Slots),
@@ -246,13 +283,16 @@ module mrb_fetch_slots
       .fill_valid   (beat_valid && !fill_weight),
       .fill_chunk   (beat_payload[ChunkWidth-1:0]),
       .fill_error   (beat_error),
-      .release_valid(index_release),
-      .release_slot (pick_index),
-      .flush_valid  (pick_fire && pick_run),
-      .flush_slot   (pick_index),
-      .head_chunk   (index_chunk),
-      .head_ready   (index_ready),
-      .head_error   (index_error),
+      .release_valid(index_release_q),
+      .release_slot (release_slot_q),
+      .flush_valid  (flush_q),
+      .flush_slot   (release_slot_q),
+      .head_chunk   (index_head_chunk),
+      .head_ready   (index_head_ready),
+      .head_error   (index_head_error),
+      .next_chunk   (index_next_chunk),
+      .next_ready   (index_next_ready),
+      .next_error   (index_next_error),
       .pending      (index_pending),
       .holding      (index_holding)
   );
@@ -270,13 +310,16 @@ module mrb_fetch_slots
       .fill_valid   (beat_valid && fill_weight),
       .fill_chunk   (beat_payload[ChunkWidth-1:0]),
       .fill_error   (beat_error),
-      .release_valid(weight_release),
-      .release_slot (pick_index),
-      .flush_valid  (pick_fire && pick_run),
-      .flush_slot   (pick_index),
-      .head_chunk   (weight_chunk),
-      .head_ready   (weight_ready),
-      .head_error   (weight_error),
+      .release_valid(weight_release_q),
+      .release_slot (release_slot_q),
+      .flush_valid  (flush_q),
+      .flush_slot   (release_slot_q),
+      .head_chunk   (weight_head_chunk),
+      .head_ready   (weight_head_ready),
+      .head_error   (weight_head_error),
+      .next_chunk   (weight_next_chunk),
+      .next_ready   (weight_next_ready),
+      .next_error   (weight_next_error),
       .pending      (weight_pending),
       .holding      (weight_holding)
   );
@@ -326,6 +369,10 @@ module mrb_fetch_slots
       out_credit_q <= OutCreditWidth'(OutEntries);
       pick_valid <= 1'b0;
       pick <= '0;
+      index_release_q <= 1'b0;
+      weight_release_q <= 1'b0;
+      flush_q <= 1'b0;
+      release_slot_q <= '0;
     end else begin
       // poison reaches only slots that still have rows to account for
       for (int s = 0; s < Slots; s++) begin
@@ -349,30 +396,36 @@ module mrb_fetch_slots
         automatic int unsigned s = 32'(pick_index);
         pick.slot <= slot_t'(pick_index);
         pick.seq <= seq_q[s][SeqWidth-1:0];
+        pick.last <= run[s] || last_row[s];
         pick.reserved <= reserve[s];
         pick.poison_run <= poisoned_q[s];
         pick.skip_run <= !poisoned_q[s] && skip_q[s];
-        pick.index_entry <= '0;
+        pick.run_count <= rows_q[s] - seq_q[s];
+        pick.index_chunk <= chunk_id_t'(index_chunk[s]);
         pick.index_word <= index_pos_q[s][5:2];
-        pick.weight_entry <= '0;
+        pick.weight_chunk <= chunk_id_t'(weight_chunk[s]);
         pick.weight_word <= weight_pos_q[s][5:2];
         pick.index_error <= index_error[s];
         pick.weight_error <= wsum_q[s] && weight_error[s];
         pick.wsum <= wsum_q[s];
-        if (pick_run) begin
-          pick.last <= 1'b1;
-          pick.run_count <= rows_q[s] - seq_q[s];
-          seq_q[s] <= rows_q[s];
-        end else begin
-          // pick_t has no chunk fields, so a row pick, which has no run, names its index and
-          // weight chunks in run_count for mrb_fetch_issue
-          pick.last <= pick_last;
-          pick.run_count <= row_count_t'({weight_chunk[s], index_chunk[s]});
-          seq_q[s] <= seq_q[s] + 1'b1;
-          index_pos_q[s] <= pick_next_index;
-          weight_pos_q[s] <= pick_next_weight;
+      end
+
+      for (int s = 0; s < Slots; s++) begin
+        if (pick_fire && pick_index == SlotIndexWidth'(s)) begin
+          if (run[s]) begin
+            seq_q[s] <= rows_q[s];
+          end else begin
+            seq_q[s] <= seq_q[s] + 1'b1;
+            index_pos_q[s] <= index_step[s];
+            weight_pos_q[s] <= weight_step[s];
+          end
         end
       end
+
+      index_release_q <= pick_fire && index_leave[pick_index];
+      weight_release_q <= pick_fire && weight_leave[pick_index];
+      flush_q <= pick_fire && run[pick_index];
+      release_slot_q <= pick_index;
 
       // window credits
       row_credit_q <= row_credit_q + RowCreditWidth'(window_release_valid) +
@@ -442,7 +495,7 @@ module mrb_fetch_slots
       !weight_holding[init.slot[SlotIndexWidth-1:0]]);
   mrb_fetch_slots_last_chunk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_fire && !pick_run && pick_last |-> index_left_q[pick_index] == '0 &&
+      pick_fire && !run[pick_index] && last_row[pick_index] |-> index_left_q[pick_index] == '0 &&
       weight_left_q[pick_index] == '0);
   mrb_fetch_slots_row_credit :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(row_credit_q) <= Cfg.window_rows);
@@ -450,8 +503,14 @@ module mrb_fetch_slots
   assert property (@(posedge clk) disable iff (!rst_n) 32'(beat_credit_q) <= Cfg.window_beats);
   mrb_fetch_slots_out_credit :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(out_credit_q) <= OutEntries);
-  mrb_fetch_slots_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(first_any && any_any));
+  mrb_fetch_slots_pick_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire |-> row_request[pick_index] || poison_request[pick_index] ||
+      skip_request[pick_index]);
+  mrb_fetch_slots_no_init_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_valid |-> !((index_release_q || weight_release_q || flush_q) &&
+      release_slot_q == init.slot[SlotIndexWidth-1:0]));
   mrb_fetch_slots_no_parked_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire && !poisoned_q[pick_index] |-> !parked_q[pick_index]);
@@ -462,9 +521,7 @@ module mrb_fetch_slots
   mrb_fetch_slots_chunk_rule :
   assert property (@(posedge clk)
       Cfg.index_chunks >= 2 * Cfg.slots_per_pipe && Cfg.index_chunks <= 256 &&
-      $bits(
-      row_count_t
-  ) >= 2 * ChunkWidth);
+      ChunkWidth <= ChunkIdWidth);
 `endif
 
 endmodule

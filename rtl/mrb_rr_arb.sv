@@ -17,12 +17,13 @@ module mrb_rr_arb #(
 
   assign masked = request & mask_q;
 
-  // lowest set bit, from the masked vector first
+  // lowest set bit, from the masked vector first. The index is an OR of the one-hot grant
+  // rather than a priority chain, to keep it shallow for wide arbiters.
   always_comb begin
     pick = masked != '0 ? masked & (~masked + 1'b1) : request & (~request + 1'b1);
     grant_index = '0;
     for (int i = 0; i < Width; i++) begin
-      if (pick[i]) grant_index = IndexWidth'(i);
+      grant_index = grant_index | (pick[i] ? IndexWidth'(i) : '0);
     end
   end
 

@@ -151,8 +151,17 @@ module tb_mrb_fetch_slots;
   longint issued_rows;
   longint retired_rows;
   longint poison_runs;
+  longint bypass_picks;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // picks made on the chunk behind the head, before the pool has moved it up
+  always @(posedge clk) begin
+    if (rst_n && u_slots.pick_fire && (u_slots.index_bypass[u_slots.pick_index] ||
+                                       u_slots.weight_bypass[u_slots.pick_index])) begin
+      bypass_picks++;
+    end
+  end
 
   // memory model of the aux port
   typedef struct {
@@ -310,9 +319,9 @@ module tb_mrb_fetch_slots;
     end
   end
 
-  // bags
+  // bags, at a random line offset unless one is given
   function automatic bag_c make_bag(int slot, int rows, bit idx64, bit wsum, oor_policy_e oor,
-                                    int bad_rows, bit errors_on);
+                                    int bad_rows, bit errors_on, int line_offset = -1);
     bag_c bag = new();
     int shift = idx64 ? 3 : 2;
     logic [47:0] area = ArrayArea + 48'(slot * 4 + generation[slot] % 4) * ArraySpan * 2;
@@ -324,6 +333,10 @@ module tb_mrb_fetch_slots;
     bag.job = 8'({generation[slot][1:0], 6'(slot)});
     bag.index_addr = area + 48'($urandom_range(255) * 4 & (idx64 ? 'h3f8 : 'h3fc));
     bag.weight_addr = area + ArraySpan + 48'($urandom_range(255) * 4);
+    if (line_offset >= 0) begin
+      bag.index_addr  = area + 48'($urandom_range(15) * 64 + line_offset);
+      bag.weight_addr = area + ArraySpan + 48'($urandom_range(15) * 64 + line_offset);
+    end
     bag.index = new[rows];
     bag.weight = new[rows];
     bag.accounted = new[rows];
@@ -459,6 +472,24 @@ module tb_mrb_fetch_slots;
     retire_all();
   endtask
 
+  // Short bags whose first index and weight lines hold one row each, one slot at a time, so
+  // that one slot is picked in consecutive cycles across chunk edges.
+  task automatic edges();
+    issue_bias = 100;
+    take_bias = 100;
+    jitter = 0;
+    for (int shape = 0; shape < 4; shape++) begin
+      bit idx64 = shape[0];
+      bit wsum = shape[1];
+      for (int rows = 1; rows <= 20; rows++) begin
+        start_bag(make_bag(9, rows, idx64, wsum, OorAbort, 0, 1'b0, idx64 ? 56 : 60));
+        wait_idle(2_000);
+        check_pools_returned();
+        retire_all();
+      end
+    end
+  endtask
+
   // every slot busy, one large bag among many small ones, random latency and stalls
   task automatic crowd(int rounds, int bad_rows, int error_bags);
     issue_bias = 70;
@@ -485,6 +516,7 @@ module tb_mrb_fetch_slots;
     issued_rows = 0;
     retired_rows = 0;
     poison_runs = 0;
+    bypass_picks = 0;
     rst_n = 1'b0;
     init_valid = 1'b0;
     init = '0;
@@ -505,13 +537,18 @@ module tb_mrb_fetch_slots;
 
     lone_bag(1'b0, 1'b0);
     lone_bag(1'b1, 1'b1);
+    edges();
     crowd(3, 0, 0);
     crowd(3, 20, 0);
     crowd(4, 10, 25);
     lone_bag(1'b0, 1'b1);
 
-    $display("%0d rows issued, %0d retired, %0d poisoned runs", issued_rows, retired_rows,
-             poison_runs);
+    $display("%0d rows issued, %0d retired, %0d poisoned runs, %0d picks behind the head",
+             issued_rows, retired_rows, poison_runs, bypass_picks);
+    if (bypass_picks == 0) begin
+      $display("FAIL no pick was made on the chunk behind the head");
+      errors++;
+    end
     if (errors == 0) $display("PASS tb_mrb_fetch_slots");
     else $display("FAIL tb_mrb_fetch_slots: %0d errors", errors);
     $finish;
