@@ -237,8 +237,6 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   `mrb_regs` read a descriptor in the cycle that they present its table, and
   the 1R1W wrapper answers a cycle later on one read port. Two copies of the
   wrapper and a cycle more at both readers would be needed.
-- Row picks carry their chunk numbers in the `run_count` field of `pick_t`
-  until the package gains fields for them.
 - Paths not timed yet: the MEAN and head-update pickers in `mrb_pool` and
   `mrb_out`, the share counters of `mrb_rowlock` and the record address of
   `mrb_out`.
