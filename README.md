@@ -231,7 +231,9 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   from `out_ready` to the buffer macros' read enables (a fix that reached +170.2
   ps cost a queue 24% of its rate in `commit_load` and was not landed).
   `mrb_fetch_slots`: -1,800.4 ps through the pick arbiter into the chunk
-  pools' head update (-1,143.5 ps before the pools).
+  pools' head update (-1,143.5 ps before the pools). The pools now apply a
+  pick's release a cycle after it, and the unit has not been synthesized
+  since.
 - The 64 active descriptors of `mrb_tblver` (6,976 bits) are in flops, above
   the 4,096-bit limit for arrays outside the RAM wrappers. `mrb_fetch` and
   `mrb_regs` read a descriptor in the cycle that they present its table, and
