@@ -549,9 +549,19 @@ update that waits behind others is never older than one already sent. A bag's
 sent, so no update reaches a slot after it is reused.
 
 Beats go through ``mrb_dequant``, which returns up to 64 binary32 lanes with
-the index of the first element, and then to the accumulators. The weight
-multipliers in front of the accumulators run without an enable, and a beat
-issues to the read-modify-write pipe exactly four cycles after it is accepted.
+the index of the first element, and then to the accumulators. The lanes of
+``mrb_dequant`` run without an enable. A beat is accepted only while fewer
+than 16 beats are held in the unit (in the lanes, the output buffer and the
+skid), so every beat finds a free entry in the 16-entry output buffer. An
+INT4 beat enters as two halves and is accepted with the second. The buffer
+is read into a two-entry skid only when the skid has room for the data with
+``out_ready`` low, and an empty skid passes the read data straight out. This
+keeps ``out_ready`` away from the lanes and the buffer macros, and the unit
+moves one beat per cycle while its output is ready.
+
+The weight multipliers in front of the accumulators and their operand
+registers run without an enable, and a beat issues to the read-modify-write
+pipe exactly four cycles after it is accepted.
 A beat that touches a word of one of the four beats accepted before it is
 held at the input, and a drain read that has waited for its bank holds the
 input for one cycle to make a free slot.

@@ -20,6 +20,8 @@ module mrb_dequant
   localparam int unsigned BufferDepth = 16;
   localparam int unsigned BufferPtrWidth = $clog2(BufferDepth);
   localparam int unsigned CreditWidth = $clog2(BufferDepth + 1);
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
 
   typedef logic [ProductWidth-1:0] product_t;
 
@@ -73,12 +75,23 @@ module mrb_dequant
 
   // output buffer
   deq_out_t finished;
+  deq_out_t buffer_rdata;
   logic buffer_write;
   logic buffer_read;
-  logic out_valid_q;
+  logic reading_q;
   buffer_ptr_t write_ptr_q;
   buffer_ptr_t read_ptr_q;
   credit_t stored_q;
+
+  // The two skid entries are separate registers so that they stay in flops,
+  // because the read latency of a RAM macro would undo the skid.
+  deq_out_t skid_first_q;
+  deq_out_t skid_second_q;
+  deq_out_t skid_head;
+  logic [SkidCountWidth-1:0] skid_count_q;
+  logic skid_write_ptr_q;
+  logic skid_read_ptr_q;
+  logic skid_room;
 
   lane_t [Lanes-1:0] lane_d;
   lane_t [Lanes-1:0] lane_q;
@@ -92,11 +105,11 @@ module mrb_dequant
   fp32_t [Lanes-1:0] result;
 
   // The lanes never stall. A beat enters only with a free buffer entry
-  // reserved for it, so out_ready reaches the buffer pointers and the
-  // credit count but no lane register.
+  // reserved for it, so out_ready reaches the skid pointers and the credit
+  // count but no lane register and no buffer macro.
   assign is_int4     = in.fmt == FmtInt4;
   assign push        = in_valid && space_q;
-  assign pop         = out_valid_q && out_ready;
+  assign pop         = out_valid && out_ready;
   assign take_half   = push && is_int4;
   assign in_ready    = space_q && (!is_int4 || second_half_q);
 
@@ -236,23 +249,24 @@ module mrb_dequant
     finished.value = result;
   end
 
-  // The buffer output is the RAM read port itself, which holds its data
-  // until the next read.
+  // A buffer read is issued only when the skid can take its data even if
+  // out_ready stays low, so the read enables of the buffer macros see flops
+  // alone. Two entries cover the read latency and keep one beat per cycle.
   assign buffer_write = valid_q[Stages-1];
-  assign buffer_read  = stored_q != '0 && (!out_valid_q || out_ready);
+  assign skid_room    = SkidCountWidth'(reading_q) + skid_count_q < SkidCountWidth'(SkidDepth);
+  assign buffer_read  = stored_q != '0 && skid_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       stored_q    <= '0;
-      out_valid_q <= 1'b0;
+      reading_q   <= 1'b0;
     end else begin
       if (buffer_write) write_ptr_q <= write_ptr_q + 1'b1;
       if (buffer_read) read_ptr_q <= read_ptr_q + 1'b1;
-      stored_q <= stored_q + credit_t'(buffer_write) - credit_t'(buffer_read);
-      if (buffer_read) out_valid_q <= 1'b1;
-      else if (out_ready) out_valid_q <= 1'b0;
+      stored_q  <= stored_q + credit_t'(buffer_write) - credit_t'(buffer_read);
+      reading_q <= buffer_read;
     end
   end
 
@@ -263,13 +277,34 @@ module mrb_dequant
       .clk         (clk),
       .read_enable (buffer_read),
       .read_addr   (read_ptr_q),
-      .rdata       (out),
+      .rdata       (buffer_rdata),
       .write_enable(buffer_write),
       .write_addr  (write_ptr_q),
       .wdata       (finished)
   );
 
-  assign out_valid = out_valid_q;
+  // Every read lands in the skid, popped or not, so the skid enables never
+  // depend on out_ready. An empty skid passes the read data straight out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_count_q     <= '0;
+      skid_write_ptr_q <= 1'b0;
+      skid_read_ptr_q  <= 1'b0;
+    end else begin
+      skid_count_q <= skid_count_q + SkidCountWidth'(reading_q) - SkidCountWidth'(pop);
+      if (reading_q) skid_write_ptr_q <= !skid_write_ptr_q;
+      if (pop) skid_read_ptr_q <= !skid_read_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reading_q && !skid_write_ptr_q) skid_first_q <= buffer_rdata;
+    if (reading_q && skid_write_ptr_q) skid_second_q <= buffer_rdata;
+  end
+
+  assign skid_head = skid_read_ptr_q ? skid_second_q : skid_first_q;
+  assign out_valid = reading_q || skid_count_q != '0;
+  assign out = skid_count_q == '0 ? buffer_rdata : skid_head;
 
 `ifndef SYNTHESIS
   mrb_dequant_in_stable :
@@ -289,9 +324,12 @@ module mrb_dequant
   mrb_dequant_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
       occupancy_q <= credit_t'(BufferDepth) &&
-      occupancy_q == stored_q + credit_t'(out_valid_q) + credit_t'($countones(
+      occupancy_q == stored_q + credit_t'(reading_q) + credit_t'(skid_count_q) + credit_t'($countones(
       valid_q
   )));
+  mrb_dequant_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading_q |-> skid_count_q < SkidCountWidth'(SkidDepth));
   mrb_dequant_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       buffer_write |-> stored_q != credit_t'(BufferDepth) || buffer_read);

@@ -184,7 +184,7 @@ module mrb_pool_acc
     end
   end
 
-  assign in_ready = !hazard && !drain_bubble;
+  assign in_ready   = !hazard && !drain_bubble;
   assign front_take = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,11 +197,12 @@ module mrb_pool_acc
     end
   end
 
+  // The operand registers load every cycle and the valid bit in front_q
+  // marks the beats taken, so the hazard check never reaches the 64
+  // multipliers.
   always_ff @(posedge clk) begin
-    if (front_take) begin
-      front_value_q  <= in_value;
-      front_weight_q <= in_mode == PoolWsum ? in.weight : One;
-    end
+    front_value_q  <= in_value;
+    front_weight_q <= in_mode == PoolWsum ? in.weight : One;
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_mul_bank
@@ -288,8 +289,8 @@ module mrb_pool_acc
   end
 
   always_ff @(posedge clk) begin
+    p1_addend_q <= product;
     if (issue) begin
-      p1_addend_q <= product;
       for (int bank = 0; bank < Banks; bank++) begin
         p1_first_q[bank] <= !written_q[issue_op.slot][issue_op.group][bank];
       end
@@ -374,8 +375,8 @@ module mrb_pool_acc
   );
 
   assign drain_finish = drain_read && drain_beat_q + 1'b1 == drain_beats_q;
-  assign drain_start = drain_cmd_valid && (!draining_q || drain_finish);
-  assign drain_left = drain_dim_q - {drain_beat_q[4:0], 4'b0000};
+  assign drain_start  = drain_cmd_valid && (!draining_q || drain_finish);
+  assign drain_left   = drain_dim_q - {drain_beat_q[4:0], 4'b0000};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
