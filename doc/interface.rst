@@ -416,21 +416,34 @@ already dispatched continue.
 Queue scheduling
 ~~~~~~~~~~~~~~~~
 
-The engine dispatches at most one bag per cycle. At each decision it considers
-the queues that are enabled, not paused, below their cap on bags in flight and
-have their next bag formed (its offsets read), and picks among those only.
-Between priority levels the choice is strict: a queue is picked only when no
-queue of a higher level is eligible at that decision. The scheduler therefore
-never idles while any queue is eligible, and a lower level gets bags whenever
-every higher-level queue is waiting for its next bag to be formed.
+The engine dispatches at most one bag per cycle. A queue is eligible at a
+decision when it is enabled, not paused and below its cap on bags in flight,
+and its next bag is formed (its offsets read). Only eligible queues are
+picked. Between priority levels the choice is strict. A level is served only
+when no higher level can be served at that decision, and a level can be served
+when one of its eligible queues holds credit or when it is refilled at that
+decision. A level that waits for a queue in credit (below) cannot be served,
+and the levels under it are served during the wait. The scheduler therefore
+idles only while every level that has an eligible queue waits, and a lower
+level gets bags whenever every higher-level queue is waiting for its next bag
+to be formed.
 
 Within one level the choice is deficit round robin charged by rows. Every
 queue holds a credit in rows. The eligible queues of the level whose credit is
 positive are served in round-robin order, and each grant charges the bag's row
-count (1 for an empty bag, at most 131,071). A charge can take the credit below
-zero, and the deficit is carried into the next round. When no queue of the
-level that still has work holds credit, every enabled and unpaused queue of the
-level is refilled by its quantum.
+count (1 for an empty bag). The charge saturates at 131,071 rows, which only a
+gradient segment can exceed. A charge can take the credit below zero, and the
+deficit is carried into the next round.
+
+When no eligible queue of the level holds credit, the level is refilled. The
+refill waits only for a queue that is enabled, not paused, below its cap, has
+work left and holds credit. Such a queue has its next bag late, and the level
+waits for it for at most 64 cycles and is then refilled without it. A paused
+queue, a queue at its cap and a queue without work never delay the refill,
+whatever their credit. A refill sets the credit of every enabled and unpaused
+queue of the level to the smaller of its credit plus its quantum and its
+limit, which also lowers a credit above the limit. The decision that refills
+a level dispatches no bag.
 
 .. list-table:: Credit rules
    :header-rows: 1
@@ -439,20 +452,32 @@ level is refilled by its quantum.
      - Value
    * - quantum ``Q``
      - ``32 * w`` rows, where ``w`` is the queue's weight (0 counts as 1)
-   * - credit after a refill, queue with work left
-     - at most ``2 * Q``
-   * - credit after a refill, queue without work
-     - at most ``Q``
-   * - wait for a queue in credit whose next bag is not formed
-     - at most 64 cycles, then the level is refilled without it
+   * - limit at a refill, queue with work left
+     - ``2 * Q``
+   * - limit at a refill, queue without work
+     - ``Q``
+   * - largest charge
+     - 131,071 rows
+   * - wait for a queue in credit whose next bag is late
+     - at most 64 cycles
 
 A queue has work left while it has a bag formed, a job pending in its ring or
-bags in flight. A queue without work keeps its credit, so a queue whose next
-bag is late does not lose its turn, but the cap of one quantum bounds the burst
-it can take when it returns. A grant withdrawn because its job stopped gives
-its charge back. Pausing, resuming or reweighting a queue takes effect at the
-next decision and does not change the credit of the other queues. A reweighted
-queue keeps its credit until its next refill.
+bags in flight. A queue without work keeps its credit until the level's next
+refill, so a queue whose next bag is late does not lose its turn. It can take
+up to ``2 * Q`` rows when it returns before that refill, and at most ``Q``
+after it. A grant withdrawn because its job stopped gives its charge back. When
+the level is refilled in the same cycle, the charge is returned first and the
+limit applies to the sum. Pausing, resuming or reweighting a queue takes
+effect at the next decision and does not change the credit of the other
+queues. A paused queue keeps its credit, and a reweighted queue keeps its
+credit until its next refill.
+
+The wait keeps the weighted shares of queues whose offers have gaps, and its
+cost falls on the queues of the level that are out of credit. Beside a queue
+of large weight that holds credit and offers a bag only every few hundred
+cycles, every other queue of the level gets its quantum and then waits 64
+cycles in each round. A queue of weight 1 with one-row bags then gets 32 rows
+in about 96 cycles.
 
 The rows that a queue gets over a short window are bounded. Take an interval
 that begins after the level's first refill since its weights last changed, and
@@ -465,10 +490,12 @@ interval, queue ``i`` dispatches ``R_i`` rows with
    | R_i - (w_i / W) * R |  <  3 * Q_i + B_i + (w_i / W) * sum_j B_j
 
 where ``W`` is the sum of the weights of the level and ``B_j`` is the largest
-charge of queue ``j`` so far. The bound follows because every queue of the
-level is refilled the same number of times in the interval, and the credit of
-queue ``i`` stays above ``-B_i`` and at most ``2 * Q_i`` (at most ``Q_i`` after
-the interval's first refill).
+charge of queue ``j`` so far. Rows are counted as charged, so a gradient
+segment of more than 131,071 entries counts as 131,071 rows, and a gradient
+queue with such segments can take more entries than its weight gives it. The
+bound follows because every queue of the level is refilled the same number of
+times in the interval, and the credit of queue ``i`` stays above ``-B_i`` and
+at most ``2 * Q_i`` (at most ``Q_i`` after the interval's first refill).
 
 Job descriptor
 ~~~~~~~~~~~~~~

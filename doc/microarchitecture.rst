@@ -97,16 +97,27 @@ are both high. ``slot_free`` returns it.
 
 Within the highest level that has an eligible queue, queues in credit are
 served round robin and each grant charges the bag's rows (one for an empty
-bag). The level is refilled by ``weight * 32`` rows per queue only when no
-queue of the level that has work left (an offer, a pending job or bags in
-flight) holds credit and is below its cap. The refill stops at twice the
-quantum for a queue with work left and at one quantum for a queue without
-work. An eligible queue out of credit therefore waits for a queue in credit
-that is between two offers, for at most 64 cycles, after which the level is
-refilled anyway. A queue keeps its credit when its work runs out, because its
-offer can be missing for a whole offsets read while none of its bags is in
-flight. A grant withdrawn because its job stopped returns its slot and its
-charge.
+bag). ``mrb_fetch`` saturates the row count of ``offer`` at 131,071, so a
+longer gradient segment is charged 131,071. Only enabled and unpaused queues
+are members of a level (``level_member``). A queue blocks the refill of its
+level (``blocking``) when it is a member, has work left (``backlog``: an
+offer, a pending job or bags in flight), holds credit and is below its cap. A
+paused queue therefore neither blocks nor is refilled and keeps its credit,
+and a queue at its cap is refilled but does not block. When no eligible queue
+of the top level holds credit, the level is refilled at once if none of its
+queues blocks. Otherwise ``wait_q`` counts the decisions without a grant, and
+the level is refilled when it reaches 64. While the top level waits, no level
+is served, which falls short of the interface.
+
+A refill writes the smaller of credit plus ``weight * 32`` and the limit,
+which is twice the quantum for a queue with work left and one quantum for a
+queue without work. It starts from ``restored``, the credit with the charge
+of a grant withdrawn in the same cycle, so the limit applies after the charge
+is returned. A withdrawal can meet no other refill, because a grant held by
+``grant_ready`` low stops every decision until it is taken or withdrawn. A
+queue keeps its credit when its work runs out, because its offer can be
+missing for a whole offsets read while none of its bags is in flight. A grant
+withdrawn because its job stopped returns its slot and its charge.
 
 In the cycle that ``mrb_fetch`` accepts a grant it drives ``snap_table``,
 reads ``snap`` (combinational from ``mrb_tblver``) and pulses ``snap_take``

@@ -85,6 +85,8 @@ module tb_mrb_qsched;
   int free_per_row = 2;
   int free_jitter = 40;
   int take_pct = 20;
+  int bump_pct = 5;
+  int offer_gap[MaxQueues];
   // a level waits up to 64 cycles for a queue in credit between two offers
   int idle_bound = 70;
   int hold_pct = 10;
@@ -340,7 +342,7 @@ module tb_mrb_qsched;
         int q;
         q = int'(taken_grant.queue_id);
         offers[q] = 1'b0;
-        next_offer[q] = cycle + rnd_range(offer_gap_max);
+        next_offer[q] = cycle + offer_gap[q] + rnd_range(offer_gap_max);
         frees.push_back('{int'(taken_grant.pipe), int'(taken_grant.slot), q,
                         cycle + free_base + free_per_row * taken_rows + int'(rnd_range(free_jitter))
                         });
@@ -398,7 +400,7 @@ module tb_mrb_qsched;
           job_take_queue <= queue_t'(q);
         end
       end
-      if (rnd_range(99) < 5) begin
+      if (rnd_range(99) < bump_pct) begin
         int q;
         q = rnd_range(NumQ - 1);
         queue_producer[q] <= queue_producer[q] + ring_idx_t'(rnd_range(3));
@@ -411,6 +413,56 @@ module tb_mrb_qsched;
     taken_last  <= rst_n && grant_valid && grant_ready;
     taken_grant <= grant;
     taken_rows  <= grant_valid ? int'(offer[grant.queue_id].rows) : 0;
+  end
+
+  // Credit after a refill is read from the scheduler's state, because no port shows it. The
+  // limit is taken from the weight at the refill edge, so it holds across a reweight.
+  int refill_limit[MaxQueues];
+  int refill_from[MaxQueues];
+  bit refill_seen[MaxQueues];
+  int n_refills;
+  int n_refill_in_credit[MaxQueues];
+  int n_refill_above_quantum[MaxQueues];
+  int n_refill_refund;
+
+  function automatic int credit_of(input int q);
+    return int'($signed(dut.deficit_q[q]));
+  endfunction
+
+  function automatic int quantum_of(input int q);
+    return 32 * (queue_cfg[q].weight == '0 ? 1 : int'(queue_cfg[q].weight));
+  endfunction
+
+  always @(posedge clk) begin
+    for (int q = 0; q < NumQ; q++) begin
+      int held;
+      held = credit_of(q);
+      if (rst_n && refill_seen[q] && held > refill_limit[q]) begin
+        fail($sformatf(
+             "queue %0d holds %0d rows after a refill from %0d, limit %0d",
+             q,
+             held,
+             refill_from[q],
+             refill_limit[q]
+             ));
+      end
+      refill_seen[q] = 1'b0;
+    end
+    if (rst_n && dut.refill) begin
+      n_refills++;
+      if ((dut.refund & dut.top_members) != '0) n_refill_refund++;
+      for (int q = 0; q < NumQ; q++) begin
+        if (dut.top_members[q]) begin
+          refill_seen[q]  = 1'b1;
+          refill_from[q]  = credit_of(q);
+          refill_limit[q] = dut.backlog[q] ? 2 * quantum_of(q) : quantum_of(q);
+          if (credit_of(q) > 0) n_refill_in_credit[q]++;
+          if (!dut.backlog[q] && credit_of(q) > quantum_of(q)) begin
+            n_refill_above_quantum[q]++;
+          end
+        end
+      end
+    end
   end
 
   // configuration helpers
@@ -477,6 +529,51 @@ module tb_mrb_qsched;
     repeat (cycles) @(negedge clk);
   endtask
 
+  task automatic run_until_credit(input int q, input int above);
+    for (int waited = 0; waited < 5000; waited++) begin
+      if (credit_of(q) > above) return;
+      run(1);
+    end
+    fail($sformatf("queue %0d never held %0d rows", q, above));
+  endtask
+
+  task automatic clear_refills();
+    n_refills = 0;
+    n_refill_refund = 0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      n_refill_in_credit[q] = 0;
+      n_refill_above_quantum[q] = 0;
+    end
+  endtask
+
+  // rows of each queue against the fairness bound of the interface, in charged rows
+  task automatic check_bound(input string name, input int queues[$], input int largest[$]);
+    real total_rows;
+    real total_weight;
+    real weighted_largest;
+    total_rows = 0.0;
+    total_weight = 0.0;
+    weighted_largest = 0.0;
+    foreach (queues[i]) begin
+      total_rows += real'(rows_granted[queues[i]]);
+      total_weight += real'(quantum_of(queues[i]));
+    end
+    foreach (queues[i]) weighted_largest += real'(largest[i]);
+    foreach (queues[i]) begin
+      real share;
+      real bound;
+      real deviation;
+      share = real'(quantum_of(queues[i])) / total_weight;
+      bound = 3.0 * real'(quantum_of(queues[i])) + real'(largest[i]) + share * weighted_largest;
+      deviation = real'(rows_granted[queues[i]]) - share * total_rows;
+      $display("%s q%0d rows %0d, deviation %.0f, bound %.0f", name, queues[i],
+               rows_granted[queues[i]], deviation, bound);
+      if (deviation >= bound || -deviation >= bound) begin
+        fail($sformatf("%s: queue %0d is %.0f rows from its share", name, queues[i], deviation));
+      end
+    end
+  endtask
+
   // watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -493,7 +590,10 @@ module tb_mrb_qsched;
     offer_valid = '0;
     queue_intake_hold = '0;
     n_withdrawn = 0;
-    for (int q = 0; q < MaxQueues; q++) withdraw_pct[q] = 0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      withdraw_pct[q] = 0;
+      offer_gap[q] = 0;
+    end
     job_take_queue = '0;
     slot_free = '0;
     for (int q = 0; q < MaxQueues; q++) begin
@@ -597,9 +697,12 @@ module tb_mrb_qsched;
     run(2000);
     clear_stats();
     n_withdrawn = 0;
+    clear_refills();
     run(40000);
-    $display("withdrawn grants %0d", n_withdrawn);
+    $display("withdrawn grants %0d, of them returned in a refill %0d", n_withdrawn,
+             n_refill_refund);
     if (n_withdrawn < 100) fail("too few withdrawn grants");
+    if (n_refill_refund == 0) fail("no grant was withdrawn in a refill cycle");
     check_shares("beside a withdrawing queue", '{12, 13}, '{1, 1}, 0.15);
     withdraw_pct[12] = 0;
     ready_pct = 30;
@@ -637,6 +740,100 @@ module tb_mrb_qsched;
              ));
       end
     end
+
+    // a paused queue that holds credit and a formed bag does not hold back the refill
+    all_off();
+    free_base = 10;
+    free_per_row = 2;
+    ready_pct = 100;
+    hold_pct = 0;
+    take_pct = 0;
+    bump_pct = 0;
+    set_queue(0, 1'b1, 1'b0, 3, 1, 0);
+    set_queue(1, 1'b1, 1'b0, 3, 1, 0);
+    traffic(32'h3, 1, 1, 0);
+    run(300);
+    run_until_credit(0, 0);
+    begin
+      int paused_credit;
+      queue_cfg[0].pause = 1'b1;
+      paused_credit = credit_of(0);
+      idle_bound = 2;
+      clear_stats();
+      clear_refills();
+      run(400);
+      $display("paused in credit: q1 bags %0d, refills %0d, q0 credit %0d", bags_granted[1],
+               n_refills, paused_credit);
+      if (credit_of(0) != paused_credit) fail("the credit of a paused queue changed");
+      if (n_refills < 4) fail("too few refills beside the paused queue");
+      if (bags_granted[1] < 150) fail("queue beside a paused queue slowed down");
+    end
+    queue_cfg[0].pause = 1'b0;
+
+    // the same with the queue in credit held at its cap
+    queue_cfg[0].slot_cap = 8'd1;
+    free_base = 150;
+    run(500);
+    clear_stats();
+    clear_refills();
+    run(2000);
+    $display("capped in credit: q0 bags %0d, q1 bags %0d, refills past q0 in credit %0d",
+             bags_granted[0], bags_granted[1], n_refill_in_credit[0]);
+    if (n_refill_in_credit[0] < 5) fail("the level was not refilled past a capped queue in credit");
+    if (bags_granted[1] < 800) fail("queue beside a capped queue slowed down");
+
+    // a queue whose work runs out with more than a quantum keeps one quantum through a refill
+    run_until_credit(0, 32);
+    offer_pct[0] = 0;
+    withdraw_pct[0] = 1000;
+    queue_producer[0] = queue_consumer[0];
+    clear_refills();
+    run(1000);
+    withdraw_pct[0] = 0;
+    $display("left without work: refills that lowered q0 %0d", n_refill_above_quantum[0]);
+    if (n_refill_above_quantum[0] == 0) fail("no refill of a queue without work above its quantum");
+    idle_bound = 70;
+
+    // charges of 131,071 rows beside 32-row bags
+    all_off();
+    free_base = 10;
+    free_per_row = 0;
+    set_queue(0, 1'b1, 1'b0, 3, 1, 0);
+    set_queue(1, 1'b1, 1'b0, 3, 1, 0);
+    traffic(32'h1, 131071, 131071, 0);
+    traffic(32'h2, 32, 32, 0);
+    run(2000);
+    clear_stats();
+    run(150000);
+    if (bags_granted[0] < 4) fail("too few bags of 131,071 rows");
+    check_bound("largest charge", '{0, 1}, '{131071, 32});
+
+    // a lower level is served while a level waits for a queue in credit between two offers
+    all_off();
+    free_per_row = 2;
+    set_queue(0, 1'b1, 1'b0, 3, 255, 0);
+    set_queue(1, 1'b1, 1'b0, 3, 1, 0);
+    set_queue(2, 1'b1, 1'b0, 2, 1, 0);
+    traffic(32'h7, 1, 1, 0);
+    offer_gap[0] = 500;
+    queue_producer[0] = queue_consumer[0] + 16'd4;
+    run(2000);
+    begin
+      int errors_before;
+      errors_before = errors;
+      idle_bound = 2;
+      clear_stats();
+      n_idle_decisions = 0;
+      run(6000);
+      $display("level wait: bags q0:%0d q1:%0d q2:%0d, decisions without a grant %0d, errors %0d",
+               bags_granted[0], bags_granted[1], bags_granted[2], n_idle_decisions,
+               errors - errors_before);
+    end
+    offer_gap[0] = 0;
+    idle_bound = 70;
+    hold_pct = 10;
+    take_pct = 20;
+    bump_pct = 5;
 
     // random configuration and traffic, large bags, reset in the middle
     free_base = 10;
