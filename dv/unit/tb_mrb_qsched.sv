@@ -1,4 +1,6 @@
-module tb_mrb_qsched;
+module tb_mrb_qsched #(
+    parameter bit LevelWait = 1'b0
+);
   import mrb_pkg::*;
 
   localparam mrb_cfg_t Cfg = MrbDefaultCfg;
@@ -574,6 +576,8 @@ module tb_mrb_qsched;
     end
   endtask
 
+  localparam string BenchName = LevelWait ? "tb_mrb_qsched_wait" : "tb_mrb_qsched";
+
   // watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -581,32 +585,7 @@ module tb_mrb_qsched;
     $fatal(1);
   end
 
-  initial begin
-    void'($value$plusargs("seed=%d", seed));
-    rng_state = 32'(seed) * 32'h9e37_79b9 + 32'h1234_5679;
-    queue_cfg = '0;
-    queue_producer = '0;
-    offer = '0;
-    offer_valid = '0;
-    queue_intake_hold = '0;
-    n_withdrawn = 0;
-    for (int q = 0; q < MaxQueues; q++) begin
-      withdraw_pct[q] = 0;
-      offer_gap[q] = 0;
-    end
-    job_take_queue = '0;
-    slot_free = '0;
-    for (int q = 0; q < MaxQueues; q++) begin
-      rows_min[q]  = 1;
-      rows_max[q]  = 32;
-      empty_pct[q] = 0;
-      offer_pct[q] = 0;
-    end
-    all_off();
-    repeat (3) @(negedge clk);
-    rst_n <= 1'b1;
-    traffic_on = 1'b1;
-
+  task automatic main_cases();
     // equal weights, different bag sizes
     for (int q = 0; q < 4; q++) set_queue(q, 1'b1, 1'b0, 2, 1, 0);
     rows_min[0]  = 1;
@@ -808,28 +787,7 @@ module tb_mrb_qsched;
     if (bags_granted[0] < 4) fail("too few bags of 131,071 rows");
     check_bound("largest charge", '{0, 1}, '{131071, 32});
 
-    // a lower level is served while a level waits for a queue in credit between two offers
-    all_off();
-    free_per_row = 2;
-    set_queue(0, 1'b1, 1'b0, 3, 255, 0);
-    set_queue(1, 1'b1, 1'b0, 3, 1, 0);
-    set_queue(2, 1'b1, 1'b0, 2, 1, 0);
-    traffic(32'h7, 1, 1, 0);
-    offer_gap[0] = 500;
-    queue_producer[0] = queue_consumer[0] + 16'd4;
-    run(2000);
-    begin
-      int errors_before;
-      errors_before = errors;
-      idle_bound = 2;
-      clear_stats();
-      n_idle_decisions = 0;
-      run(6000);
-      $display("level wait: bags q0:%0d q1:%0d q2:%0d, decisions without a grant %0d, errors %0d",
-               bags_granted[0], bags_granted[1], bags_granted[2], n_idle_decisions,
-               errors - errors_before);
-    end
-    offer_gap[0] = 0;
+
     idle_bound = 70;
     hold_pct = 10;
     take_pct = 20;
@@ -883,13 +841,77 @@ module tb_mrb_qsched;
       if (bags_granted[0] == grants_before) fail("no grant after reset");
       traffic_on = 1'b1;
     end
+  endtask
+
+  task automatic level_wait_case();
+    // a lower level is served while a level waits for a queue in credit between two offers
+    all_off();
+    free_base = 10;
+    free_per_row = 2;
+    ready_pct = 100;
+    hold_pct = 0;
+    take_pct = 0;
+    bump_pct = 0;
+    set_queue(0, 1'b1, 1'b0, 3, 255, 0);
+    set_queue(1, 1'b1, 1'b0, 3, 1, 0);
+    set_queue(2, 1'b1, 1'b0, 2, 1, 0);
+    traffic(32'h7, 1, 1, 0);
+    offer_gap[0] = 500;
+    queue_producer[0] = queue_consumer[0] + 16'd4;
+    run(2000);
+    begin
+      int errors_before;
+      errors_before = errors;
+      idle_bound = 2;
+      clear_stats();
+      n_idle_decisions = 0;
+      run(6000);
+      $display("level wait: bags q0:%0d q1:%0d q2:%0d, decisions without a grant %0d, errors %0d",
+               bags_granted[0], bags_granted[1], bags_granted[2], n_idle_decisions,
+               errors - errors_before);
+    end
+    offer_gap[0] = 0;
+    idle_bound = 70;
+    hold_pct = 10;
+    take_pct = 20;
+    bump_pct = 5;
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 32'(seed) * 32'h9e37_79b9 + 32'h1234_5679;
+    queue_cfg = '0;
+    queue_producer = '0;
+    offer = '0;
+    offer_valid = '0;
+    queue_intake_hold = '0;
+    n_withdrawn = 0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      withdraw_pct[q] = 0;
+      offer_gap[q] = 0;
+    end
+    job_take_queue = '0;
+    slot_free = '0;
+    for (int q = 0; q < MaxQueues; q++) begin
+      rows_min[q]  = 1;
+      rows_max[q]  = 32;
+      empty_pct[q] = 0;
+      offer_pct[q] = 0;
+    end
+    all_off();
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    traffic_on = 1'b1;
+
+    if (LevelWait) level_wait_case();
+    else main_cases();
 
     $display("grants %0d, decisions without a grant %0d", n_grants, n_idle_decisions);
     if (errors != 0) begin
-      $display("FAIL tb_mrb_qsched: %0d errors", errors);
+      $display("FAIL %s: %0d errors", BenchName, errors);
       $fatal(1);
     end
-    $display("PASS tb_mrb_qsched");
+    $display("PASS %s", BenchName);
     $finish;
   end
 
