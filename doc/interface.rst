@@ -774,14 +774,24 @@ the old row or the new one, but every row read returns one of them whole. The
 lock applies to the row in every version of the table. Lookups of other rows
 continue, and only bags that need the locked row wait.
 
-A lock of a row that software has already locked is acknowledged at once. A
+Software has one lock command in progress at a time. The ``LOCK_CMD`` write
+that starts a command clears ``LOCK_ACK`` and ``RELEASE_ACK`` and sets
+``BUSY``. The command's acknowledge sets ``LOCK_ACK`` or ``RELEASE_ACK`` and
+clears ``BUSY``, so a ``LOCK_STATUS`` read that follows the write never shows
+the acknowledge of an earlier command. A ``LOCK_CMD`` written while ``BUSY``
+is set waits, and with it the APB transfer, until the command in progress has
+been acknowledged, and is then taken. A release written before its lock is
+acknowledged therefore releases the lock once it has been granted.
+
+A lock of a row that software has already locked is acknowledged at once,
+also while software holds 32 locks, because it takes no lock entry. A
 release of a row that software has not locked is acknowledged at once. In
 ``mrb_train`` a lock of a row that the optimizer is updating is acknowledged
 after that update has released it.
 
 Software holds up to 32 locks. A released lock still counts until the reads
-that it held back have been checked again, which takes a few cycles after
-the release acknowledge when no reads are held. A lock command waits, and
+that it held back have been checked again, which takes a few cycles after the
+release acknowledge when no reads are held. A lock of a new row waits, and
 with it the ``LOCK_CMD`` write, while software holds 32 locks, so software
 must never request a 33rd lock before it releases one. A release command
 never waits for a lock entry. In ``mrb_train`` the optimizer has a share of

@@ -292,15 +292,15 @@ never waits for one. Frees are subtracted from the count a cycle late, which
 delays the next placement but never lets the shares overlap.
 
 A host lock is placed when ``lock_cmd`` accepts it, and ``lock_cmd_ready``
-stays low while the host is at its share. Host releases are accepted in any
-state. Optimizer locks are taken off ``opt_lock`` at once into an intake
-FIFO of ``Cfg.optim_rows`` tickets and placed from its head. A lock held on
-the channel would block the releases behind it, and only those releases can
-bring the optimizer back under its share. Releases never wait behind locks,
-so the optimizer can always release the rows it holds. Without the partition,
-optimizer locks chained behind a host lock could fill the table, and the
-host could then neither lock another row nor send the release that lets them
-go on.
+stays low while the host is at its share and in the cycle of a host
+acknowledge. Host releases are accepted at any share. Optimizer locks are
+taken off ``opt_lock`` at once into an intake FIFO of ``Cfg.optim_rows``
+tickets and placed from its head. A lock held on the channel would block the
+releases behind it, and only those releases can bring the optimizer back
+under its share. Releases never wait behind locks, so the optimizer can
+always release the rows it holds. Without the partition, optimizer locks
+chained behind a host lock could fill the table, and the host could then
+neither lock another row nor send the release that lets them go on.
 
 Locks enter the table in the order they were placed, one per cycle, through
 a three-stage engine. The first stage reads the optimizer ticket's key, the
@@ -308,12 +308,30 @@ second compares the key with every entry, and the third inserts the lock as
 the newest entry of its row. The entries of one row form a chain: only the
 oldest blocks requests, and each later entry names its predecessor. A lock
 inserted in the cycle before is not yet seen by the compare, so the third
-stage takes it as the predecessor when the keys match. An entry that starts
-blocking flips the epoch and is acknowledged when the older epoch has
-drained. A host command is compared ahead of the order queue, alone in the
-engine, and holds the order queue until it has decided. A host lock of a row
-that the host already holds is therefore acknowledged at once, and its place
-in the order queue is skipped.
+stage takes it as the predecessor when the keys match. The tail that the
+compare saw is taken as the predecessor only while it is still valid and is
+not freed in the third stage's own cycle. A lock whose predecessor has gone
+heads its chain and starts blocking at once. A freed entry may be allocated
+again in the next cycle, even to the lock whose compare saw it, because the
+third stage and the request check both drop an entry in the cycle in which it
+is freed.
+
+A host command is compared ahead of the order queue, alone in the engine, and
+holds the order queue until it has decided. A host lock of a row that the
+host already holds is therefore acknowledged at once. Its place in the order
+queue is skipped when it reaches the head, and its share entry is returned
+then.
+
+Every request that passes the check is counted in the epoch of its own cycle
+(``epoch_q``) and carries that epoch on ``checked``. An entry starts blocking
+when it is inserted at the head of its chain or when its predecessor is
+freed. The check sees it blocking from the next cycle, and the epoch flips at
+the end of the cycle in which it starts. Every request that passed without
+seeing the entry is therefore in the older epoch, which the entry's
+acknowledge waits for. The epoch flips only while the older epoch is empty,
+either when an entry starts blocking with no drain in progress or when a
+drain ends and entries started blocking during it. Those entries are
+acknowledged after the next drain.
 
 On release the entry is invalidated through ``inval``. In the cycle after
 ``inval_done`` it stops blocking, its release is acknowledged, and it becomes
@@ -323,12 +341,28 @@ requests parked on it, and the ghost is freed once that count is zero. Only
 then does its successor start blocking, so a held request waits for at most
 one lock of its row and is never parked a second time by the next lock of
 the chain. A host lock of the row looks for a live entry only, so a relock
-while the ghost remains is placed behind it and not acknowledged at once.
+while the ghost remains is placed behind it and not acknowledged at once. A
+request parks only on a blocking entry, and the check treats the entry as
+unblocked from the cycle before its release is acknowledged, so no request
+parks on an entry that has become a ghost.
 One invalidation is outstanding at a time. The next entry to release is
 picked while the cache works on the last one, and ``inval`` is offered again
 as soon as ``inval_done`` arrives. ``direct`` requests pass without the
 check but are counted in the epoch. A two-entry skid per pipe sits between
 the check and ``checked``, so ``checked_ready`` reaches no input ready.
+
+The hold queue has ``Cfg.hold_entries`` (160) entries shared by both pipes.
+A request is taken only while an entry is left for it, so the hold queue
+never overflows. When it is full the check takes no request on either pipe.
+
+An optimizer entry is held from placement until it is freed. It first waits
+for the drain in progress (half a drain on average) and then for its own
+drain. Each drain takes about one memory latency even when no lookup runs,
+because ``direct`` reads of the gradient arrays are counted in the epochs.
+With a 400-cycle memory an entry is held for about 3.5 memory latencies
+plus about 100 cycles of compute, so the 96 optimizer entries limit the
+top-level update rate to about 0.06 rows per cycle. This estimate has not
+been measured.
 
 The check stages, the hold queue, the skid and the per-epoch counts of
 requests in flight are in ``mrb_rowlock_check``. The entries, the engine, the

@@ -1,4 +1,6 @@
-module tb_mrb_rowlock;
+module tb_mrb_rowlock #(
+    parameter bit Shares = 1'b0
+);
   import mrb_pkg::*;
 
   localparam mrb_cfg_t Cfg = MrbDefaultCfg;
@@ -161,10 +163,25 @@ module tb_mrb_rowlock;
   logic hot_row;
   logic draining;
   logic [NumPorts-1:0] req_taken;
+  logic two_rows;
+  int late_failures;
+  int pred_gone_hits;
+  int pass_at_insert_hits;
+  int pass_at_promote_hits;
+  int join_pair_hits;
+  logic join_last;
+
+  localparam string BenchName = Shares ? "tb_mrb_rowlock_share" : "tb_mrb_rowlock";
 
   task automatic fail(string reason);
-    $display("FAIL tb_mrb_rowlock: %s (cycle %0d)", reason, cycle);
+    $display("FAIL %s: %s (cycle %0d)", BenchName, reason, cycle);
     $fatal(1);
+  endtask
+
+  // a directed case that misses its outcome is reported and the run goes on to the next case
+  task automatic fail_late(string reason);
+    $display("FAIL %s: %s (cycle %0d)", BenchName, reason, cycle);
+    late_failures++;
   endtask
 
   function automatic longint key_of(table_t table_id, row_t row);
@@ -177,6 +194,7 @@ module tb_mrb_rowlock;
 
   function automatic longint random_key();
     if (hot_row) return key_of(table_t'(0), row_t'(0));
+    if (two_rows) return key_of(table_t'(0), row_t'($urandom_range(1)));
     return key_of(table_t'($urandom_range(3)), row_t'($urandom_range(5)));
   endfunction
 
@@ -499,9 +517,38 @@ module tb_mrb_rowlock;
     put_locker(id, locker);
   endtask
 
+  // cover counts of the engine races, read from inside the design only to show that a case hit them
+  task automatic sample_races();
+    logic join_now;
+    if (!rst_n) return;
+    if (dut.decide_valid_q && !dut.decide_host_q && dut.tail_hit_q && !dut.tail_bypass &&
+        !(dut.entry_valid_q[dut.tail_idx_q] && !dut.free_mask[dut.tail_idx_q])) begin
+      pred_gone_hits++;
+    end
+    join_now = dut.join_mask != '0;
+    if (join_now && join_last) join_pair_hits++;
+    join_last = join_now;
+    for (int i = 0; i < Cfg.row_locks; i++) begin
+      if (dut.join_mask[i]) begin
+        longint key;
+        key = dut.insert_mask[i] ?
+            key_of(dut.insert_key.table_id, dut.insert_key.row) :
+            key_of(dut.entry_key_q[i].table_id, dut.entry_key_q[i].row);
+        for (int p = 0; p < NumPorts; p++) begin
+          if (dut.u_check.b_pass[p] && !dut.u_check.b_req_q[p].direct &&
+              key_of(dut.u_check.b_req_q[p].table_id, dut.u_check.b_req_q[p].row) == key) begin
+            if (dut.insert_mask[i]) pass_at_insert_hits++;
+            else pass_at_promote_hits++;
+          end
+        end
+      end
+    end
+  endtask
+
   // outputs and transfers of this cycle, after the inputs settle
   task automatic observe();
     if (hold_event != park_valid) fail("hold_event differs from park_valid");
+    sample_races();
 
     // acknowledges first: a release acknowledged now frees its row for this cycle
     if (lock_ack) granted(Host);
@@ -707,42 +754,7 @@ module tb_mrb_rowlock;
     draining = 1'b0;
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cycle = 0;
-    next_id = 1;
-    passed_count = 0;
-    parked_count = 0;
-    host_locks = 0;
-    opt_locks = 0;
-    contended_grants = 0;
-    max_wait = 0;
-    requests_on = 1'b1;
-    fill_locks = 1'b0;
-    fill_one_row = 1'b0;
-    fill_key = 0;
-    host_manual = 1'b0;
-    opt_budget = -1;
-    hot_row = 1'b0;
-    draining = 1'b0;
-    p_direct = 3;
-    opt_limit = 16;
-    drive_idle();
-    model_reset();
-    repeat (3) @(negedge clk);
-
-    // first cycle after reset: a request on each pipe and a lock from each client
-    rst_n = 1'b1;
-    cycle++;
-    p_req = 100;
-    p_ready = 100;
-    p_cmd = 100;
-    hold_cycles = 100;
-    drive_cycle();
-    #1;
-    observe();
-
+  task automatic main_cases();
     // light traffic, then heavy, with long and short holds
     p_req   = 40;
     p_ready = 70;
@@ -945,6 +957,113 @@ module tb_mrb_rowlock;
       opt_limit = 16;
     end
 
+    // optimizer lock of R compared while the ghost of a released host lock of R is freed
+    begin
+      longint row_r;
+      row_r = key_of(6'd0, row_t'(0));
+      host_manual = 1'b1;
+      hot_row = 1'b1;
+      p_direct = 0;
+      p_cmd = 0;
+      p_ready = 100;
+      hold_cycles = 1000000;
+      for (int delay = 0; delay < 40; delay++) begin
+        int guard;
+        p_req = delay % 2 == 0 ? 0 : 40;
+        host_command(LockOpLock, row_r, 400, "host lock of R");
+        run_cycles(20);
+        host.op = LockOpRelease;
+        host.key = row_r;
+        host.state = LockerOffer;
+        while (host.state == LockerOffer) run_cycles(1);
+        run_cycles(delay);
+        ticket[0].op = LockOpLock;
+        ticket[0].key = row_r;
+        ticket[0].state = LockerOffer;
+        opt_offer = 0;
+        wait_host(400, "host release of R");
+        guard = 0;
+        while (ticket[0].state != LockerHeld) begin
+          guard++;
+          if (guard > 2000) fail("optimizer lock after a freed ghost of R never acknowledged");
+          run_cycles(1);
+        end
+        ticket[0].op = LockOpRelease;
+        ticket[0].state = LockerOffer;
+        opt_offer = 0;
+        while (ticket[0].state != LockerIdle) run_cycles(1);
+      end
+      if (pred_gone_hits == 0) fail("no lock was compared against a predecessor freed before insertion");
+      $display("locks inserted after their compared predecessor was freed: %0d", pred_gone_hits);
+      host_manual = 1'b0;
+      p_req = 60;
+      drain_all();
+    end
+
+    // reads of one row compared in the cycle that a lock of it starts blocking, both for a
+    // lock at the head of its chain and for one promoted by a free
+    begin
+      opt_limit = 4;
+      fill_one_row = 1'b1;
+      fill_key = key_of(6'd0, row_t'(0));
+      p_req = 100;
+      p_ready = 100;
+      p_cmd = 100;
+      hold_cycles = 5;
+      run_cycles(6000);
+      fill_one_row = 1'b0;
+      hot_row = 1'b0;
+      p_direct = 3;
+      drain_all();
+      opt_limit = 16;
+      $display("reads passed as a lock started blocking: %0d at insert, %0d at promotion",
+               pass_at_insert_hits, pass_at_promote_hits);
+      if (pass_at_insert_hits == 0 || pass_at_promote_hits == 0) begin
+        fail("no read passed in the cycle a lock started blocking");
+      end
+    end
+
+    // locks of two rows start blocking in consecutive cycles under continuous reads of both
+    begin
+      two_rows = 1'b1;
+      p_direct = 0;
+      p_req = 100;
+      p_ready = 100;
+      p_cmd = 0;
+      hold_cycles = 1000000;
+      run_cycles(200);
+      for (int round = 0; round < 30; round++) begin
+        int start;
+        start = cycle;
+        for (int t = 0; t < 2; t++) begin
+          ticket[t].op = LockOpLock;
+          ticket[t].key = key_of(6'd0, row_t'(t));
+          ticket[t].state = LockerOffer;
+          opt_offer = t;
+          run_cycles(1);
+          if (opt_offer >= 0) fail("optimizer lock not taken at once");
+        end
+        while (ticket[0].state != LockerHeld || ticket[1].state != LockerHeld) begin
+          if (cycle - start > AgeLimit) fail("lock started blocking during a drain not acknowledged");
+          run_cycles(1);
+        end
+        run_cycles($urandom_range(30));
+        for (int t = 0; t < 2; t++) begin
+          ticket[t].op = LockOpRelease;
+          ticket[t].state = LockerOffer;
+          opt_offer = t;
+          while (ticket[t].state != LockerIdle) run_cycles(1);
+        end
+        run_cycles($urandom_range(60));
+      end
+      $display("locks that started blocking in consecutive cycles: %0d", join_pair_hits);
+      if (join_pair_hits == 0) fail("no two locks started blocking in consecutive cycles");
+      two_rows = 1'b0;
+      p_direct = 3;
+      p_req = 60;
+      drain_all();
+    end
+
     $display("requests passed %0d, parked %0d, host locks %0d, optimizer locks %0d",
              passed_count, parked_count, host_locks, opt_locks);
     $display("grants after a wait behind another lock %0d, longest request wait %0d cycles",
@@ -952,7 +1071,155 @@ module tb_mrb_rowlock;
     if (parked_count < 100 || host_locks < 50 || opt_locks < 200 || contended_grants < 20) begin
       fail("too few holds or locks to be a test");
     end
-    $display("PASS tb_mrb_rowlock");
+  endtask
+
+  task automatic share_cases();
+    drain_all();
+
+    // 64 bags of pipe 0 each hold 1 + d reads of a locked row (d = 3, issued in runs), and a
+    // bag of pipe 1 that reads another row must still pass
+    begin
+      localparam int Run = 4;
+      longint row_x;
+      int guard;
+      int stalled_at;
+      row_req_t request;
+      row_x = key_of(6'd7, row_t'(5));
+      host_manual = 1'b1;
+      requests_on = 1'b0;
+      p_cmd = 0;
+      p_ready = 100;
+      hold_cycles = 1000000;
+      host_command(LockOpLock, row_x, 400, "host lock of X");
+      stalled_at = -1;
+      for (int n = 0; n < NumSlots * Run && stalled_at < 0; n++) begin
+        request = random_request();
+        request.slot = slot_t'(n / Run);
+        request.table_id = table_t'(row_x >> 32);
+        request.row = row_t'(row_x);
+        request.direct = 1'b0;
+        // let the clock edge take the last request before the next one is driven
+        @(posedge clk);
+        #1;
+        req_taken[0] = 1'b0;
+        req[0] = request;
+        req_valid[0] = 1'b1;
+        guard = 0;
+        while (!req_taken[0] && guard < 50) begin
+          guard++;
+          run_cycles(1);
+        end
+        if (!req_taken[0]) stalled_at = n;
+      end
+      request = random_request();
+      request.slot = slot_t'(0);
+      request.table_id = table_t'(row_x >> 32);
+      request.row = row_t'(row_x) + 1;
+      request.direct = 1'b0;
+      @(posedge clk);
+      #1;
+      req_taken[1] = 1'b0;
+      req[1] = request;
+      req_valid[1] = 1'b1;
+      guard = 0;
+      while (!tracked.exists(longint'(request.addr)) || !tracked[longint'(request.addr)].passed) begin
+        guard++;
+        if (guard > 200) break;
+        run_cycles(1);
+      end
+      if (guard > 200) begin
+        fail_late($sformatf("read of another row stalled behind %0d held reads of one row",
+                            stalled_at < 0 ? NumSlots * Run : stalled_at));
+      end
+      host_command(LockOpRelease, row_x, 400, "host release of X");
+      host_manual = 1'b0;
+      requests_on = 1'b1;
+      p_req = 60;
+      drain_all();
+    end
+
+    // host relocks at the host share, last because the register port may hang
+    begin
+      longint row_r;
+      int guard;
+      row_r = key_of(6'd5, row_t'(91));
+      host_manual = 1'b1;
+      requests_on = 1'b0;
+      p_cmd = 0;
+      hold_cycles = 1000000;
+      host_command(LockOpLock, row_r, 400, "host lock of row 91");
+      for (int i = 0; i < 40; i++) host_command(LockOpLock, row_r, 400, "host relock of row 91");
+      for (int i = 0; i < HostShare - 1; i++) begin
+        host_command(LockOpLock, key_of(6'd5, row_t'(100 + i)), 400, "host lock after 40 relocks");
+      end
+      host.op = LockOpLock;
+      host.key = row_r;
+      host.state = LockerOffer;
+      guard = 0;
+      while (host.state != LockerIdle && host.state != LockerHeld && guard < 400) begin
+        guard++;
+        run_cycles(1);
+      end
+      if (host.state == LockerOffer) fail_late("host relock at the host share not accepted");
+      else if (host.state == LockerWaitLock) fail_late("host relock at the host share not acknowledged");
+      host.state = LockerIdle;
+      host_manual = 1'b0;
+      requests_on = 1'b1;
+      do_reset(3);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    next_id = 1;
+    passed_count = 0;
+    parked_count = 0;
+    host_locks = 0;
+    opt_locks = 0;
+    contended_grants = 0;
+    max_wait = 0;
+    requests_on = 1'b1;
+    fill_locks = 1'b0;
+    fill_one_row = 1'b0;
+    fill_key = 0;
+    host_manual = 1'b0;
+    opt_budget = -1;
+    hot_row = 1'b0;
+    draining = 1'b0;
+    p_direct = 3;
+    opt_limit = 16;
+    two_rows = 1'b0;
+    late_failures = 0;
+    pred_gone_hits = 0;
+    pass_at_insert_hits = 0;
+    pass_at_promote_hits = 0;
+    join_pair_hits = 0;
+    join_last = 1'b0;
+    drive_idle();
+    model_reset();
+    repeat (3) @(negedge clk);
+
+    // first cycle after reset: a request on each pipe and a lock from each client
+    rst_n = 1'b1;
+    cycle++;
+    p_req = 100;
+    p_ready = 100;
+    p_cmd = 100;
+    hold_cycles = 100;
+    drive_cycle();
+    #1;
+    observe();
+
+    if (Shares) share_cases();
+    else main_cases();
+
+    if (late_failures != 0) begin
+      $display("%0d directed cases failed", late_failures);
+      $fatal(1);
+    end
+    $display("PASS %s", BenchName);
     $finish;
   end
 
