@@ -67,25 +67,9 @@ overlaps the dispatch of the running job. The descriptor beats are kept in a
 RAM per port, and the taken descriptor is loaded into the queue two cycles
 after the running job's ``job_end`` has been accepted. A queue therefore has
 at most two jobs taken and not ended, and ``job_take`` of a job can come
-before ``job_end`` of the job before it.
-
-The first beat of a descriptor names the job's offsets. When it arrives
-without an error and with a nonzero bag count, the lines that hold the first
-offset pair (one line, or two when the pair crosses a 64-byte boundary) are
-read into the second bank of the queue's offset buffer while the running job
-still uses the first. The job's start switches the queue to the second bank,
-so its first bag is formed without waiting for an offset read. The table
-snapshot is still taken at the grant of each bag, so a commit that falls
-between this read and the first bag's dispatch is seen by that bag. A job
-that is rejected at its check starts nothing. Its lines that have returned
-are emptied, and those still in flight are emptied when they return, before
-the bank can be read ahead again.
-
-A stream of one-bag jobs on one queue costs the index read of each job, and
-the offsets of the next job arrive one memory latency after its descriptor.
-Because the next descriptor is read only after the running job has been
-loaded, the offsets of every other job are late, and two jobs cost about
-three memory latencies (four without the offset read ahead).
+before ``job_end`` of the job before it. A stream of one-bag jobs on one
+queue then costs the offset and index reads of each job, about two memory
+latencies, instead of three.
 
 ``offer_valid[q]`` says that queue ``q`` has its next bag formed (offsets
 read, row count known). It stays high until that bag is granted or the job stops. ``offer[q]``

@@ -49,21 +49,6 @@ module mrb_fetch
   localparam int unsigned OutEntries = 8;
   localparam int unsigned Slots = Cfg.slots_per_pipe;
 
-  // descriptor reader
-  logic [MaxQueues-1:0] queue_idle;
-  logic load_valid;
-  queue_t load_queue;
-  logic desc_valid;
-  queue_t desc_queue;
-  job_desc_t desc;
-  logic desc_bad;
-  logic desc_error;
-  ring_idx_t desc_ring_index;
-  logic [NumPorts-1:0] ahead_valid;
-  queue_t [NumPorts-1:0] ahead_queue;
-  addr_t [NumPorts-1:0] ahead_offsets_addr;
-  logic [NumPorts-1:0] ahead_off64;
-
   // job engine and offset former
   logic [NumPorts-1:0] desc_req_valid;
   aux_req_t [NumPorts-1:0] desc_req;
@@ -74,7 +59,6 @@ module mrb_fetch
   logic [NumPorts-1:0] offset_req_take;
   logic [NumPorts-1:0] offset_beat_valid;
   logic start_valid;
-  logic drop_valid;
   queue_t start_queue;
   addr_t start_offsets_addr;
   addr_t start_indices_addr;
@@ -134,10 +118,10 @@ module mrb_fetch
   logic [NumPorts-1:0] aux_req_valid_q;
   aux_req_t [NumPorts-1:0] aux_req_q;
 
-  mrb_fetch_desc #(
+  mrb_fetch_job #(
       .Cfg  (Cfg),
       .Train(Train)
-  ) u_desc (
+  ) u_job (
       .clk               (clk),
       .rst_n             (rst_n),
       .queue_cfg         (queue_cfg),
@@ -145,40 +129,6 @@ module mrb_fetch
       .job_pending       (job_pending),
       .job_take_valid    (job_take_valid),
       .job_take_queue    (job_take_queue),
-      .queue_idle        (queue_idle),
-      .req_valid         (desc_req_valid),
-      .req               (desc_req),
-      .req_take          (desc_req_take),
-      .beat_valid        (desc_beat_valid),
-      .beat              (aux_beat),
-      .load_valid        (load_valid),
-      .load_queue        (load_queue),
-      .desc_valid        (desc_valid),
-      .desc_queue        (desc_queue),
-      .desc              (desc),
-      .desc_bad          (desc_bad),
-      .desc_error        (desc_error),
-      .desc_ring_index   (desc_ring_index),
-      .ahead_valid       (ahead_valid),
-      .ahead_queue       (ahead_queue),
-      .ahead_offsets_addr(ahead_offsets_addr),
-      .ahead_off64       (ahead_off64)
-  );
-
-  mrb_fetch_job #(
-      .Train(Train)
-  ) u_job (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .queue_idle        (queue_idle),
-      .load_valid        (load_valid),
-      .load_queue        (load_queue),
-      .desc_valid        (desc_valid),
-      .desc_queue        (desc_queue),
-      .desc              (desc),
-      .desc_bad          (desc_bad),
-      .desc_error        (desc_error),
-      .desc_ring_index   (desc_ring_index),
       .offer_valid       (offer_valid),
       .offer             (offer),
       .grant_valid       (grant_valid),
@@ -192,8 +142,12 @@ module mrb_fetch
       .job_end_valid     (job_end_valid),
       .job_end           (job_end),
       .job_end_ready     (job_end_ready),
+      .req_valid         (desc_req_valid),
+      .req               (desc_req),
+      .req_take          (desc_req_take),
+      .beat_valid        (desc_beat_valid),
+      .beat              (aux_beat),
       .start_valid       (start_valid),
-      .drop_valid        (drop_valid),
       .start_queue       (start_queue),
       .start_offsets_addr(start_offsets_addr),
       .start_indices_addr(start_indices_addr),
@@ -245,11 +199,6 @@ module mrb_fetch
       .start_grad        (start_grad),
       .start_rows_addr   (start_rows_addr),
       .start_state_addr  (start_state_addr),
-      .drop_valid        (drop_valid),
-      .ahead_valid       (ahead_valid),
-      .ahead_queue       (ahead_queue),
-      .ahead_offsets_addr(ahead_offsets_addr),
-      .ahead_off64       (ahead_off64),
       .stopped           (stopped),
       .take_valid        (take_valid),
       .take_queue        (take_queue),

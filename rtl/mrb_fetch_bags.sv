@@ -15,11 +15,6 @@ module mrb_fetch_bags
     input  logic                       start_grad,
     input  addr_t                      start_rows_addr,
     input  addr_t                      start_state_addr,
-    input  logic                       drop_valid,
-    input  logic       [ NumPorts-1:0] ahead_valid,
-    input  queue_t     [ NumPorts-1:0] ahead_queue,
-    input  addr_t      [ NumPorts-1:0] ahead_offsets_addr,
-    input  logic       [ NumPorts-1:0] ahead_off64,
     input  logic       [MaxQueues-1:0] stopped,
     input  logic                       take_valid,
     input  queue_t                     take_queue,
@@ -45,153 +40,120 @@ module mrb_fetch_bags
 
   localparam int unsigned LeftWidth = 19;
   localparam int unsigned BagRowsWidth = $clog2(MaxBagRows + 1);
-  localparam int unsigned Banks = 2;
-  localparam int unsigned RowsDepth = MaxQueues / NumPorts * OffsetSlots;
-  localparam int unsigned RowsAddrWidth = $clog2(RowsDepth);
-  localparam int unsigned RamDepth = RowsDepth * Banks;
+  localparam int unsigned RamDepth = MaxQueues / NumPorts * OffsetSlots;
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
-  localparam int unsigned Streams = 3 * MaxQueues;
+  localparam int unsigned Streams = 2 * MaxQueues;
   localparam int unsigned StreamWidth = $clog2(Streams);
 
   typedef logic [LeftWidth-1:0] left_t;
   typedef logic [RamAddrWidth-1:0] ram_addr_t;
-  typedef logic [RowsAddrWidth-1:0] rows_addr_t;
-  typedef logic [1:0] lines_t;
-
-  // stream groups of the read arbiter
-  typedef enum logic [1:0] {
-    StreamOffsets = 2'd0,
-    StreamRows    = 2'd1,
-    StreamAhead   = 2'd2
-  } stream_e;
 
   // per-queue offset stream
-  logic         [MaxQueues-1:0]                                   run_q;
-  beat_addr_t   [MaxQueues-1:0]                                   fetch_addr_q;
-  left_t        [MaxQueues-1:0]                                   fetch_left_q;
-  entry_state_e [MaxQueues-1:0][      Banks-1:0][OffsetSlots-1:0] buffer_state_q;
-  logic         [MaxQueues-1:0][      Banks-1:0][OffsetSlots-1:0] buffer_error_q;
-  logic         [MaxQueues-1:0][      Banks-1:0][OffsetSlots-1:0] discard_q;
-  logic         [MaxQueues-1:0]                                   bank_q;
-  logic         [MaxQueues-1:0]                                   write_sel_q;
-  logic         [MaxQueues-1:0]                                   read_sel_q;
-  logic         [MaxQueues-1:0][            5:0]                  read_pos_q;
-  logic         [MaxQueues-1:0]                                   off64_q;
-  logic         [MaxQueues-1:0]                                   idx64_q;
-  addr_t        [MaxQueues-1:0]                                   index_base_q;
-  addr_t        [MaxQueues-1:0]                                   weight_base_q;
-  bag_count_t   [MaxQueues-1:0]                                   num_bags_q;
-
-  // per-queue first offset lines of the next job, read into the other bank
-  logic         [MaxQueues-1:0]                                   ahead_q;
-  beat_addr_t   [MaxQueues-1:0]                                   ahead_addr_q;
-  lines_t       [MaxQueues-1:0]                                   ahead_left_q;
-  lines_t       [MaxQueues-1:0]                                   ahead_read_q;
+  logic         [MaxQueues-1:0]                  run_q;
+  beat_addr_t   [MaxQueues-1:0]                  fetch_addr_q;
+  left_t        [MaxQueues-1:0]                  fetch_left_q;
+  entry_state_e [MaxQueues-1:0][OffsetSlots-1:0] buffer_state_q;
+  logic         [MaxQueues-1:0][OffsetSlots-1:0] buffer_error_q;
+  logic         [MaxQueues-1:0]                  write_sel_q;
+  logic         [MaxQueues-1:0]                  read_sel_q;
+  logic         [MaxQueues-1:0][            5:0] read_pos_q;
+  logic         [MaxQueues-1:0]                  off64_q;
+  logic         [MaxQueues-1:0]                  idx64_q;
+  addr_t        [MaxQueues-1:0]                  index_base_q;
+  addr_t        [MaxQueues-1:0]                  weight_base_q;
+  bag_count_t   [MaxQueues-1:0]                  num_bags_q;
 
   // per-queue segment row stream of a gradient job
-  logic         [MaxQueues-1:0]                                   grad_q;
-  beat_addr_t   [MaxQueues-1:0]                                   rows_addr_q;
-  left_t        [MaxQueues-1:0]                                   rows_left_q;
-  entry_state_e [MaxQueues-1:0][OffsetSlots-1:0]                  rows_state_q;
-  logic         [MaxQueues-1:0][OffsetSlots-1:0]                  rows_error_q;
-  logic         [MaxQueues-1:0]                                   rows_write_sel_q;
-  logic         [MaxQueues-1:0]                                   rows_read_sel_q;
-  logic         [MaxQueues-1:0][            5:0]                  rows_pos_q;
-  addr_t        [MaxQueues-1:0]                                   state_base_q;
+  logic         [MaxQueues-1:0]                  grad_q;
+  beat_addr_t   [MaxQueues-1:0]                  rows_addr_q;
+  left_t        [MaxQueues-1:0]                  rows_left_q;
+  entry_state_e [MaxQueues-1:0][OffsetSlots-1:0] rows_state_q;
+  logic         [MaxQueues-1:0][OffsetSlots-1:0] rows_error_q;
+  logic         [MaxQueues-1:0]                  rows_write_sel_q;
+  logic         [MaxQueues-1:0]                  rows_read_sel_q;
+  logic         [MaxQueues-1:0][            5:0] rows_pos_q;
+  addr_t        [MaxQueues-1:0]                  state_base_q;
 
   // per-queue bag former
-  logic         [MaxQueues-1:0]                                   have_start_q;
-  logic         [MaxQueues-1:0][           63:0]                  start_q;
-  bag_count_t   [MaxQueues-1:0]                                   formed_q;
-  logic         [MaxQueues-1:0]                                   former_busy_q;
-  logic         [MaxQueues-1:0]                                   offer_q;
-  row_count_t   [MaxQueues-1:0]                                   offer_rows_q;
-  addr_t        [MaxQueues-1:0]                                   offer_index_addr_q;
-  addr_t        [MaxQueues-1:0]                                   offer_weight_addr_q;
-  row_t         [MaxQueues-1:0]                                   offer_row_q;
-  logic         [MaxQueues-1:0]                                   offer_row_bad_q;
-  addr_t        [MaxQueues-1:0]                                   offer_state_addr_q;
+  logic         [MaxQueues-1:0]                  have_start_q;
+  logic         [MaxQueues-1:0][           63:0] start_q;
+  bag_count_t   [MaxQueues-1:0]                  formed_q;
+  logic         [MaxQueues-1:0]                  former_busy_q;
+  logic         [MaxQueues-1:0]                  offer_q;
+  row_count_t   [MaxQueues-1:0]                  offer_rows_q;
+  addr_t        [MaxQueues-1:0]                  offer_index_addr_q;
+  addr_t        [MaxQueues-1:0]                  offer_weight_addr_q;
+  row_t         [MaxQueues-1:0]                  offer_row_q;
+  logic         [MaxQueues-1:0]                  offer_row_bad_q;
+  addr_t        [MaxQueues-1:0]                  offer_state_addr_q;
 
   // former pipeline
-  logic                                                           f1_valid_q;
-  queue_t                                                         f1_queue_q;
-  logic                                                           f1_error_q;
-  logic         [          5:2]                                   f1_pos_q;
-  logic                                                           f1_off64_q;
-  logic                                                           f1_need_row_q;
-  logic                                                           f1_idx64_q;
-  logic                                                           f1_rows_error_q;
-  logic         [          5:2]                                   f1_rows_pos_q;
-  logic                                                           f2_valid_q;
-  queue_t                                                         f2_queue_q;
-  logic                                                           f2_error_q;
-  logic         [         63:0]                                   f2_value_q;
-  logic                                                           f2_need_row_q;
-  logic                                                           f2_rows_error_q;
-  logic         [         63:0]                                   f2_row_q;
+  logic                                          f1_valid_q;
+  queue_t                                        f1_queue_q;
+  logic                                          f1_error_q;
+  logic         [          5:2]                  f1_pos_q;
+  logic                                          f1_off64_q;
+  logic                                          f1_need_row_q;
+  logic                                          f1_idx64_q;
+  logic                                          f1_rows_error_q;
+  logic         [          5:2]                  f1_rows_pos_q;
+  logic                                          f2_valid_q;
+  queue_t                                        f2_queue_q;
+  logic                                          f2_error_q;
+  logic         [         63:0]                  f2_value_q;
+  logic                                          f2_need_row_q;
+  logic                                          f2_rows_error_q;
+  logic         [         63:0]                  f2_row_q;
 
-  logic         [MaxQueues-1:0]                                   form_request;
-  queue_t                                                         form_queue;
-  logic                                                           form_valid;
+  logic         [MaxQueues-1:0]                  form_request;
+  queue_t                                        form_queue;
+  logic                                          form_valid;
 
-  logic         [ NumPorts-1:0][    Streams-1:0]                  fetch_request;
-  logic         [ NumPorts-1:0][    Streams-1:0]                  arb_request;
-  logic         [ NumPorts-1:0]                                   hold_q;
-  logic         [ NumPorts-1:0][StreamWidth-1:0]                  hold_index_q;
-  logic         [ NumPorts-1:0][StreamWidth-1:0]                  fetch_index;
-  queue_t       [ NumPorts-1:0]                                   fetch_queue;
-  stream_e      [ NumPorts-1:0]                                   fetch_stream;
-  logic         [ NumPorts-1:0]                                   fetch_rows;
-  logic         [ NumPorts-1:0]                                   fetch_ahead;
-  logic         [MaxQueues-1:0]                                   ahead_cancel;
-  logic         [MaxQueues-1:0][      Banks-1:0][OffsetSlots-1:0] returning;
-  logic         [ NumPorts-1:0]                                   fetch_any;
+  logic         [ NumPorts-1:0][    Streams-1:0] fetch_request;
+  logic         [ NumPorts-1:0][    Streams-1:0] arb_request;
+  logic         [ NumPorts-1:0]                  hold_q;
+  logic         [ NumPorts-1:0][StreamWidth-1:0] hold_index_q;
+  logic         [ NumPorts-1:0][StreamWidth-1:0] fetch_index;
+  queue_t       [ NumPorts-1:0]                  fetch_queue;
+  logic         [ NumPorts-1:0]                  fetch_rows;
+  logic         [ NumPorts-1:0]                  fetch_any;
 
-  logic         [ NumPorts-1:0]                                   ram_write;
-  ram_addr_t    [ NumPorts-1:0]                                   ram_write_addr;
-  rows_addr_t   [ NumPorts-1:0]                                   rows_write_addr;
-  data_t        [ NumPorts-1:0]                                   ram_rdata;
-  ram_addr_t                                                      ram_read_addr;
-  logic         [ NumPorts-1:0]                                   rows_write;
-  data_t        [ NumPorts-1:0]                                   rows_rdata;
-  rows_addr_t                                                     rows_read_addr;
-  logic         [ NumPorts-1:0]                                   beat_rows;
-  logic         [ NumPorts-1:0]                                   beat_bank;
-  logic         [ NumPorts-1:0]                                   beat_sel;
-  queue_t       [ NumPorts-1:0]                                   beat_queue;
-  lines_t       [ NumPorts-1:0]                                   ahead_lines;
+  logic         [ NumPorts-1:0]                  ram_write;
+  ram_addr_t    [ NumPorts-1:0]                  ram_write_addr;
+  data_t        [ NumPorts-1:0]                  ram_rdata;
+  ram_addr_t                                     ram_read_addr;
+  logic         [ NumPorts-1:0]                  rows_write;
+  data_t        [ NumPorts-1:0]                  rows_rdata;
+  ram_addr_t                                     rows_read_addr;
+  logic         [ NumPorts-1:0]                  beat_rows;
 
-  logic         [         63:0]                                   f1_word;
-  logic         [         63:0]                                   f1_row;
-  logic                                                           f2_row_bad;
-  logic         [          6:0]                                   f2_next_row_pos;
-  logic                                                           f2_row_cross;
-  left_t                                                          start_rows_left;
-  logic         [         25:0]                                   start_rows_bytes;
-  logic         [         64:0]                                   f2_diff;
-  logic                                                           f2_bad;
-  logic         [         63:0]                                   f2_start;
-  logic                                                           f2_cross;
-  logic         [          6:0]                                   f2_next_pos;
-  left_t                                                          start_left;
-  logic         [         25:0]                                   start_bytes;
+  logic         [         63:0]                  f1_word;
+  logic         [         63:0]                  f1_row;
+  logic                                          f2_row_bad;
+  logic         [          6:0]                  f2_next_row_pos;
+  logic                                          f2_row_cross;
+  left_t                                         start_rows_left;
+  logic         [         25:0]                  start_rows_bytes;
+  logic         [         64:0]                  f2_diff;
+  logic                                          f2_bad;
+  logic         [         63:0]                  f2_start;
+  logic                                          f2_cross;
+  logic         [          6:0]                  f2_next_pos;
+  left_t                                         start_left;
+  logic         [         25:0]                  start_bytes;
 
   // candidates
   always_comb begin
     for (int q = 0; q < MaxQueues; q++) begin
-      ahead_cancel[q] = (start_valid || drop_valid) && start_queue == queue_t'(q);
       form_request[q] = run_q[q] && !stopped[q] && !former_busy_q[q] && !offer_q[q] &&
           (!have_start_q[q] || formed_q[q] != num_bags_q[q]) &&
-          buffer_state_q[q][bank_q[q]][read_sel_q[q]] == EntryFull &&
+          buffer_state_q[q][read_sel_q[q]] == EntryFull &&
           (!grad_q[q] || !have_start_q[q] || rows_state_q[q][rows_read_sel_q[q]] == EntryFull);
       for (int p = 0; p < NumPorts; p++) begin
         fetch_request[p][q] = (q % NumPorts == p) && run_q[q] && !stopped[q] &&
-            fetch_left_q[q] != '0 && buffer_state_q[q][bank_q[q]][write_sel_q[q]] == EntryEmpty;
+            fetch_left_q[q] != '0 && buffer_state_q[q][write_sel_q[q]] == EntryEmpty;
         fetch_request[p][MaxQueues+q] = (q % NumPorts == p) && run_q[q] && !stopped[q] &&
             rows_left_q[q] != '0 && rows_state_q[q][rows_write_sel_q[q]] == EntryEmpty;
-        fetch_request[p][2*MaxQueues+q] = (q % NumPorts == p) && ahead_q[q] &&
-            ahead_left_q[q] != '0 && !ahead_cancel[q] &&
-            buffer_state_q[q][!bank_q[q]][ahead_read_q[q][0]] == EntryEmpty;
       end
     end
   end
@@ -227,51 +189,32 @@ module mrb_fetch_bags
     );
 
     assign fetch_queue[p] = fetch_index[p][QueueWidth-1:0];
-    assign fetch_stream[p] = stream_e'(fetch_index[p][StreamWidth-1:QueueWidth]);
-    assign fetch_rows[p] = fetch_stream[p] == StreamRows;
-    assign fetch_ahead[p] = fetch_stream[p] == StreamAhead;
+    assign fetch_rows[p] = fetch_index[p][QueueWidth];
 
-    // a start or a drop withdraws the queue's next-job read in its own cycle
-    assign req_valid[p] = fetch_any[p] && !(fetch_ahead[p] && ahead_cancel[fetch_queue[p]]);
+    assign req_valid[p] = fetch_any[p];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_q[p] <= 1'b0;
         hold_index_q[p] <= '0;
       end else begin
-        hold_q[p] <= req_valid[p] && !req_take[p] && !ahead_cancel[fetch_queue[p]];
+        hold_q[p] <= req_valid[p] && !req_take[p] &&
+            !(start_valid && start_queue == fetch_queue[p]);
         hold_index_q[p] <= fetch_index[p];
       end
     end
 
-    always_comb begin
-      queue_t q;
-      q = fetch_queue[p];
-      req[p].beats = 3'd1;
-      if (fetch_ahead[p]) begin
-        req[p].addr = {ahead_addr_q[q], 6'b0};
-        req[p].tag  = offset_tag(!bank_q[q], ahead_read_q[q][0], q);
-      end else if (fetch_rows[p]) begin
-        req[p].addr = {rows_addr_q[q], 6'b0};
-        req[p].tag  = rows_tag(rows_write_sel_q[q], q);
-      end else begin
-        req[p].addr = {fetch_addr_q[q], 6'b0};
-        req[p].tag  = offset_tag(bank_q[q], write_sel_q[q], q);
-      end
-    end
+    assign req[p].addr = fetch_rows[p] ? {rows_addr_q[fetch_queue[p]], 6'b0} :
+        {fetch_addr_q[fetch_queue[p]], 6'b0};
+    assign req[p].beats = 3'd1;
+    assign req[p].tag = fetch_rows[p] ?
+        rows_tag(rows_write_sel_q[fetch_queue[p]], fetch_queue[p]) :
+        job_tag(TagOffset, write_sel_q[fetch_queue[p]], fetch_queue[p]);
 
-    assign beat_queue[p] = beat[p].tag[QueueWidth-1:0];
-    assign beat_sel[p] = beat[p].tag[QueueWidth];
     assign beat_rows[p] = beat[p].tag[RowsStreamBit];
-    assign beat_bank[p] = beat[p].tag[OffsetBankBit];
     assign ram_write[p] = beat_valid[p] && !beat_rows[p];
     assign rows_write[p] = beat_valid[p] && beat_rows[p];
-    assign ram_write_addr[p] = {beat_queue[p][QueueWidth-1:1], beat_bank[p], beat_sel[p]};
-    assign rows_write_addr[p] = {beat_queue[p][QueueWidth-1:1], beat_sel[p]};
-
-    // lines that hold the first offset pair
-    assign ahead_lines[p] = 2'd1 + 2'((7'(ahead_offsets_addr[p][5:0]) +
-        (ahead_off64[p] ? 7'd15 : 7'd7)) >> 6);
+    assign ram_write_addr[p] = ram_addr_t'({beat[p].tag[QueueWidth-1:1], beat[p].tag[QueueWidth]});
 
     mrb_ram_1r1w #(
         .Width(DataWidth),
@@ -288,27 +231,20 @@ module mrb_fetch_bags
 
     mrb_ram_1r1w #(
         .Width(DataWidth),
-        .Depth(RowsDepth)
+        .Depth(RamDepth)
     ) u_rows (
         .clk         (clk),
         .read_enable (form_valid && 32'(form_queue) % NumPorts == p),
         .read_addr   (rows_read_addr),
         .rdata       (rows_rdata[p]),
         .write_enable(rows_write[p]),
-        .write_addr  (rows_write_addr[p]),
+        .write_addr  (ram_write_addr[p]),
         .wdata       (beat[p].data)
     );
   end
 
-  assign ram_read_addr  = {form_queue[QueueWidth-1:1], bank_q[form_queue], read_sel_q[form_queue]};
-  assign rows_read_addr = {form_queue[QueueWidth-1:1], rows_read_sel_q[form_queue]};
-
-  always_comb begin
-    returning = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (ram_write[p]) returning[beat_queue[p]][beat_bank[p]][beat_sel[p]] = 1'b1;
-    end
-  end
+  assign ram_read_addr = ram_addr_t'({form_queue[QueueWidth-1:1], read_sel_q[form_queue]});
+  assign rows_read_addr = ram_addr_t'({form_queue[QueueWidth-1:1], rows_read_sel_q[form_queue]});
 
   // word select
   always_comb begin
@@ -360,12 +296,6 @@ module mrb_fetch_bags
       fetch_left_q <= '0;
       buffer_state_q <= '0;
       buffer_error_q <= '0;
-      discard_q <= '0;
-      bank_q <= '0;
-      ahead_q <= '0;
-      ahead_addr_q <= '0;
-      ahead_left_q <= '0;
-      ahead_read_q <= '0;
       write_sel_q <= '0;
       read_sel_q <= '0;
       read_pos_q <= '0;
@@ -417,28 +347,14 @@ module mrb_fetch_bags
     end else begin
       error_valid <= 1'b0;
 
-      // next-job reads, set up when the descriptor arrives
-      for (int p = 0; p < NumPorts; p++) begin
-        if (ahead_valid[p]) begin
-          ahead_q[ahead_queue[p]] <= 1'b1;
-          ahead_addr_q[ahead_queue[p]] <= ahead_offsets_addr[p][AddrWidth-1:6];
-          ahead_left_q[ahead_queue[p]] <= ahead_lines[p];
-          ahead_read_q[ahead_queue[p]] <= '0;
-        end
-      end
-
-      // job start, in the bank that holds the lines read ahead
+      // job start
       if (start_valid) begin
-        automatic lines_t ready = ahead_q[start_queue] ? ahead_read_q[start_queue] : '0;
         run_q[start_queue] <= 1'b1;
-        bank_q[start_queue] <= !bank_q[start_queue];
-        ahead_q[start_queue] <= 1'b0;
-        fetch_addr_q[start_queue] <= start_offsets_addr[AddrWidth-1:6] + beat_addr_t'(ready);
-        fetch_left_q[start_queue] <= start_left - left_t'(ready);
-        buffer_state_q[start_queue][bank_q[start_queue]] <= '0;
-        buffer_error_q[start_queue][bank_q[start_queue]] <= '0;
-        discard_q[start_queue][bank_q[start_queue]] <= '0;
-        write_sel_q[start_queue] <= ready[0];
+        fetch_addr_q[start_queue] <= start_offsets_addr[AddrWidth-1:6];
+        fetch_left_q[start_queue] <= start_left;
+        buffer_state_q[start_queue] <= '0;
+        buffer_error_q[start_queue] <= '0;
+        write_sel_q[start_queue] <= 1'b0;
         read_sel_q[start_queue] <= 1'b0;
         read_pos_q[start_queue] <= start_offsets_addr[5:0];
         off64_q[start_queue] <= start_off64;
@@ -462,19 +378,13 @@ module mrb_fetch_bags
 
       // offset read issue and return
       for (int p = 0; p < NumPorts; p++) begin
-        automatic queue_t q = fetch_queue[p];
-        if (req_valid[p] && req_take[p] && fetch_ahead[p]) begin
-          buffer_state_q[q][!bank_q[q]][ahead_read_q[q][0]] <= EntryPending;
-          ahead_addr_q[q] <= ahead_addr_q[q] + 1'b1;
-          ahead_left_q[q] <= ahead_left_q[q] - 1'b1;
-          ahead_read_q[q] <= ahead_read_q[q] + 1'b1;
-        end else if (req_valid[p] && req_take[p] && fetch_rows[p]) begin
+        if (req_valid[p] && req_take[p] && fetch_rows[p]) begin
           rows_state_q[fetch_queue[p]][rows_write_sel_q[fetch_queue[p]]] <= EntryPending;
           rows_write_sel_q[fetch_queue[p]] <= !rows_write_sel_q[fetch_queue[p]];
           rows_left_q[fetch_queue[p]] <= rows_left_q[fetch_queue[p]] - 1'b1;
           rows_addr_q[fetch_queue[p]] <= rows_addr_q[fetch_queue[p]] + 1'b1;
         end else if (req_valid[p] && req_take[p]) begin
-          buffer_state_q[q][bank_q[q]][write_sel_q[q]] <= EntryPending;
+          buffer_state_q[fetch_queue[p]][write_sel_q[fetch_queue[p]]] <= EntryPending;
           write_sel_q[fetch_queue[p]] <= !write_sel_q[fetch_queue[p]];
           fetch_left_q[fetch_queue[p]] <= fetch_left_q[fetch_queue[p]] - 1'b1;
           fetch_addr_q[fetch_queue[p]] <= fetch_addr_q[fetch_queue[p]] + 1'b1;
@@ -483,30 +393,9 @@ module mrb_fetch_bags
           rows_state_q[beat[p].tag[QueueWidth-1:0]][beat[p].tag[QueueWidth]] <= EntryFull;
           rows_error_q[beat[p].tag[QueueWidth-1:0]][beat[p].tag[QueueWidth]] <= beat[p].error;
         end else if (beat_valid[p]) begin
-          automatic queue_t bq = beat_queue[p];
-          if (discard_q[bq][beat_bank[p]][beat_sel[p]]) begin
-            buffer_state_q[bq][beat_bank[p]][beat_sel[p]] <= EntryEmpty;
-            discard_q[bq][beat_bank[p]][beat_sel[p]] <= 1'b0;
-          end else begin
-            buffer_state_q[bq][beat_bank[p]][beat_sel[p]] <= EntryFull;
-            buffer_error_q[bq][beat_bank[p]][beat_sel[p]] <= beat[p].error;
-          end
+          buffer_state_q[beat[p].tag[QueueWidth-1:0]][beat[p].tag[QueueWidth]] <= EntryFull;
+          buffer_error_q[beat[p].tag[QueueWidth-1:0]][beat[p].tag[QueueWidth]] <= beat[p].error;
         end
-      end
-
-      // a job rejected before its start leaves its lines read ahead; a line still in flight is
-      // emptied when it returns, so a later read cannot find it full
-      if (drop_valid) begin
-        for (int s = 0; s < OffsetSlots; s++) begin
-          automatic logic bank = !bank_q[start_queue];
-          if (buffer_state_q[start_queue][bank][s] == EntryPending &&
-              !returning[start_queue][bank][s]) begin
-            discard_q[start_queue][bank][s] <= 1'b1;
-          end else begin
-            buffer_state_q[start_queue][bank][s] <= EntryEmpty;
-          end
-        end
-        ahead_q[start_queue] <= 1'b0;
       end
 
       // former stage 0
@@ -514,7 +403,7 @@ module mrb_fetch_bags
       if (form_valid) begin
         former_busy_q[form_queue] <= 1'b1;
         f1_queue_q <= form_queue;
-        f1_error_q <= buffer_error_q[form_queue][bank_q[form_queue]][read_sel_q[form_queue]];
+        f1_error_q <= buffer_error_q[form_queue][read_sel_q[form_queue]];
         f1_pos_q <= read_pos_q[form_queue][5:2];
         f1_off64_q <= off64_q[form_queue];
         f1_need_row_q <= grad_q[form_queue] && have_start_q[form_queue];
@@ -539,7 +428,7 @@ module mrb_fetch_bags
         former_busy_q[f2_queue_q] <= 1'b0;
         read_pos_q[f2_queue_q] <= f2_next_pos[5:0];
         if (f2_cross) begin
-          buffer_state_q[f2_queue_q][bank_q[f2_queue_q]][read_sel_q[f2_queue_q]] <= EntryEmpty;
+          buffer_state_q[f2_queue_q][read_sel_q[f2_queue_q]] <= EntryEmpty;
           read_sel_q[f2_queue_q] <= !read_sel_q[f2_queue_q];
         end
         if (f2_need_row_q) begin
@@ -600,14 +489,11 @@ module mrb_fetch_bags
       offer_row[q] = offer_row_q[q];
       offer_row_bad[q] = offer_row_bad_q[q];
       offer_state_addr[q] = offer_state_addr_q[q];
-      busy[q] = former_busy_q[q] || buffer_state_q[q][bank_q[q]][0] == EntryPending ||
-          buffer_state_q[q][bank_q[q]][1] == EntryPending || rows_state_q[q][0] == EntryPending ||
+      busy[q] = former_busy_q[q] || buffer_state_q[q][0] == EntryPending ||
+          buffer_state_q[q][1] == EntryPending || rows_state_q[q][0] == EntryPending ||
           rows_state_q[q][1] == EntryPending;
       for (int p = 0; p < NumPorts; p++) begin
-        if (hold_q[p] && hold_index_q[p][QueueWidth-1:0] == queue_t'(q) &&
-            stream_e'(hold_index_q[p][StreamWidth-1:QueueWidth]) != StreamAhead) begin
-          busy[q] = 1'b1;
-        end
+        if (hold_q[p] && hold_index_q[p][QueueWidth-1:0] == queue_t'(q)) busy[q] = 1'b1;
       end
     end
   end
@@ -616,14 +502,13 @@ module mrb_fetch_bags
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     mrb_fetch_bags_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[p] && !req_take[p] && !start_valid && !drop_valid |=>
-        (fetch_ahead[p] && ahead_cancel[fetch_queue[p]]) || req_valid[p] && $stable(
+        req_valid[p] && !req_take[p] && !start_valid |=> req_valid[p] && $stable(
         req[p]
     ));
     mrb_fetch_bags_beat_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid[p] && !beat_rows[p] |->
-        buffer_state_q[beat_queue[p]][beat_bank[p]][beat_sel[p]] == EntryPending);
+        buffer_state_q[beat[p].tag[QueueWidth-1:0]][beat[p].tag[QueueWidth]] == EntryPending);
     mrb_fetch_bags_rows_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid[p] && beat_rows[p] |->
@@ -634,18 +519,6 @@ module mrb_fetch_bags
   end
   mrb_fetch_bags_take_offer :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> offer_q[take_queue]);
-  for (genvar p = 0; p < NumPorts; p++) begin : g_ahead_assert
-    mrb_fetch_bags_ahead_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ahead_valid[p] |-> !ahead_q[ahead_queue[p]] && !ahead_cancel[ahead_queue[p]] &&
-        32'(ahead_queue[p]) % NumPorts == p);
-  end
-  // the lines read ahead belong to the job that starts
-  mrb_fetch_bags_ahead_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_valid && ahead_q[start_queue] |->
-      ahead_addr_q[start_queue] == start_offsets_addr[AddrWidth-1:6] +
-      beat_addr_t'(ahead_read_q[start_queue]));
   mrb_fetch_bags_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !busy[start_queue]);
 `endif

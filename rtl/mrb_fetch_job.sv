@@ -2,19 +2,16 @@ module mrb_fetch_job
   import mrb_pkg::*;
   import mrb_fetch_pkg::*;
 #(
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
     parameter bit Train = 1'b0
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    output logic            [MaxQueues-1:0] queue_idle,
-    input  logic                            load_valid,
-    input  queue_t                          load_queue,
-    input  logic                            desc_valid,
-    input  queue_t                          desc_queue,
-    input  job_desc_t                       desc,
-    input  logic                            desc_bad,
-    input  logic                            desc_error,
-    input  ring_idx_t                       desc_ring_index,
+    input  queue_cfg_t      [MaxQueues-1:0] queue_cfg,
+    input  ring_idx_t       [MaxQueues-1:0] queue_consumer,
+    input  logic            [MaxQueues-1:0] job_pending,
+    output logic                            job_take_valid,
+    output queue_t                          job_take_queue,
     output logic            [MaxQueues-1:0] offer_valid,
     output bag_offer_t      [MaxQueues-1:0] offer,
     input  logic                            grant_valid,
@@ -28,8 +25,12 @@ module mrb_fetch_job
     output logic                            job_end_valid,
     output job_end_t                        job_end,
     input  logic                            job_end_ready,
+    output logic            [ NumPorts-1:0] req_valid,
+    output aux_req_t        [ NumPorts-1:0] req,
+    input  logic            [ NumPorts-1:0] req_take,
+    input  logic            [ NumPorts-1:0] beat_valid,
+    input  aux_beat_t       [ NumPorts-1:0] beat,
     output logic                            start_valid,
-    output logic                            drop_valid,
     output queue_t                          start_queue,
     output addr_t                           start_offsets_addr,
     output addr_t                           start_indices_addr,
@@ -74,6 +75,10 @@ module mrb_fetch_job
   // the scheduler's cost of a gradient segment saturates
   localparam logic [OfferWidth-1:0] OfferRowsMax = '1;
 
+  localparam int unsigned DescDepth = MaxQueues / NumPorts;
+  localparam int unsigned DescAddrWidth = $clog2(DescDepth);
+  localparam int unsigned DescHighWidth = 128 + AddrWidth;
+
   typedef enum logic [2:0] {
     JobIdle  = 3'd0,
     JobLoad  = 3'd1,
@@ -82,93 +87,130 @@ module mrb_fetch_job
     JobEnd   = 3'd4
   } job_state_e;
 
+  // the next descriptor of a queue, read while its current job runs
+  typedef enum logic [1:0] {
+    NextEmpty = 2'd0,
+    NextWait  = 2'd1,
+    NextTake  = 2'd2,
+    NextReady = 2'd3
+  } next_state_e;
+
   typedef logic [InIssueWidth-1:0] in_issue_t;
   typedef logic [HeaderCountWidth-1:0] header_count_t;
+  typedef logic [DescAddrWidth-1:0] desc_addr_t;
+  typedef logic [DescHighWidth-1:0] desc_high_t;
 
   // per-queue job
-  job_state_e      [  MaxQueues-1:0]       state_q;
-  job_id_t         [  MaxQueues-1:0]       job_id_q;
-  ring_idx_t       [  MaxQueues-1:0]       ring_index_q;
-  job_op_e         [  MaxQueues-1:0]       op_q;
-  pool_mode_e      [  MaxQueues-1:0]       pool_q;
-  order_e          [  MaxQueues-1:0]       order_q;
-  oor_policy_e     [  MaxQueues-1:0]       oor_q;
-  logic            [  MaxQueues-1:0]       idx64_q;
-  logic            [  MaxQueues-1:0]       off64_q;
-  out_fmt_e        [  MaxQueues-1:0]       out_fmt_q;
-  table_t          [  MaxQueues-1:0]       table_q;
-  bag_count_t      [  MaxQueues-1:0]       num_bags_q;
-  logic            [  MaxQueues-1:0][31:0] tag_q;
-  addr_t           [  MaxQueues-1:0]       offsets_addr_q;
-  addr_t           [  MaxQueues-1:0]       indices_addr_q;
-  addr_t           [  MaxQueues-1:0]       weights_addr_q;
-  addr_t           [  MaxQueues-1:0]       output_addr_q;
-  logic            [  MaxQueues-1:0]       desc_error_q;
-  logic            [  MaxQueues-1:0]       desc_bad_q;
+  job_state_e      [  MaxQueues-1:0]                state_q;
+  job_id_t         [  MaxQueues-1:0]                job_id_q;
+  ring_idx_t       [  MaxQueues-1:0]                ring_index_q;
+  job_op_e         [  MaxQueues-1:0]                op_q;
+  pool_mode_e      [  MaxQueues-1:0]                pool_q;
+  order_e          [  MaxQueues-1:0]                order_q;
+  oor_policy_e     [  MaxQueues-1:0]                oor_q;
+  logic            [  MaxQueues-1:0]                idx64_q;
+  logic            [  MaxQueues-1:0]                off64_q;
+  out_fmt_e        [  MaxQueues-1:0]                out_fmt_q;
+  table_t          [  MaxQueues-1:0]                table_q;
+  bag_count_t      [  MaxQueues-1:0]                num_bags_q;
+  logic            [  MaxQueues-1:0][         31:0] tag_q;
+  addr_t           [  MaxQueues-1:0]                offsets_addr_q;
+  addr_t           [  MaxQueues-1:0]                indices_addr_q;
+  addr_t           [  MaxQueues-1:0]                weights_addr_q;
+  addr_t           [  MaxQueues-1:0]                output_addr_q;
+  logic            [  MaxQueues-1:0]                desc_error_q;
+  logic            [  MaxQueues-1:0]                desc_bad_q;
+
+  // per-queue prefetched descriptor
+  next_state_e     [  MaxQueues-1:0]                next_state_q;
+  ring_idx_t       [  MaxQueues-1:0]                next_ring_index_q;
+  logic            [  MaxQueues-1:0]                next_error_q;
 
   // per-queue gradient job fields
-  optimizer_e      [  MaxQueues-1:0]       optimizer_q;
-  fp32_t           [  MaxQueues-1:0]       learning_rate_q;
-  fp32_t           [  MaxQueues-1:0]       epsilon_q;
-  logic            [  MaxQueues-1:0][31:0] seed_q;
-  addr_t           [  MaxQueues-1:0]       grads_addr_q;
-  addr_t           [  MaxQueues-1:0]       rows_addr_q;
-  addr_t           [  MaxQueues-1:0]       state_addr_q;
+  optimizer_e      [  MaxQueues-1:0]                optimizer_q;
+  fp32_t           [  MaxQueues-1:0]                learning_rate_q;
+  fp32_t           [  MaxQueues-1:0]                epsilon_q;
+  logic            [  MaxQueues-1:0][         31:0] seed_q;
+  addr_t           [  MaxQueues-1:0]                grads_addr_q;
+  addr_t           [  MaxQueues-1:0]                rows_addr_q;
+  addr_t           [  MaxQueues-1:0]                state_addr_q;
 
   // per-queue dispatch progress
-  bag_count_t      [  MaxQueues-1:0]       dispatched_q;
-  in_issue_t       [  MaxQueues-1:0]       in_issue_q;
-  logic            [  MaxQueues-1:0]       stopped_q;
-  err_code_e       [  MaxQueues-1:0]       error_q;
-  logic            [  MaxQueues-1:0][31:0] first_bad_q;
-  version_t        [  MaxQueues-1:0]       version_q;
-  dim_t            [  MaxQueues-1:0]       dim_q;
-  row_fmt_e        [  MaxQueues-1:0]       fmt_q;
-  header_count_t   [  MaxQueues-1:0]       headers_q;
-  addr_t           [  MaxQueues-1:0]       target_q;
-  logic            [  MaxQueues-1:0][ 5:0] units_q;
+  bag_count_t      [  MaxQueues-1:0]                dispatched_q;
+  in_issue_t       [  MaxQueues-1:0]                in_issue_q;
+  logic            [  MaxQueues-1:0]                stopped_q;
+  err_code_e       [  MaxQueues-1:0]                error_q;
+  logic            [  MaxQueues-1:0][         31:0] first_bad_q;
+  version_t        [  MaxQueues-1:0]                version_q;
+  dim_t            [  MaxQueues-1:0]                dim_q;
+  row_fmt_e        [  MaxQueues-1:0]                fmt_q;
+  header_count_t   [  MaxQueues-1:0]                headers_q;
+  addr_t           [  MaxQueues-1:0]                target_q;
+  logic            [  MaxQueues-1:0][          5:0] units_q;
 
   // dispatch check stage
-  logic                                    d1_valid_q;
-  logic                                    d1_first_q;
-  dispatch_grant_t                         d1_grant_q;
-  tbl_desc_t                               d1_desc_q;
-  version_t                                d1_version_q;
-  bag_idx_t                                d1_bag_q;
-  row_count_t                              d1_rows_q;
-  addr_t                                   d1_index_addr_q;
-  addr_t                                   d1_weight_addr_q;
-  dim_t                                    d1_job_dim_q;
-  row_fmt_e                                d1_job_fmt_q;
-  count_idx_t                              d1_count_idx_q;
-  row_t                                    d1_row_q;
-  logic                                    d1_row_wide_bad_q;
-  addr_t                                   d1_state_addr_q;
-  logic                                    d1_grad;
-  logic                                    d1_bad_desc;
-  logic                                    d1_shape;
-  logic                                    d1_row_bad;
-  logic                                    d1_range_stop;
-  logic                                    d1_poison;
-  logic            [            5:0]       d1_units;
+  logic                                             d1_valid_q;
+  logic                                             d1_first_q;
+  dispatch_grant_t                                  d1_grant_q;
+  tbl_desc_t                                        d1_desc_q;
+  version_t                                         d1_version_q;
+  bag_idx_t                                         d1_bag_q;
+  row_count_t                                       d1_rows_q;
+  addr_t                                            d1_index_addr_q;
+  addr_t                                            d1_weight_addr_q;
+  dim_t                                             d1_job_dim_q;
+  row_fmt_e                                         d1_job_fmt_q;
+  count_idx_t                                       d1_count_idx_q;
+  row_t                                             d1_row_q;
+  logic                                             d1_row_wide_bad_q;
+  addr_t                                            d1_state_addr_q;
+  logic                                             d1_grad;
+  logic                                             d1_bad_desc;
+  logic                                             d1_shape;
+  logic                                             d1_row_bad;
+  logic                                             d1_range_stop;
+  logic                                             d1_poison;
+  logic            [                5:0]            d1_units;
 
-  logic                                    ready_q;
-  logic                                    grant_fire;
-  queue_t                                  grant_queue;
-  logic                                    grant_grad;
+  logic                                             ready_q;
+  logic                                             grant_fire;
+  queue_t                                           grant_queue;
+  logic                                             grant_grad;
 
-  logic            [  MaxQueues-1:0]       end_request;
-  queue_t                                  end_pick;
-  logic                                    end_any;
-  logic                                    end_load;
+  logic            [   NumPorts-1:0][MaxQueues-1:0] desc_request;
+  queue_t          [   NumPorts-1:0]                desc_queue;
+  logic            [   NumPorts-1:0]                desc_any;
 
-  queue_t                                  check_queue;
-  logic            [  MaxQueues-1:0]       check_vector;
-  logic                                    check_valid;
+  logic            [  MaxQueues-1:0]                load_request;
+  queue_t                                           load_pick;
+  logic                                             load_any;
+  logic                                             l1_valid_q;
+  queue_t                                           l1_queue_q;
+  logic            [   NumPorts-1:0]                desc_low_write;
+  desc_addr_t      [   NumPorts-1:0]                desc_write_addr;
+  data_t           [   NumPorts-1:0]                desc_low_rdata;
+  desc_high_t      [   NumPorts-1:0]                desc_high_rdata;
+  logic            [2*DataWidth-1:0]                load_raw;
+  job_desc_t                                        load_desc;
+  logic                                             load_op_ok;
+  logic                                             load_bad;
 
-  logic            [StopSources-1:0]       source_valid;
-  stop_event_t     [StopSources-1:0]       source;
-  logic            [  MaxQueues-1:0]       stop_now;
+  logic            [  MaxQueues-1:0]                take_request;
+  queue_t                                           take_pick;
+  logic                                             take_any;
+
+  logic            [  MaxQueues-1:0]                end_request;
+  queue_t                                           end_pick;
+  logic                                             end_any;
+  logic                                             end_load;
+
+  queue_t                                           check_queue;
+  logic            [  MaxQueues-1:0]                check_vector;
+  logic                                             check_valid;
+
+  logic            [StopSources-1:0]                source_valid;
+  stop_event_t     [StopSources-1:0]                source;
+  logic            [  MaxQueues-1:0]                stop_now;
 
   function automatic logic desc_usable(input row_fmt_e fmt, input dim_t dim, input stride_t stride);
     logic dim_ok;
@@ -180,13 +222,120 @@ module mrb_fetch_job
     return dim_ok && fmt_ok && stride_ok;
   endfunction
 
-  // queues ready for a descriptor, and the end records
-  always_comb begin
-    for (int q = 0; q < MaxQueues; q++) begin
-      queue_idle[q]  = state_q[q] == JobIdle;
-      end_request[q] = state_q[q] == JobEnd;
+  // descriptor reads, queue q on port q mod 2
+  for (genvar p = 0; p < NumPorts; p++) begin : g_desc
+    always_comb begin
+      for (int q = 0; q < MaxQueues; q++) begin
+        desc_request[p][q] = (q % NumPorts == p) && next_state_q[q] == NextEmpty &&
+            job_pending[q] && !(job_take_valid && job_take_queue == queue_t'(q));
+      end
+    end
+
+    mrb_rr_arb #(
+        .Width(MaxQueues)
+    ) u_desc_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (desc_request[p]),
+        .advance    (req_take[p]),
+        .grant      (),
+        .grant_index(desc_queue[p]),
+        .grant_valid(desc_any[p])
+    );
+
+    always_comb begin
+      logic [AddrWidth-1:0] slot_offset;
+      logic [15:0] ring_mask;
+      ring_mask = 16'((32'd1 << queue_cfg[desc_queue[p]].ring_log2) - 1);
+      slot_offset = AddrWidth'(queue_consumer[desc_queue[p]] & ring_mask) << 7;
+      req_valid[p] = desc_any[p];
+      req[p].addr = {queue_cfg[desc_queue[p]].ring_base[AddrWidth-1:7], 7'h00} + slot_offset;
+      req[p].beats = 3'd2;
+      req[p].tag = job_tag(TagDesc, 1'b0, desc_queue[p]);
     end
   end
+
+  // descriptor store, one line pair per queue on its own port
+  for (genvar p = 0; p < NumPorts; p++) begin : g_store
+    assign desc_write_addr[p] = desc_addr_t'(beat[p].tag[QueueWidth-1:1]);
+    assign desc_low_write[p]  = beat_valid[p] && beat[p].beat == 2'd0;
+
+    mrb_ram_1r1w #(
+        .Width(DataWidth),
+        .Depth(DescDepth)
+    ) u_desc_low (
+        .clk         (clk),
+        .read_enable (load_any && load_pick[0] == 1'(p)),
+        .read_addr   (desc_addr_t'(load_pick[QueueWidth-1:1])),
+        .rdata       (desc_low_rdata[p]),
+        .write_enable(desc_low_write[p]),
+        .write_addr  (desc_write_addr[p]),
+        .wdata       (beat[p].data)
+    );
+
+    if (Train) begin : g_high
+      mrb_ram_1r1w #(
+          .Width(DescHighWidth),
+          .Depth(DescDepth)
+      ) u_desc_high (
+          .clk         (clk),
+          .read_enable (load_any && load_pick[0] == 1'(p)),
+          .read_addr   (desc_addr_t'(load_pick[QueueWidth-1:1])),
+          .rdata       (desc_high_rdata[p]),
+          .write_enable(beat_valid[p] && beat[p].beat == 2'd1),
+          .write_addr  (desc_write_addr[p]),
+          .wdata       (beat[p].data[DescHighWidth-1:0])
+      );
+    end else begin : g_no_high
+      assign desc_high_rdata[p] = '0;
+    end
+  end
+
+  // job take pulses, and loads of taken descriptors into idle queues
+  always_comb begin
+    for (int q = 0; q < MaxQueues; q++) begin
+      take_request[q] = next_state_q[q] == NextTake;
+      load_request[q] = next_state_q[q] == NextReady && state_q[q] == JobIdle;
+      end_request[q]  = state_q[q] == JobEnd;
+    end
+  end
+
+  mrb_rr_arb #(
+      .Width(MaxQueues)
+  ) u_load_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (load_request),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(load_pick),
+      .grant_valid(load_any)
+  );
+
+  // descriptor fields, one cycle after the load
+  always_comb begin
+    load_raw = '0;
+    load_raw[DataWidth-1:0] = desc_low_rdata[l1_queue_q[0]];
+    load_raw[DataWidth+:DescHighWidth] = desc_high_rdata[l1_queue_q[0]];
+    load_desc = job_desc_decode(load_raw);
+    load_op_ok = load_desc.op == OpLookup || (Train && load_desc.op == OpGrad);
+    load_bad = !load_op_ok || 32'(load_desc.table_id) >= Cfg.num_tables ||
+        load_raw[63:32] > 32'(MaxBags) || load_desc.oor == 2'd3 ||
+        (load_desc.op == OpLookup && load_desc.out_fmt == 2'd3) ||
+        (load_desc.op == OpGrad && load_desc.pool == PoolMax);
+  end
+
+  mrb_rr_arb #(
+      .Width(MaxQueues)
+  ) u_take_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (take_request),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(take_pick),
+      .grant_valid(take_any)
+  );
 
   mrb_rr_arb #(
       .Width(MaxQueues)
@@ -217,7 +366,6 @@ module mrb_fetch_job
 
   assign start_valid = check_valid && !desc_error_q[check_queue] && !desc_bad_q[check_queue] &&
       num_bags_q[check_queue] != '0;
-  assign drop_valid = check_valid && !start_valid;
   assign start_queue = check_queue;
   assign start_offsets_addr = offsets_addr_q[check_queue];
   assign start_indices_addr = indices_addr_q[check_queue];
@@ -281,19 +429,16 @@ module mrb_fetch_job
 
   // snapshot check, one cycle after the grant
   assign d1_grad = op_q[d1_grant_q.queue_id] == OpGrad;
-  assign d1_bad_desc = !desc_usable(
-      d1_desc_q.fmt, d1_desc_q.dim, d1_desc_q.stride
-  ) || (d1_grad && d1_first_q && fmt_is_quant(
-      d1_desc_q.fmt
-  ));
+  assign d1_bad_desc = !desc_usable(d1_desc_q.fmt, d1_desc_q.dim, d1_desc_q.stride) ||
+      (d1_grad && d1_first_q && fmt_is_quant(d1_desc_q.fmt));
   assign d1_shape = !d1_first_q &&
       (d1_desc_q.dim != d1_job_dim_q || (d1_grad && d1_desc_q.fmt != d1_job_fmt_q));
   assign d1_row_bad = d1_grad && (d1_row_wide_bad_q || d1_row_q >= d1_desc_q.rows);
   assign d1_range_stop = d1_row_bad && oor_q[d1_grant_q.queue_id] == OorAbort;
   assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape || d1_range_stop);
-  assign d1_units = d1_first_q ? vector_units(
-      d1_grad || out_fmt_q[d1_grant_q.queue_id] == OutFp32, d1_desc_q.dim
-  ) : units_q[d1_grant_q.queue_id];
+  assign d1_units = d1_first_q ?
+      vector_units(d1_grad || out_fmt_q[d1_grant_q.queue_id] == OutFp32, d1_desc_q.dim) :
+      units_q[d1_grant_q.queue_id];
 
   always_comb begin
     queue_t q;
@@ -415,6 +560,11 @@ module mrb_fetch_job
       headers_q <= '0;
       target_q <= '0;
       units_q <= '0;
+      next_state_q <= '{default: NextEmpty};
+      next_ring_index_q <= '0;
+      next_error_q <= '0;
+      l1_valid_q <= 1'b0;
+      l1_queue_q <= '0;
       d1_valid_q <= 1'b0;
       d1_first_q <= 1'b0;
       d1_grant_q <= '0;
@@ -430,41 +580,67 @@ module mrb_fetch_job
       d1_row_q <= '0;
       d1_row_wide_bad_q <= 1'b0;
       d1_state_addr_q <= '0;
+      job_take_valid <= 1'b0;
+      job_take_queue <= '0;
       job_end_valid <= 1'b0;
       job_end <= '0;
     end else begin
       ready_q <= 1'b1;
 
-      // load into an idle queue, then check
-      if (load_valid) state_q[load_queue] <= JobLoad;
+      // descriptor read issue and return
+      for (int p = 0; p < NumPorts; p++) begin
+        if (req_valid[p] && req_take[p]) begin
+          next_state_q[desc_queue[p]] <= NextWait;
+          next_ring_index_q[desc_queue[p]] <= queue_consumer[desc_queue[p]];
+        end
+        if (beat_valid[p]) begin
+          automatic queue_t q = beat[p].tag[QueueWidth-1:0];
+          if (beat[p].beat == 2'd0) next_error_q[q] <= beat[p].error;
+          else next_error_q[q] <= next_error_q[q] || beat[p].error;
+          if (beat[p].last) next_state_q[q] <= NextTake;
+        end
+      end
 
-      if (desc_valid) begin
-        automatic queue_t q = desc_queue;
+      // take, which advances the consumer
+      job_take_valid <= take_any;
+      job_take_queue <= take_pick;
+      if (take_any) next_state_q[take_pick] <= NextReady;
+
+      // load into an idle queue, then check
+      l1_valid_q <= load_any;
+      if (load_any) begin
+        l1_queue_q <= load_pick;
+        state_q[load_pick] <= JobLoad;
+        next_state_q[load_pick] <= NextEmpty;
+        ring_index_q[load_pick] <= next_ring_index_q[load_pick];
+        desc_error_q[load_pick] <= next_error_q[load_pick];
+      end
+
+      if (l1_valid_q) begin
+        automatic queue_t q = l1_queue_q;
         state_q[q] <= JobCheck;
-        ring_index_q[q] <= desc_ring_index;
-        desc_error_q[q] <= desc_error;
-        op_q[q] <= desc.op;
-        pool_q[q] <= desc.pool;
-        order_q[q] <= desc.order;
-        oor_q[q] <= desc.oor;
-        idx64_q[q] <= desc.idx64;
-        off64_q[q] <= desc.off64;
-        out_fmt_q[q] <= desc.out_fmt;
-        table_q[q] <= desc.table_id;
-        num_bags_q[q] <= desc.num_bags;
-        tag_q[q] <= desc.tag;
-        offsets_addr_q[q] <= desc.offsets_addr;
-        indices_addr_q[q] <= desc.indices_addr;
-        weights_addr_q[q] <= desc.weights_addr;
-        output_addr_q[q] <= desc.output_addr;
-        optimizer_q[q] <= desc.optimizer;
-        learning_rate_q[q] <= desc.learning_rate;
-        epsilon_q[q] <= desc.epsilon;
-        seed_q[q] <= desc.seed;
-        grads_addr_q[q] <= desc.grads_addr;
-        rows_addr_q[q] <= desc.rows_addr;
-        state_addr_q[q] <= desc.state_addr;
-        desc_bad_q[q] <= desc_bad;
+        op_q[q] <= load_desc.op;
+        pool_q[q] <= load_desc.pool;
+        order_q[q] <= load_desc.order;
+        oor_q[q] <= load_desc.oor;
+        idx64_q[q] <= load_desc.idx64;
+        off64_q[q] <= load_desc.off64;
+        out_fmt_q[q] <= load_desc.out_fmt;
+        table_q[q] <= load_desc.table_id;
+        num_bags_q[q] <= load_desc.num_bags;
+        tag_q[q] <= load_desc.tag;
+        offsets_addr_q[q] <= load_desc.offsets_addr;
+        indices_addr_q[q] <= load_desc.indices_addr;
+        weights_addr_q[q] <= load_desc.weights_addr;
+        output_addr_q[q] <= load_desc.output_addr;
+        optimizer_q[q] <= load_desc.optimizer;
+        learning_rate_q[q] <= load_desc.learning_rate;
+        epsilon_q[q] <= load_desc.epsilon;
+        seed_q[q] <= load_desc.seed;
+        grads_addr_q[q] <= load_desc.grads_addr;
+        rows_addr_q[q] <= load_desc.rows_addr;
+        state_addr_q[q] <= load_desc.state_addr;
+        desc_bad_q[q] <= load_bad;
         job_id_q[q] <= job_id_q[q] + 1'b1;
         dispatched_q[q] <= '0;
         in_issue_q[q] <= '0;
@@ -472,7 +648,7 @@ module mrb_fetch_job
         error_q[q] <= ErrNone;
         first_bad_q[q] <= NoBadBag;
         version_q[q] <= '0;
-        target_q[q] <= {desc.output_addr[AddrWidth-1:6], 6'h00};
+        target_q[q] <= {load_desc.output_addr[AddrWidth-1:6], 6'h00};
       end
 
       if (check_valid) begin
@@ -516,7 +692,7 @@ module mrb_fetch_job
 
       // output vector address of the queue's next lookup bag
       if (d1_valid_q) begin
-        units_q[d1_grant_q.queue_id] <= d1_units;
+        units_q[d1_grant_q.queue_id]  <= d1_units;
         target_q[d1_grant_q.queue_id] <= target_q[d1_grant_q.queue_id] +
             AddrWidth'({d1_units, 6'h00});
       end
@@ -538,7 +714,7 @@ module mrb_fetch_job
         for (int p = 0; p < NumPorts; p++) begin
           if (issued_valid[p] && issued_queue[p] == queue_t'(q)) count = count - 1'b1;
         end
-        if (!(desc_valid && desc_queue == queue_t'(q))) in_issue_q[q] <= count;
+        if (!(l1_valid_q && l1_queue_q == queue_t'(q))) in_issue_q[q] <= count;
       end
 
       // stops keep the lowest bad bag
@@ -604,7 +780,7 @@ module mrb_fetch_job
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> offer_valid[grant_queue]);
   mrb_fetch_job_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid |-> state_q[desc_queue] == JobLoad);
+      l1_valid_q |-> state_q[l1_queue_q] == JobLoad);
   mrb_fetch_job_one_check :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_vector));
   // target_q and units_q of a queue are updated one cycle after its grant
@@ -618,6 +794,9 @@ module mrb_fetch_job
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_fire && grant_grad |-> headers_q[grant_queue] != '1);
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
+    mrb_fetch_job_desc_beat_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        beat_valid[p] |-> next_state_q[beat[p].tag[QueueWidth-1:0]] == NextWait);
     mrb_fetch_job_issued_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
         issued_valid[p] |-> in_issue_q[issued_queue[p]] != '0);

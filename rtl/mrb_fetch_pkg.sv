@@ -33,8 +33,6 @@ package mrb_fetch_pkg;
 
   // offset tags carry the stream in this payload bit, the segment rows of a gradient job or offsets
   localparam int unsigned RowsStreamBit = QueueWidth + 1;
-  // and the buffer bank of an offset line, the running job's or the next job's
-  localparam int unsigned OffsetBankBit = QueueWidth + 2;
 
   typedef enum logic [1:0] {
     EntryEmpty   = 2'd0,
@@ -123,14 +121,6 @@ package mrb_fetch_pkg;
     aux_tag_t tag;
     tag.kind = kind;
     tag.payload = 8'({buffer, queue_id});
-    return tag;
-  endfunction
-
-  function automatic logic [9:0] offset_tag(input logic bank, input logic buffer,
-                                            input queue_t queue_id);
-    aux_tag_t tag;
-    tag.kind = TagOffset;
-    tag.payload = 8'({bank, 1'b0, buffer, queue_id});
     return tag;
   endfunction
 

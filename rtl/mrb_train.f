@@ -16,7 +16,6 @@ rtl/mrb_fp_recip.sv
 rtl/mrb_fp_sqrt.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
-rtl/mrb_fetch_desc.sv
 rtl/mrb_fetch_bags.sv
 rtl/mrb_fetch_job.sv
 rtl/mrb_fetch_index_pool.sv

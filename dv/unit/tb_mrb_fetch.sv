@@ -35,8 +35,6 @@ module tb_mrb_fetch;
   localparam int StreamLatency = 100;
   localparam int PrefetchJobs = 200;
   localparam int PrefetchLatency = 400;
-  localparam int StreamOverhead = 40;
-  localparam int CommitJobs = 30;
   localparam int RateBags = 1000;
   localparam int RateLatency = 10;
   localparam int LongSegmentRows = 70000;
@@ -252,10 +250,6 @@ module tb_mrb_fetch;
   bit shape_commit;
   bit shape_fmt;
   bit shape_restore;
-  bit commit_on_end;
-  bit end_commit;
-  int end_commits;
-  int commits_after_read_ahead;
   int grad_bags;
   int skipped_segments;
   bit steady;
@@ -860,7 +854,6 @@ module tb_mrb_fetch;
     if (record.job != job.job_id) fail("job end id");
     if (record.version != (job.bags_seen == 0 ? 32'd0 : job.first_version)) fail("job end version");
     if (job.shape_bag >= 0) shape_restore = 1;
-    if (commit_on_end) end_commit = 1;
     errors_seen[int'(record.error)]++;
     active[record.queue_id] = taken[record.queue_id].size() != 0 ?
         taken[record.queue_id].pop_front() : null;
@@ -894,14 +887,6 @@ module tb_mrb_fetch;
       };
       versions[7]++;
       shape_restore = 0;
-    end
-    // a commit of table 0 after each job end, which the next job's first bag must see although
-    // its first offsets may already have been read
-    if (end_commit) begin
-      versions[0]++;
-      end_commits++;
-      if (u_dut.u_bags.ahead_q[0] && u_dut.u_bags.ahead_read_q[0] != 0) commits_after_read_ahead++;
-      end_commit = 0;
     end
     grant_valid = 0;
     grant = '0;
@@ -1234,10 +1219,6 @@ module tb_mrb_fetch;
     shape_commit = 0;
     shape_fmt = 0;
     shape_restore = 0;
-    commit_on_end = 0;
-    end_commit = 0;
-    end_commits = 0;
-    commits_after_read_ahead = 0;
     grad_bags = 0;
     skipped_segments = 0;
     steady = 0;
@@ -1412,8 +1393,7 @@ module tb_mrb_fetch;
     end
 
     // one-bag jobs at the full latency; the first offsets of a job are read while the job
-    // before it runs. The next descriptor is read only once the job before has been loaded, so
-    // the offsets of every other job arrive in time and two jobs cost three latencies.
+    // before it runs
     begin
       real per_job;
       steady = 1;
@@ -1425,26 +1405,9 @@ module tb_mrb_fetch;
       per_job = real'(last_end - first_end) / real'(PrefetchJobs - 1);
       $display("tb_mrb_fetch: one-bag job stream, %0d jobs, latency %0d, %.1f cycles per job",
                PrefetchJobs, PrefetchLatency, per_job);
-      if (per_job > 1.5 * PrefetchLatency + StreamOverhead)
-        fail("first offsets not read ahead of the job");
       steady = 0;
       backpressure = 30;
       stream_latency = StreamLatency;
-    end
-
-    // table commits between the read ahead of a job's first offsets and its first bag
-    begin
-      steady = 1;
-      backpressure = 0;
-      commit_on_end = 1;
-      for (int i = 0; i < CommitJobs; i++) queue_job(make_job(0, FaultNone, 1, 4, 0, 1));
-      run_until_idle(400000);
-      commit_on_end = 0;
-      $display("tb_mrb_fetch: %0d commits at job ends, %0d after the next job's offsets were read",
-               end_commits, commits_after_read_ahead);
-      if (commits_after_read_ahead == 0) fail("no commit fell between read ahead and dispatch");
-      steady = 0;
-      backpressure = 30;
     end
 
     // dispatch rate of one queue, lookup bags and gradient segments of one entry and lookup

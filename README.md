@@ -157,9 +157,7 @@ simulation models of the macros in `dv/models/`.
 
 The `mrb_fp_add`, `mrb_fp_mul` and `mrb_qsched` figures and the two Murphi
 runs were measured before the latest changes to those units and were not
-repeated. The two figures for one-bag jobs on one queue (`tb_mrb_fetch`
-and `job_stream`) were measured before the first offsets of the next job were
-read ahead. The `mrb_tblver` figure was measured with the free-entry search
+repeated. The `mrb_tblver` figure was measured with the free-entry search
 ahead of the allocation but before the one-hot table reads, which were not
 synthesized. Arrival-order vectors are checked against the error bound and
 deterministic vectors and optimizer rows bit for bit in every top-level test.
@@ -199,6 +197,9 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 - Gradient bags of one queue are dispatched one at a time, 0.125 bags per
   cycle against 0.25 for lookup bags (`tb_mrb_fetch`). A pipelined version
   failed the unit test and was not landed.
+- The next job's descriptor is prefetched but its first offsets are not, so a
+  stream of one-bag jobs on one queue costs about 860 cycles per job with
+  400-cycle memory (`job_stream`).
 - Optimizer tickets and the gradient ring retire in order, so a row held by a
   long host lock stalls new updates once the ring or the 128 tickets run out.
 - Software may hold at most 32 row locks. A 33rd lock command stalls the APB
@@ -243,9 +244,8 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   `mrb_out`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_fetch_bags.sv` (653 lines), `mrb_fetch_job.sv` (627 lines), `mrb_out.sv`
-  and `mrb_optim.sv` are over the 600-line guideline. The descriptor reader has
-  left `mrb_fetch_job.sv`, and the offset read ahead has grown `mrb_fetch_bags.sv`.
+- `mrb_fetch_job.sv`, `mrb_out.sv` and `mrb_optim.sv` are over the 600-line
+  guideline.
 - Two of 126 cover points are not hit (`cov_access_after_reset`,
   `cov_slverr_commit`), although `reset_first` and `slverr_commit` run those
   cases; the cover properties are narrower than the tests' timing
