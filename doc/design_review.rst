@@ -243,6 +243,269 @@ only the requirements and that plan. Its faults and their fixes follow.
      - The count drops when the re-entered read passes the check.
      - ``tb_mrb_rowlock`` (no second park)
 
+Later changes
+-------------
+
+Three later changes were reviewed in the same way, from the requirements and
+the plan documents alone: the pipelined lock engine of ``mrb_rowlock``, the
+read-ahead of a queue's next job in ``mrb_fetch`` (descriptor and first
+offsets), and the deficit refill of ``mrb_qsched`` (32 rows per unit of
+weight). Each finding was then checked against the RTL. Where the RTL already
+did the right thing, the rule was written into the specification or the
+microarchitecture. Cases that still fail are known failures.
+
+Row lock engine
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A host lock of row 91 is released with no reads parked, and its ghost
+       is freed in the cycle in which an optimizer lock of row 91 is in the
+       compare stage. If the third stage names the freed entry as its
+       predecessor, the lock never starts blocking and ``opt_ack`` never
+       comes. A read that parks on the entry in its last cycle is stranded in
+       the same way.
+     - high
+     - None needed in the RTL. The third stage takes the tail that the
+       compare saw as predecessor only while it is still valid and not freed
+       in its own cycle (``decide_pred`` tests ``entry_valid_q`` and
+       ``free_mask``), so the lock heads its chain and starts blocking. A
+       read parks only on a blocking entry, and the entry is masked by
+       ``unblock_mask`` in the cycle of its release acknowledge and is never
+       blocking as a ghost. The microarchitecture now states both rules.
+     - ``tb_mrb_rowlock`` (optimizer lock offered at 40 delays after a host
+       release of the same row, with and without reads, and a cover count
+       of locks whose compared predecessor was freed before insertion)
+   * - An optimizer lock of row 91 starts blocking in cycle t, at the head
+       of its chain or promoted by a free. A read of row 91 compared in
+       cycle t passes. If it takes the epoch of cycle t+1, the lock is
+       acknowledged while the read is in flight.
+     - high
+     - None needed in the RTL. A passing read is counted and stamped with
+       ``epoch_q`` of its own compare cycle (``b_pass`` in
+       ``mrb_rowlock_check``), and the flip takes effect at the end of
+       cycle t, so the read is in the older epoch that the acknowledge waits
+       for. The microarchitecture now states this for both cases.
+     - ``tb_mrb_rowlock`` (continuous reads of one row under repeated
+       optimizer locks, with cover counts of reads passed in the cycle a
+       lock starts blocking, at insert and at promotion, and every
+       acknowledge checked against the delivery of those reads); the
+       top-level row patch test on BF16 rows of dimension 512 was not run
+   * - Locks of rows 91 and 92 start blocking in consecutive cycles. If each
+       flips the epoch, the second flip makes current again the epoch of the
+       reads from before the first lock, so lock 92 is acknowledged early
+       and lock 91 may never be.
+     - medium
+     - None needed in the RTL. ``flip`` is raised only with no drain in
+       progress or when ``drain_done`` ends one, and entries that start
+       blocking during a drain join ``group_next_q`` and are acknowledged
+       after the next drain. The microarchitecture now states the rule.
+     - ``tb_mrb_rowlock`` (30 rounds of two optimizer locks of two rows in
+       consecutive cycles under continuous reads of both, each acknowledged
+       within 400 cycles, with a cover count of consecutive starts)
+   * - Software holds 32 locks, row 91 among them, and writes a lock of row
+       91 again. ``lock_cmd_ready`` is low at the host share, so the
+       ``LOCK_CMD`` write waits for a release that software cannot write,
+       and the register port hangs.
+     - high
+     - Not fixed. The fault holds. ``lock_cmd_ready`` requires
+       ``host_room`` before the compare runs, so a relock at 32 host locks
+       waits for a release that software cannot write. Below the share the
+       relock is placed and counted, and its share entry is returned when
+       ``skip_void`` drops its place, so the share is not lowered for good.
+       Comparing the host lock before it is placed was tried and broke the
+       stated order of host and optimizer locks of one row (an optimizer
+       lock taken after the host command was placed ahead of it), so the
+       fix needs the compare without moving the placement, for example a
+       probe of the waiting command's key through the engine while the host
+       is at its share. That is not small and is not done.
+     - ``tb_mrb_rowlock`` (a lock of row 91, 40 relocks, 31 new locks, then
+       a relock at 32 host locks that must be acknowledged at once), in
+       ``tb_mrb_rowlock_share``, a known failure
+   * - Software locks row 91, then writes a lock of row 92 and reads
+       ``LOCK_STATUS`` at once. If ``LOCK_ACK`` still shows the first
+       acknowledge, software writes row 92 during the optimizer's update. A
+       release written before its lock is acknowledged has no stated
+       outcome.
+     - medium
+     - The register file already clears both acknowledge bits and sets
+       ``BUSY`` when it takes a ``LOCK_CMD``, and a ``LOCK_CMD`` written
+       while ``BUSY`` is set waits, with its APB transfer, until the last
+       command is acknowledged, so a release never precedes its grant. The
+       interface now states this in place of the PSLVERR the review
+       proposed. One hole remains in the RTL: ``lock_cmd_ready`` can rise
+       in the cycle of ``lock_ack``, and the register file, which gives the
+       acknowledge priority over the clear, could take a waiting command in
+       that cycle and keep the stale ``LOCK_ACK``. Holding
+       ``lock_cmd_ready`` low in an acknowledge cycle passed
+       ``tb_mrb_rowlock`` but has not run at the top level, so it is not in
+       the design yet.
+     - Not covered. The top-level row patch test that reads
+       ``LOCK_STATUS`` after every command and writes a second command
+       while ``BUSY`` is set does not exist yet.
+   * - The host holds row X, and 64 bags of one pipe each have 1 + d reads
+       of X in flight when the first one parks. The hold queue of 160
+       entries, shared by both pipes, fills, the check stops taking
+       requests on both pipes, and every bag waits until X is released. A
+       per-slot park flag in ``mrb_fetch`` also lets a slot with two parked
+       reads resume when the first one re-enters.
+     - high
+     - Not fixed. The fault holds. ``mrb_fetch_slots`` keeps one
+       ``parked_q`` flag per slot, set by ``park`` and cleared by
+       ``unpark``, and the hold queue (``Cfg.hold_entries``, 160) is smaller
+       than 64 slots times 1 + d on one pipe. The fix, a per-slot park count
+       in ``mrb_fetch`` and a hold queue of 1 + d entries per slot with d
+       stated, lies outside the lock engine and is not done.
+     - ``tb_mrb_rowlock`` (64 slots of pipe 0 each send 4 reads of a
+       locked row, d = 3 as the review takes it, then a read of another row
+       on pipe 1 must pass within 200 cycles), in ``tb_mrb_rowlock_share``,
+       which fails at 160 held reads and is a known failure; the ``tb_mrb_fetch`` case with two parked rows of one bag
+       does not exist yet
+   * - The optimizer bound of about 0.1 rows per cycle leaves out the
+       acknowledge wait. At the top level an entry waits for the drain in
+       progress and then for its own drain, and gradient-array reads count
+       in the epochs, so with a 400-cycle memory the 96 entries allow about
+       0.06 rows per cycle.
+     - low
+     - The microarchitecture now gives the top-level estimate with the
+       acknowledge wait. Leaving ``direct`` requests out of the epoch counts
+       needs the delivery side to know them and is not done.
+     - Not covered. The top-level optimizer rate on ``mrb_train`` with and
+       without a lookup load was not run.
+
+Read-ahead of the next job
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Job 10 of queue 3 stops with ``OFFSET_READ`` while its read of the
+       next offsets line is held back by the memory. If the first offsets of
+       job 12 were read ahead into the same bank, job 12 could take the late
+       line for its first bag.
+     - low
+     - The read-ahead of the next job's first offsets was taken out before
+       it landed, because ``tb_mrb_fetch`` failed on the 70,000-entry
+       gradient segment with it, so offsets are read only for the running
+       job. A later attempt must keep a stopped job running until its last
+       offsets read has returned and must give an error on a read-ahead line
+       to the job it was read for.
+     - ``tb_mrb_fetch`` (jobs stopped on offsets errors)
+   * - Gradient job 21 is read ahead behind gradient job 20 on queue 7. If
+       its first segment were offered before ``rows[0]`` arrived, the grant
+       would check and lock the row word that job 20 left in the buffer.
+     - low
+     - None needed. A segment is formed only once its ``rows`` word has
+       arrived, and the ``rows`` stream is emptied when a job starts and is
+       not read ahead.
+     - ``tb_mrb_fetch`` (gradient jobs back to back on one queue)
+   * - Software clears ``CONFIG.enable`` of queue 3 while the descriptor at
+       ring index 10 is being read, moves ``RING_BASE`` and enables the queue
+       again. The old entry 10 arrives, is taken and runs, and the new entry
+       10 is never read.
+     - medium
+     - The interface now states what clearing enable does and that the ring
+       registers may be changed only while the queue is disabled and
+       ``CONSUMER`` equals ``DOORBELL``. There is no queue idle status bit,
+       so a disabled queue with pending entries cannot have its ring moved.
+     - Not covered. A top-level test that disables a queue in mid-traffic
+       does not exist yet.
+   * - A descriptor with op 0 and a stale ``offsets`` field arrives. If its
+       first offsets were read ahead before the check rejected the job, the
+       port would read an address that no valid job names.
+     - low
+     - Not applicable while the first offsets are not read ahead. The
+       descriptor alone is read for a rejected job.
+     - ``tb_mrb_fetch`` (rejected descriptors)
+
+Deficit refill
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Queues 0 and 1 on level 3, weight 1. Queue 0 is paused with credit
+       and a formed bag, or sits at its cap with credit, and queue 1 has used
+       its credit. If queue 0 kept the level from refilling, queue 1 and
+       every lower level would wait for the resume or for 64 cycles in every
+       round. The interface did not say that a paused or capped queue is
+       left out of the refill decision.
+     - low
+     - None in the RTL, which already does this. Only enabled and unpaused
+       queues are level members (``level_member`` from ``active``), and
+       ``blocking`` also needs ``inflight_q < cap``, so the refill condition
+       ``(blocking & top_members) == '0`` ignores both queues. A paused
+       queue is not refilled and keeps its credit. Both documents now give
+       the same rule, and the interface lists the queues that never delay a
+       refill.
+     - ``tb_mrb_qsched`` (paused queue in credit with a formed bag: no
+       decision without a grant beyond the refill cycle, credit unchanged;
+       queue at cap 1 in credit: 31 refills past it in 2,000 cycles)
+   * - Queue 0 (weight 255) holds credit, has a job pending and offers a
+       bag every 500 cycles. Queue 1 (weight 1, level 3) has one-row bags
+       and queue 2 is on level 2. After each quantum of queue 1 the level
+       waits 64 cycles, and queue 2 is not served either, against the
+       interface claim that the scheduler never idles while a queue is
+       eligible.
+     - medium
+     - The RTL has the fault and is not changed. The interface now states
+       the intended outcome: a waiting level cannot be served and the levels
+       under it are, and the wait and its cost for the level's own queues
+       are stated in place of the claim. The wait itself stays, because it
+       keeps the weighted shares of queues with gaps between offers. With
+       the limit set to 1 cycle the unit case with offer gaps falls from
+       1:2:4:8 to nearly equal shares. The fix needs a wait count per level and
+       a level choice that skips a waiting level, and it changes
+       ``mrb_qsched_strict_priority``, the formal ``strict_priority``
+       property and the level check of the unit testbench with it.
+     - ``tb_mrb_qsched_wait`` (fails with about 3,000 decisions without a
+       grant in 6,000 cycles on seed 1, a known failure)
+   * - A gradient segment of 1,000,000 entries beside lookup bags of 32
+       rows at equal weight takes 1,000,000 rows for every 131,072 of the
+       other queue, and the first segment exceeds the interface bound.
+     - low
+     - None in the RTL. ``mrb_fetch`` saturates the offered row count at
+       131,071 (``OfferRowsMax``), and ``mrb_qsched`` charges it in full.
+       Widening the charge to 36 bits would change ``bag_offer_t`` and the
+       credit width for a case that only very hot rows reach. The interface
+       now states the saturation and gives the bound in charged rows, with
+       the excess share of such a gradient queue.
+     - ``tb_mrb_qsched`` (bags of 131,071 rows beside 32-row bags, 150,000
+       cycles, both queues within the bound). The saturation of 131,072 and
+       1,000,000 entries is in ``mrb_fetch`` and has no unit case yet.
+   * - Queue 0 (Q = 32) at 64 rows is granted 100 rows and the grant is
+       withdrawn around a refill, leaving 96 rows. A queue whose work runs
+       out with 60 rows keeps them through a refill that only limits what it
+       adds.
+     - low
+     - None in the RTL. A refill writes ``min(restored + Q, limit)``, where
+       ``restored`` already holds the charge of a grant withdrawn in the same
+       cycle and the limit is 2Q with work left and Q without, so a credit
+       above the limit is lowered. No other refill can fall between a grant
+       and its withdrawal, because a held grant stops every decision
+       (``load``). Both documents now state this, and the interface says that
+       a queue returning before the next refill can take up to 2Q.
+     - ``tb_mrb_qsched`` (credit after every refill checked against 2Q or Q
+       at the weight of the refill edge, in every phase, with 1,208 refills
+       meeting a withdrawal on seed 1; queue left without work at 64 rows and
+       lowered to 32)
+
 Drain guarantee
 ---------------
 

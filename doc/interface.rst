@@ -408,6 +408,18 @@ engine reads the descriptor at the consumer index and then advances the
 consumer index. An entry below the consumer index may be overwritten. At most
 ``2^RING_SIZE`` jobs may be pending.
 
+Clearing ``CONFIG.enable`` stops new descriptor reads of the queue. A
+descriptor read already issued still completes and is taken, so
+``CONSUMER`` can advance once after the write. A taken job is loaded and
+checked, and a job rejected at its check completes, but no bag of a disabled
+queue is dispatched. The running job and the taken job resume when the queue
+is enabled again, and bags already dispatched complete. ``RING_BASE`` and
+``RING_SIZE`` may be changed only while the queue is disabled and
+``CONSUMER`` equals ``DOORBELL``, because no descriptor read is issued or in
+flight for a queue whose indices are equal. There is no status bit that
+shows a disabled queue with pending entries to be idle, so such a queue
+keeps its ring until it is enabled again.
+
 Jobs of one queue run in ring order. Within a queue the next job's bags are
 dispatched after every bag of the previous job. Pausing a queue stops the
 dispatch of its bags and takes effect at the next dispatch decision. Jobs
