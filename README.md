@@ -170,8 +170,17 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   bounded by the 64-row window plus the bags whose head is in flight.
 - One 65,535-row bag of distinct rows keeps 52% of its port's read-beat slots
   busy against 90% (`lone_bag`, a known failure). The shared index buffer
-  issues 0.994 rows per cycle for such a bag at unit level, so the limit lies
-  downstream of it and has not been found.
+  issues 0.994 rows per cycle for such a bag at unit level. The limit is the
+  read-after-write stall of the accumulator in `mrb_pool_acc`, found by
+  reading the RTL and modelling it (not yet confirmed by counters at the top
+  level). A beat waits while any of the four beats ahead of it adds into the
+  same accumulator word. A lone bag has one slot, and a BF16 row of dimension
+  128 touches the same four words once each, so whole rows in order give at
+  most 80%, and the memory model's 30% beat interleaving between IDs brings
+  that to 52%. Many bags per pipe hide the stall, which is why
+  `perf_arrival_bf16` reaches 100%. In arrival order, four partial sums per
+  slot in the unused groups and a pick among the waiting beats would reach
+  about 90% to 98% by the same model. That is not built.
 - `sched_weights` and `sched_change` fail on `mrb_infer` (both pass on
   `mrb_train`). With port-bound traffic the weight-1 queue of weights 1:2:4:7
   takes 0.064 of the rows against 0.071, beyond the 10% tolerance, and the
@@ -199,7 +208,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   failed the unit test and was not landed.
 - The next job's descriptor is prefetched but its first offsets are not, so a
   stream of one-bag jobs on one queue costs about 860 cycles per job with
-  400-cycle memory (`job_stream`).
+  400-cycle memory (`job_stream`, which passes its bound of 928). This is a
+  miss after two attempts at reading the first offsets ahead. Both failed
+  `tb_mrb_fetch` and were taken out, the second on the 70,000-entry gradient
+  segment, whose rows were not all issued. Reading one descriptor ahead only
+  would have brought two jobs to about three memory latencies, not one.
 - Optimizer tickets and the gradient ring retire in order, so a row held by a
   long host lock stalls new updates once the ring or the 128 tickets run out.
 - Software may hold at most 32 row locks. A 33rd lock command stalls the APB
@@ -228,8 +241,12 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   synthesized. The snapshot stays a path from `snap_table`
   back out to `mrb_fetch` in one cycle. Registering it needs `mrb_fetch` to
   build the bag context a cycle after the grant. `mrb_dequant`: -548.6 ps
-  from `out_ready` to the buffer macros' read enables (a fix that reached +170.2
-  ps cost a queue 24% of its rate in `commit_load` and was not landed).
+  from `out_ready` to the buffer macros' read enables, measured before the
+  buffer was read into a two-entry skid. The skid keeps one beat per cycle in
+  `tb_mrb_dequant`, and the unit has not been synthesized since. The pool's
+  multiplier operands now load every cycle, so the hazard check no longer
+  reaches them, and `mrb_pool_acc` has not been synthesized either.
+  `mrb_pool_in_fifo` still derives its RAM read enable from the pool's take.
   `mrb_fetch_slots`: -1,800.4 ps through the pick arbiter into the chunk
   pools' head update (-1,143.5 ps before the pools). The pools now apply a
   pick's release a cycle after it, and the unit has not been synthesized
@@ -255,8 +272,18 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   (two release lanes) and `mrb_rr_arb`, with reset in the first cycle only.
   The row lock table, dedup, the retire watermark and weighted fairness are
   not proved.
-- The pipelined lock engine of `mrb_rowlock` has had no design review, and
-  the Murphi row protocol model still models one lock at a time. That model
+- The design review of the lock engine, the job read-ahead and the deficit
+  refill found faults that still hold. A host relock of a row that software
+  already holds waits at the host share of 32 locks and hangs the APB port,
+  and 64 slots that each park 1 + d reads of one locked row fill the
+  160-entry hold queue and stall both pipes until the row is released
+  (`tb_mrb_rowlock_share`, a known failure). A level that waits up to 64
+  cycles for a queue in credit serves no lower level meanwhile
+  (`tb_mrb_qsched_wait`, a known failure). `lock_cmd_ready` can rise in the
+  cycle of a lock acknowledge, so the register file can take the next
+  command and keep the stale `LOCK_ACK`. There is no queue idle status bit,
+  so a disabled queue with pending entries cannot have its ring moved.
+- The Murphi row protocol model still models one lock at a time. That model
   took 587 s on a loaded machine, over the 300 s limit of `make model`.
 - `patch_evict` cannot see an eviction at the ports and only makes one
   likely, and `slverr_commit` times the commit from the expected latency.
