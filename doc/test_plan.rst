@@ -26,7 +26,13 @@ Unit tests
    * - ``tb_mrb_qsched``
      - ``mrb_qsched``
      - strict priority, weighted fairness by rows, pause, reweight, caps,
-       slot uniqueness, withdrawn offers refunded, completion ring hold
+       slot uniqueness, withdrawn offers refunded, completion ring hold,
+       refills past paused and capped queues in credit, credit after every
+       refill, charges of 131,071 rows within the fairness bound
+   * - ``tb_mrb_qsched_wait``
+     - ``mrb_qsched``
+     - a lower level is served while a level waits for a queue in credit
+       between two offers (a known failure)
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,
@@ -40,7 +46,14 @@ Unit tests
      - no read of a locked row passes, lock acknowledge after the older
        epoch drains, held reads resume, invalidation before release,
        optimizer tickets, host and optimizer shares, grant order on one row,
-       the hot-row wait bound, ghost relock, no second park
+       the hot-row wait bound, ghost relock, no second park, a lock compared
+       as its predecessor is freed, reads passed as a lock starts blocking,
+       locks of two rows starting in consecutive cycles
+   * - ``tb_mrb_rowlock_share``
+     - ``mrb_rowlock``
+     - a host relock at the host share is acknowledged, and 64 slots that
+       each park several reads of one locked row leave the other pipe
+       running (a known failure)
    * - ``tb_mrb_cache``
      - ``mrb_dedup``, ``mrb_cache``
      - every request served once with its own row and version, followers,
