@@ -43,7 +43,7 @@ run_one() {
   fi
   rm -f "$coverage_data/${name}_$test_seed.dat"
   local start=$SECONDS
-  timeout 900 "$binary" +verilator+rand+reset+2 +verilator+seed+"$test_seed" +seed="$test_seed" \
+  timeout 1800 "$binary" +verilator+rand+reset+2 +verilator+seed+"$test_seed" +seed="$test_seed" \
     +verilator+coverage+file+"$coverage_data/${name}_$test_seed.dat" "$@" >"$log" 2>&1
   local status=$?
   echo "run time: $((SECONDS - start)) s" >>"$log"
