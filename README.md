@@ -129,7 +129,7 @@ simulation models of the macros in `dv/models/`.
 | the same in deterministic order | 75% | 66% and 68% on `mrb_infer`, 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 91% | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
-| rows per cycle kept by queues on other tables while one table is committed and patched repeatedly | 85% | 97.1% for the worst queue (`mrb_infer`) | `make test TEST=commit_load` |
+| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.85% for the worst queue (`mrb_infer`) | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
@@ -137,7 +137,7 @@ simulation models of the macros in `dv/models/`.
 | cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 859.6 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
 | read-beat slots of its port used by that bag at the top level, BF16 | 90% | 52.3% (missed) | `make test TEST=lone_bag` |
-| cycles for eight bags of 65,535 rows of one row each | not set | 329,756 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
+| cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
 | unit tests | pass | 19 of 19 pass | `make test` |
 | top-level tests of `mrb_infer` | pass | 40 of 44 pass, 4 known failures | `make test` |
