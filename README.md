@@ -129,7 +129,7 @@ simulation models of the macros in `dv/models/`.
 | the same in deterministic order | 75% | 66% and 68% on `mrb_infer`, 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 91% | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
-| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.85% for the worst queue (`mrb_infer`) | `make test TEST=commit_load` |
+| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.85% for the worst queue on `mrb_infer`, 100.01% on `mrb_train` | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
@@ -191,10 +191,6 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
   formed.
-- `commit_load` fails on `mrb_train`: a queue on another table kept 78.8% of
-  its rate during commits against 85% (97.1% on `mrb_infer`). The rate counts
-  whole 32-row bags, so the check is coarse, and the figure has moved between
-  80% and 127% on earlier builds.
 - The optimizer misses its rate after two attempts: 0.09 to 0.10 rows per
   cycle at dimension 128 with 400-cycle memory in `tb_mrb_optim` (0.064
   before), against about 0.25 (FP32) and 0.5 (BF16) that two ports carry. The
