@@ -181,12 +181,12 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   `perf_arrival_bf16` reaches 100%. In arrival order, four partial sums per
   slot in the unused groups and a pick among the waiting beats would reach
   about 90% to 98% by the same model. That is not built.
-- `sched_weights` and `sched_change` fail on `mrb_infer` (both pass on
-  `mrb_train`). With port-bound traffic the weight-1 queue of weights 1:2:4:7
-  takes 0.064 of the rows against 0.071, beyond the 10% tolerance, and the
-  same 2,304 rows appear at two row sizes, which points at the credit refill
-  of `mrb_qsched`. The specification also does not state the refill amount that
-  bounds the error over a short window.
+- `sched_change` timed out at the former 900 s wall-clock limit on both
+  variants in the last full run, before its shares were judged (a known
+  failure on `mrb_infer`, where it missed the share tolerance before the
+  32-row refill quantum). The port-bound policy tests simulate about 350,000
+  to 500,000 cycles, and the limit is now 1800 s. `sched_weights` passes on
+  both variants, with shares within 0.3% on `mrb_infer`.
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
@@ -281,8 +281,9 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   so a disabled queue with pending entries cannot have its ring moved.
 - The Murphi row protocol model still models one lock at a time. That model
   took 587 s on a loaded machine, over the 300 s limit of `make model`.
-- `patch_evict` cannot see an eviction at the ports and only makes one
-  likely, and `slverr_commit` times the commit from the expected latency.
+- `patch_evict` locks the row only while the memory holds a read of another
+  row of the same full set, which makes an eviction likely, but the ports
+  cannot show which line is the victim.
 - No gate-level reset check yet.
 - `mrb_rr_arb` moves its pick while a request waits, which callers must
   allow for.
