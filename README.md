@@ -134,13 +134,13 @@ simulation models of the macros in `dv/models/`.
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
 | cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 225 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
-| cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 859.6 | `make test TEST=job_stream` |
+| cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 858.5 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
 | read-beat slots of its port used by that bag at the top level, BF16 | 90% | 52.3% (missed) | `make test TEST=lone_bag` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
-| unit tests | pass | 19 of 19 pass | `make test` |
-| top-level tests of `mrb_infer` | pass | 40 of 44 pass, 4 known failures | `make test` |
+| unit tests | pass | 19 of 21 pass, 2 known failures | `make test` |
+| top-level tests of `mrb_infer` | pass | 41 of 44 pass, 3 known failures | `make test` |
 | top-level tests of `mrb_train` | pass | 60 of 63 pass, 3 known failures | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
