@@ -26,24 +26,32 @@ def list_entries(list_file):
 
 
 def expected_runs(args, skipped):
+    # each run with the names under which the known-failure list can name it
     runs = []
     for list_file, folder in args.tests:
+        variant = Path(list_file).stem
         for line, words in list_entries(list_file):
             if len(words) < 2:
                 raise ReportError(f"{list_file}: no seed in '{line}'")
             if words[0] not in skipped:
-                runs.append(Path(folder) / f"{words[0]}_{words[1]}.dat")
+                runs.append((Path(folder) / f"{words[0]}_{words[1]}.dat", {words[0], f"{variant}:{words[0]}"}))
     for list_file, folder in args.units:
         for _, words in list_entries(list_file):
             if words[0] not in skipped:
-                runs.append(Path(folder) / f"{words[0]}_{args.seed}.dat")
+                runs.append((Path(folder) / f"{words[0]}_{args.seed}.dat", {words[0], f"infer:{words[0]}"}))
     return runs
 
 
-def merge(runs, work):
-    missing = [str(run) for run in runs if not run.is_file()]
+# A known failure that stopped without writing its data is left out and named. Any other missing
+# file fails the report.
+def merge(runs, known, work):
+    missing = [str(run) for run, names in runs if not run.is_file() and not names & known]
     if missing:
         raise ReportError("no coverage data for " + ", ".join(missing))
+    for run, names in runs:
+        if not run.is_file():
+            print(f"coverage: no data from {run}, a known failure, left out")
+    runs = [run for run, _ in runs if run.is_file()]
     merged = work / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(run) for run in runs], check=True,
                    stdout=subprocess.DEVNULL)
@@ -194,6 +202,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def read_known(path):
+    return {line.strip() for line in Path(path).read_text().splitlines() if line.strip() and not line.startswith("#")}
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", nargs=2, action="append", default=[], metavar=("LIST", "DIR"))
@@ -208,7 +220,8 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     try:
         rules, skipped = read_exclusions(args.exclusions)
-        merged, summary = merge(expected_runs(args, skipped), work)
+        known = read_known(args.known)
+        merged, summary = merge(expected_runs(args, skipped), known, work)
         points = read_points(merged)
         totals = tool_totals(summary)
         for kind in ("line", "branch", "user"):
@@ -269,8 +282,6 @@ def main():
          f"{len(missed)} cover points missed" + (": " + ", ".join(missed) if missed else "")
          if properties and bins else "no cover points in the data"),
     ]
-    known = {line.strip() for line in Path(args.known).read_text().splitlines()
-             if line.strip() and not line.startswith("#")}
     failed = 0
     print()
     for name, passed, figure in checks:

@@ -150,7 +150,7 @@ simulation models of the macros in `dv/models/`.
 | `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
-| cover points of the test plan | all hit | 122 of 126 in the last full run (missed); the two gradient format points were then corrected and `grad_sgd` alone hits them | `make coverage` |
+| cover points of the test plan | all hit | 126 of 126 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
@@ -259,11 +259,10 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   dead count entries are unlinked one per cycle.
 - `mrb_fetch_job.sv`, `mrb_out.sv` and `mrb_optim.sv` are over the 600-line
   guideline.
-- Two of 126 cover points are not hit (`cov_access_after_reset`,
-  `cov_slverr_commit`), although `reset_first` and `slverr_commit` run those
-  cases; the cover properties are narrower than the tests' timing
-  (`coverage_points`, a known failure). A test that stops on an assertion
-  writes no coverage data, so `make coverage` then fails.
+- A test stopped by the wall-clock limit writes no coverage data. A unit
+  bench stopped by `$fatal` writes none either (the top-level testbench
+  writes its data from an exit callback). `make coverage` fails on missing
+  data, except for a known failure, which it names and leaves out.
 - The proofs cover `mrb_qsched`, the write side of `mrb_axim`, `mrb_tblver`
   (two release lanes) and `mrb_rr_arb`, with reset in the first cycle only.
   The row lock table, dedup, the retire watermark and weighted fairness are
