@@ -286,13 +286,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 - No gate-level reset check yet.
 - `mrb_rr_arb` moves its pick while a request waits, which callers must
   allow for.
-- `.ci/run` took 72 minutes on 8 cores against the half-hour aim (30
-  minutes), measured by `bash .ci/run` before the mutants shared a compiler
-  cache and ran beside the tests. About 40 minutes went to lint, both
-  variants' builds and tests, coverage and the proofs, and 36 to the 42
-  mutants. The present schedule has not been timed by a full run. Its
-  gain rests on one measurement: a `tb_mrb_cache` build took 69 s in
-  Verilator and 525 s in the C++ compiler (two jobs, lightly loaded machine),
-  and a mutant changed one of its 42 C++ files. With `ccache`, a second copy
-  of the tree rebuilt `tb_mrb_fp_sqrt` wholly from the cache.
-  The Verilator step of every mutant remains.
+- `.ci/run` misses the half-hour aim (30 minutes) on 8 cores. In the last
+  full run, measured by `bash .ci/run` with another test run sharing the
+  machine for its first 35 minutes, lint took 188 s, elab 357 s and the
+  proofs 150 s, while the top-level steps of `mrb_infer` (4,395 s) and
+  `mrb_train` (5,303 s) ran side by side with the mutants at low priority.
+  The run had passed 90 minutes before the mutants ended. The critical path
+  is the `mrb_train` testbench, whose build took about 45 minutes, then its
+  port-bound policy and gradient tests.
