@@ -141,7 +141,7 @@ simulation models of the macros in `dv/models/`.
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
 | unit tests | pass | 19 of 21 pass, 2 known failures | `make test` |
 | top-level tests of `mrb_infer` | pass | 41 of 44 pass, 3 known failures | `make test` |
-| top-level tests of `mrb_train` | pass | 60 of 63 pass, 3 known failures | `make test VARIANT=train` |
+| top-level tests of `mrb_train` | pass | 60 of 63 pass, 2 known failures, and `sched_change` timed out at the former 900 s limit | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
@@ -222,9 +222,10 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- No full-design synthesis has finished. Three attempts at `make synth
+- No full-design synthesis has finished. Four attempts at `make synth
   VARIANT=infer` were stopped (two at 90 minutes on a loaded machine, one in
-  its second coarse pass after 50 minutes). Identical module copies are now
+  its second coarse pass after 50 minutes, and one by the out-of-memory
+  killer after 23 minutes, at 3.8 GB, while testbenches were compiling). Identical module copies are now
   shared before mapping (626 modules become 80), and the remaining long step
   is ABC with the speed script on the largest flat modules (`mrb_tblver` at
   about 129,000 gates took over 43 minutes alone). There is no full-design
