@@ -142,7 +142,7 @@ simulation models of the macros in `dv/models/`.
 | unit tests | pass | 19 of 21 pass, 2 known failures | `make test` |
 | top-level tests of `mrb_infer` | pass | 41 of 44 pass, 3 known failures | `make test` |
 | top-level tests of `mrb_train` | pass | 60 of 63 pass, 2 known failures, and `sched_change` timed out at the former 900 s limit | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
+| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 301.8 ps, 10,442 cells | `make synth UNIT=mrb_qsched` |
@@ -292,6 +292,6 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   machine for its first 35 minutes, lint took 188 s, elab 357 s and the
   proofs 150 s, while the top-level steps of `mrb_infer` (4,395 s) and
   `mrb_train` (5,303 s) ran side by side with the mutants at low priority.
-  The run had passed 90 minutes before the mutants ended. The critical path
+  The run took 5,757 s (96 minutes). The critical path
   is the `mrb_train` testbench, whose build took about 45 minutes, then its
   port-bound policy and gradient tests.
