@@ -585,6 +585,17 @@ module tb_mrb_qsched #(
     $fatal(1);
   end
 
+  // every offer taken at once, returns after a fixed time
+  task automatic directed_traffic();
+    all_off();
+    free_base = 10;
+    free_per_row = 2;
+    ready_pct = 100;
+    hold_pct = 0;
+    take_pct = 0;
+    bump_pct = 0;
+  endtask
+
   task automatic main_cases();
     // equal weights, different bag sizes
     for (int q = 0; q < 4; q++) set_queue(q, 1'b1, 1'b0, 2, 1, 0);
@@ -721,13 +732,7 @@ module tb_mrb_qsched #(
     end
 
     // a paused queue that holds credit and a formed bag does not hold back the refill
-    all_off();
-    free_base = 10;
-    free_per_row = 2;
-    ready_pct = 100;
-    hold_pct = 0;
-    take_pct = 0;
-    bump_pct = 0;
+    directed_traffic();
     set_queue(0, 1'b1, 1'b0, 3, 1, 0);
     set_queue(1, 1'b1, 1'b0, 3, 1, 0);
     traffic(32'h3, 1, 1, 0);
@@ -845,13 +850,7 @@ module tb_mrb_qsched #(
 
   task automatic level_wait_case();
     // a lower level is served while a level waits for a queue in credit between two offers
-    all_off();
-    free_base = 10;
-    free_per_row = 2;
-    ready_pct = 100;
-    hold_pct = 0;
-    take_pct = 0;
-    bump_pct = 0;
+    directed_traffic();
     set_queue(0, 1'b1, 1'b0, 3, 255, 0);
     set_queue(1, 1'b1, 1'b0, 3, 1, 0);
     set_queue(2, 1'b1, 1'b0, 2, 1, 0);
