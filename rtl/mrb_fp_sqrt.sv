@@ -56,7 +56,7 @@ module mrb_fp_sqrt
 
   logic [Stages-1:0] valid_q;
   step_t first;
-  step_t step_q[RootBits];
+  step_t [RootBits-1:0] step_q;
   final_t final_q;
   fp32_t root_q;
   tag_t tag_q;
