@@ -326,6 +326,12 @@ package mrb_mem_pkg;
     bit last;
   } rd_error_beat_t;
 
+  // an AR or R handshake of the access log
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned addr;
+  } rd_access_t;
+
   // read beats returned for one address range
   typedef struct {
     longint unsigned lo;
@@ -385,6 +391,9 @@ package mrb_mem_pkg;
     // request log
     rd_error_beat_t error_beats[$];
     beat_range_t beat_ranges[$];
+    bit logging;
+    rd_access_t ar_log[$];
+    rd_access_t beat_log[$];
 
     // bursts that touch the hold range wait while holding is set, and go first once it is cleared
     bit holding;
@@ -552,6 +561,7 @@ package mrb_mem_pkg;
           rready_low = 0;
           foreach (beat_ranges[i])
             if (beat_addr >= beat_ranges[i].lo && beat_addr < beat_ranges[i].hi) beat_ranges[i].beats++;
+          if (logging) beat_log.push_back('{cycle, beat_addr});
           if (rsp.r.resp != AxiRespOkay) begin
             rd_error_beat_t beat;
             beat.cycle = cycle;
@@ -587,6 +597,7 @@ package mrb_mem_pkg;
         per_id[req.ar.id].push_back(txn);
         outstanding++;
         ar_total++;
+        if (logging) ar_log.push_back('{cycle, txn.addr});
         store.check_read(port, txn.addr, 64 * txn.beats);
       end
       prev_ar_wait = req.ar_valid && !rsp.ar_ready;

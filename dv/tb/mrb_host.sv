@@ -114,6 +114,21 @@ module mrb_host
 
   initial apb_req = '0;
 
+  // PREADY low in reset and at the first two edges after the release
+  int release_edges;
+  bit pready_reported;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) release_edges = 0;
+    else if (release_edges < 3) release_edges++;
+    if (release_edges == 3) pready_reported = 0;
+    if (!power_up && release_edges < 3 && apb_rsp.pready !== 1'b0 && !pready_reported) begin
+      tb_error($sformatf("PREADY %b %s", apb_rsp.pready, release_edges == 0 ? "during reset" :
+                         $sformatf("at edge %0d after the reset release", release_edges)));
+      pready_reported = 1;
+    end
+  end
+
   // APB4 master
   task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
@@ -159,6 +174,31 @@ module mrb_host
     apb_req <= '0;
     apb_accesses++;
     last_apb_cycle = cycle;
+    apb_busy = 0;
+  endtask
+
+  // Present a write while the block is in reset and hold its access phase until the first edge after the
+  // release, where it is withdrawn unanswered. The block must take none of it.
+  task automatic write_in_reset(input logic [15:0] addr, input logic [31:0] data);
+    apb_req_t req = '0;
+    if (rst_n !== 1'b0) begin
+      tb_error("write_in_reset called outside reset");
+      return;
+    end
+    apb_busy = 1;
+    req.paddr = addr;
+    req.psel = 1;
+    req.pwrite = 1;
+    req.pwdata = data;
+    req.pstrb = 4'hf;
+    @(posedge clk);
+    apb_req <= req;
+    @(posedge clk);
+    req.penable = 1;
+    apb_req <= req;
+    if (rst_n !== 1'b1) @(posedge rst_n);
+    @(posedge clk);
+    apb_req <= '0;
     apb_busy = 0;
   endtask
 

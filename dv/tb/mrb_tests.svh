@@ -572,6 +572,49 @@
       end
     endtask
 
+    // a register write held across a reset in mid-traffic, then an access in the first working cycle
+    task test_reset_apb();
+      logic [15:0] held_addr[3];
+      logic [31:0] held_data[3];
+      logic [15:0] first_addr[3];
+      logic [31:0] value;
+      mrb_tbl_desc d;
+      start_block();
+      held_addr = '{u_host.RegIrqMask, u_host.queue_reg(0, u_host.QConfig), u_host.RegCommit};
+      held_data = '{32'h7, 32'h101, 32'd6};
+      first_addr = '{u_host.RegIrqMask, u_host.queue_reg(0, u_host.QConfig), u_host.table_reg(6, u_host.TVersion)};
+      for (int round = 0; round < 3; round++) begin
+        longint unsigned start;
+        make_table(6, TbFmtFp32, 64, 4096, 0, d);
+        setup_queues(4);
+        for (int q = 0; q < 4; q++) u_host.job(random_job(q, 6, d, 100, 12));
+        repeat (urand_range(500, 3000)) @(posedge clk);
+        start = cycle;
+        while (mem[0].outstanding + mem[1].outstanding == 0 && cycle - start < 10_000) @(posedge clk);
+        if (mem[0].outstanding + mem[1].outstanding == 0)
+          tb_error($sformatf("round %0d: no read outstanding to cut with the reset", round));
+
+        apply_reset(urand_range(4, 24));
+        u_host.write_in_reset(held_addr[round], held_data[round]);
+        repeat (2) @(posedge clk);
+        u_host.reg_read(first_addr[round], value, 1);
+        if (value != 0)
+          tb_error($sformatf("round %0d: register 0x%0h reads 0x%0h after a write of 0x%0h held in reset", round,
+                             first_addr[round], value, held_data[round]));
+        u_host.expect_reg(u_host.RegIrqMask, 0);
+        u_host.expect_reg(u_host.queue_reg(0, u_host.QConfig), 0);
+        u_host.expect_reg(u_host.table_reg(6, u_host.TVersion), 0);
+        u_host.expect_reg(u_host.RegEventStatus, 0);
+      end
+
+      // the block works normally after the last reset
+      make_table(6, TbFmtFp32, 64, 4096, 0, d);
+      setup_queues(4);
+      for (int q = 0; q < 4; q++) u_host.job(random_job(q, 6, d, 30, 12));
+      drain();
+      check_completion_counts();
+    endtask
+
     // commits while jobs of the same table are running
     task test_commit_running();
       mrb_tbl_desc d;
@@ -844,7 +887,9 @@
         "quant": test_quant();
         "reset_mid": test_reset_mid();
         "reset_first": test_reset_first();
+        "reset_apb": test_reset_apb();
         "commit_running": test_commit_running();
+        "commit_next_bag": test_commit_next_bag();
         "patch_running": test_patch_running();
         "random": test_random();
         "numpy_dump": test_numpy_dump();

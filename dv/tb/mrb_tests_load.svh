@@ -579,6 +579,102 @@
       if (hits == 0 && merged == 0) tb_error("no row was served from the cache or merged, so no fill allocated");
     endtask
 
+    // row reads of both ports in one range, in cycle order, as (cycle, address) pairs
+    function void range_accesses(bit beats, longint unsigned lo, longint unsigned hi, ref rd_access_t found[$]);
+      found.delete();
+      for (int p = 0; p < 2; p++) begin
+        rd_access_t log[$] = beats ? mem[p].beat_log : mem[p].ar_log;
+        foreach (log[i]) if (log[i].addr >= lo && log[i].addr < hi) found.push_back(log[i]);
+      end
+      found.sort() with (item.cycle);
+    endfunction
+
+    // With a cap of one bag in flight, a bag that still receives its row after the acknowledge was in flight at
+    // it, so every later bag is dispatched after the acknowledge and must read the new version.
+    task test_commit_next_bag();
+      localparam int Rounds = 8;
+      mrb_tbl_desc versions[$];
+      longint unsigned acked_at[$];
+      mrb_job j = new();
+      int switched = 0;
+      start_block();
+      for (int p = 0; p < 2; p++) begin
+        mem[p].latency = 60;
+        mem[p].jitter = 40;
+        mem[p].logging = 1;
+        mem[p].ar_log.delete();
+        mem[p].beat_log.delete();
+      end
+      begin
+        mrb_tbl_desc d;
+        make_table(33, TbFmtFp32, 16, 4_194_304, 0, d, 0);
+        versions.push_back(d);
+      end
+      u_host.queue_setup(0, 4, 0, 1, 1);
+
+      // one-row bags of distinct rows, so each bag makes exactly one single-beat read
+      j.queue = 0;
+      j.table_id = 33;
+      j.pool = TbPoolSum;
+      j.order = TbOrderDeterministic;
+      j.out_fmt = TbOutFp32;
+      j.tag = $urandom;
+      for (int b = 0; b < 400; b++) j.add_bag({longint'((64'(b) * 64'd2_654_435_761 + 64'(seed)) % 4_194_304)});
+      u_host.job(j);
+
+      for (int round = 0; round < Rounds; round++) begin
+        mrb_tbl_desc next;
+        longint version;
+        repeat (urand_range(200, 900)) @(posedge clk);
+        commit_fresh(33, versions[$], next, version);
+        acked_at.push_back(cycle);
+        versions.push_back(next);
+      end
+      if (j.next_bag >= j.num_bags()) tb_error("the job ended before the last commit");
+      drain();
+      check_completion_counts();
+
+      for (int round = 0; round < Rounds; round++) begin
+        mrb_tbl_desc old = versions[round];
+        longint unsigned old_lo = old.base;
+        longint unsigned old_hi = old.base + old.rows * longint'(old.stride);
+        rd_access_t reads[$];
+        rd_access_t late[$];
+        longint unsigned in_flight_beat = 0;
+        bit old_in_flight = 0;
+
+        // the first row beat of any version after the acknowledge was seen
+        foreach (versions[v]) begin
+          rd_access_t found[$];
+          longint unsigned lo = versions[v].base;
+          range_accesses(1, lo, lo + versions[v].rows * longint'(versions[v].stride), found);
+          foreach (found[i])
+            if (found[i].cycle > acked_at[round]) begin
+              if (in_flight_beat == 0 || found[i].cycle < in_flight_beat) begin
+                in_flight_beat = found[i].cycle;
+                old_in_flight = v == round;
+              end
+              break;
+            end
+        end
+        if (in_flight_beat == 0) begin
+          tb_error($sformatf("round %0d: no row read after the acknowledge at %0d", round, acked_at[round]));
+          continue;
+        end
+        if (old_in_flight) switched++;
+
+        range_accesses(0, old_lo, old_hi, reads);
+        foreach (reads[i]) if (reads[i].cycle > in_flight_beat) late.push_back(reads[i]);
+        if (late.size() != 0)
+          tb_error($sformatf("round %0d: %0d reads of version %0d after %0d, first at %0d (0x%0h), %s %0d",
+                             round, late.size(), round + 1, in_flight_beat, late[0].cycle, late[0].addr,
+                             "where the bag in flight took its row, acknowledge seen at", acked_at[round]));
+      end
+      tb_note($sformatf("%0d of %0d commits met a bag of the old version in flight", switched, Rounds));
+      if (switched == 0) tb_error("no commit met a bag of the old version in flight");
+      for (int p = 0; p < 2; p++) mem[p].logging = 0;
+    endtask
+
     // rows whose lines share one cache set, for set pressure
     function void rows_in_set(int t, int rows, int set, int count, ref longint picked[$]);
       int width = $clog2(MrbDefaultCfg.cache_sets);
