@@ -522,7 +522,11 @@
       setup_queues(4);
       for (int q = 0; q < 4; q++) u_host.job(random_job(q, 6, d, 200, 16));
       repeat (urand_range(1500, 4000)) @(posedge clk);
-      if (mem[0].outstanding + mem[1].outstanding == 0) tb_note("no read outstanding at the reset");
+      begin
+        longint unsigned start = cycle;
+        while (mem[0].outstanding + mem[1].outstanding == 0 && cycle - start < 10_000) @(posedge clk);
+      end
+      if (mem[0].outstanding + mem[1].outstanding == 0) tb_error("no read outstanding to cut with the reset");
       apply_reset(urand_range(1, 30));
       sink.mode = mrb_stream_sink::ReadyRandom;
 
