@@ -116,6 +116,40 @@ patches while jobs run, and random mixes. ``numpy_dump`` and ``model_dump``
 hand vectors to ``dv/py/check_numpy.py``, which recomputes them with NumPy and
 ml-dtypes.
 
+The port models check the reset rule of every run. The host model fails a
+run in which PREADY is high while ``rst_n`` is low or at either of the two
+rising edges after its release, the memory model does the same for ARVALID
+and RREADY, and the stream sink for TVALID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Stimulus
+     - Checks and cover condition
+   * - ``reset_mid``
+     - reset while four queues run, once a read is outstanding, then a
+       doorbell in the first working cycle
+     - the new job correct, registers at their reset values; fails when no
+       read is outstanding within 10,000 cycles
+   * - ``reset_apb``
+     - three resets while four queues run, each once a read is outstanding.
+       During each reset the host presents a write (``IRQ_MASK``, a queue's
+       ``CONFIG``, ``COMMIT``) and holds its access phase until the first
+       edge after the release, then reads the register in the first working
+       cycle.
+     - PREADY low throughout, the written register and ``EVENT_STATUS`` at
+       their reset values, a final job correct; fails when no read is
+       outstanding at a reset
+   * - ``commit_next_bag``
+     - one queue with a cap of one bag in flight runs 400 one-row bags of
+       distinct FP32 rows (one beat each) while its table is committed to
+       fresh memory eight times
+     - after each acknowledge, the bag whose row beat is the first one
+       returned is in flight, so no read of the old version may follow that
+       beat; fails when no commit meets a bag of the old version in flight
+
 Throughput, commits, queue policy and corner cases
 --------------------------------------------------
 
@@ -139,8 +173,8 @@ thousands of cycles after its grant, so each window opens only after the
 slots have turned over.
 
 Shares are measured on the rows of the vectors output in a window of a set
-number of rows, 2,000 for each unit of the weight sum in ``sched_change`` and
-50,000 in ``sched_weights``. Each queue's share must lie within 10% of its
+number of rows, 1,500 for each unit of the weight sum in ``sched_change`` and
+36,000 in ``sched_weights``. Each queue's share must lie within 10% of its
 weight share. The windows are long because the scheduler refills credit in
 whole quanta, so a short window that cuts a refill round can be off by most
 of one quantum per queue. The throughput and policy tests read their window
@@ -195,11 +229,11 @@ run with a wrong expectation can show that each check fails.
      - Four queues of one level with weights 1, 2, 4 and 7 and bags of 32,
        8 to 40, 12 and 16 rows of 1 KiB
      - each queue's share of rows within 10% of its weight share, over
-       50,000 rows that start once 6,000 rows have been output
+       36,000 rows that start once 6,000 rows have been output
    * - ``sched_change``
      - Four queues with weights 1, 2, 2 and 3 and bags of 24, 8 to 40, 16
        and 20 rows of 1 KiB. Queue 3 is paused, resumed and then reweighted
-       to 6 in mid-traffic, with 6,000 rows output to settle after each
+       to 6 in mid-traffic, with 4,000 rows output to settle after each
        change.
      - shares within 10% of the weights in each of four windows, at most
        128 bags of the paused queue after the pause
