@@ -182,6 +182,16 @@ lengths, targets and tolerances from plusargs (``SCHED_WINDOW``,
 ``SHARE_TOLERANCE``, ``SCHED_SLOTS``, ``JOB_BOUND`` and ``LONE_TARGET``), so a
 run with a wrong expectation can show that each check fails.
 
+The tolerance is not much wider than the short-window bound of the interface
+specification (section Queue scheduling). For queue 0 of ``sched_change``
+(weight 1, bags of 24 rows, 1,500 rows expected in each window) that bound
+allows 132.5 dispatched rows of error against the 150 rows that 10% allows,
+and the test counts output rows, which differ from dispatched rows by the
+bags in flight at the ends of the window. A design that meets the
+specification can therefore fail a window by a small margin. The largest
+error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
+(``make test TEST=sched_change``).
+
 .. list-table::
    :header-rows: 1
    :widths: 18 52 30
@@ -390,7 +400,8 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
    * - Test
      - Stimulus
      - Checks
-   * - every test of ``infer.list``
+   * - every test of ``infer.list`` except ``reset_apb`` and
+       ``commit_next_bag``, which have not run on ``mrb_train``
      - as on ``mrb_infer``, with the write ready pattern taking the place of
        the stream backpressure
      - as on ``mrb_infer``; both throughput tests meet the same targets

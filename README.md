@@ -140,7 +140,7 @@ simulation models of the macros in `dv/models/`.
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
 | unit tests | pass | 19 of 21 pass, 2 known failures | `make test` |
-| top-level tests of `mrb_infer` | pass | 41 of 44 pass, 3 known failures | `make test` |
+| top-level tests of `mrb_infer` | pass | 41 of 44 pass, 3 known failures, in the last full run, which had neither `reset_apb` nor `commit_next_bag` and in which `sched_change` timed out | `make test` |
 | top-level tests of `mrb_train` | pass | 60 of 63 pass, 2 known failures, and `sched_change` timed out at the former 900 s limit | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
@@ -181,12 +181,19 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   `perf_arrival_bf16` reaches 100%. In arrival order, four partial sums per
   slot in the unused groups and a pick among the waiting beats would reach
   about 90% to 98% by the same model. That is not built.
-- `sched_change` timed out at the former 900 s wall-clock limit on both
-  variants in the last full run, before its shares were judged (a known
-  failure on `mrb_infer`, where it missed the share tolerance before the
-  32-row refill quantum). The port-bound policy tests simulate about 350,000
-  to 500,000 cycles, and the limit is now 1800 s. `sched_weights` passes on
-  both variants, with shares within 0.3% on `mrb_infer`.
+- `sched_change` on `mrb_train` timed out at the former 900 s wall-clock
+  limit in the last full run, before its shares were judged, and has not run
+  under the present limit of 1800 s. On `mrb_infer` it passes at seed 1 in
+  1,084 s (535,000 cycles, on a loaded machine), every share within 6.4% of
+  its weight share, and `sched_weights` passes in 950 s with every share
+  within 1.2% (`make test TEST=sched_change`, `TEST=sched_weights`). Both
+  take more than the former 900 s on a loaded machine.
+- `reset_apb` fails at seed 1 on `mrb_infer` (a known failure). The
+  assertion `mrb_pool_head_row` of the port 1 pool fails at about cycle
+  9,495, after the third of three resets in mid-traffic, while the four jobs
+  posted after that reset run. The writes held across the resets had no
+  effect and PREADY stayed low. Seeds 2 to 9 pass, as does `reset_mid` at
+  seeds 1 to 5, and the cause is not known.
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
