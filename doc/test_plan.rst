@@ -137,8 +137,8 @@ and RREADY, and the stream sink for TVALID.
      - three resets while four queues run, each once a read is outstanding.
        During each reset the host presents a write (``IRQ_MASK``, a queue's
        ``CONFIG``, ``COMMIT``) and holds its access phase until the first
-       edge after the release, then reads the register in the first working
-       cycle.
+       edge after the release, then reads the register that the write
+       would change in the first working cycle.
      - PREADY low throughout, the written register and ``EVENT_STATUS`` at
        their reset values, a final job correct; fails when no read is
        outstanding at a reset
@@ -146,9 +146,10 @@ and RREADY, and the stream sink for TVALID.
      - one queue with a cap of one bag in flight runs 400 one-row bags of
        distinct FP32 rows (one beat each) while its table is committed to
        fresh memory eight times
-     - after each acknowledge, the bag whose row beat is the first one
-       returned is in flight, so no read of the old version may follow that
-       beat; fails when no commit meets a bag of the old version in flight
+     - the bag whose row beat is the first one returned after the host has
+       read the acknowledge was in flight at the acknowledge, so no read of
+       the old version may follow that beat; fails when no commit meets a
+       bag of the old version in flight
 
 Throughput, commits, queue policy and corner cases
 --------------------------------------------------
