@@ -1,5 +1,6 @@
 module mrb_qsched_formal
   import mrb_pkg::*;
+  import mrb_fetch_pkg::*;
 (
     input logic clk,
     input queue_cfg_t [MaxQueues-1:0] queue_cfg,
@@ -11,7 +12,9 @@ module mrb_qsched_formal
     input bag_offer_t [MaxQueues-1:0] offer,
     input logic grant_ready,
     input logic [NumPorts-1:0] slot_free_valid,
-    input slot_free_t [NumPorts-1:0] slot_free
+    input slot_free_t [NumPorts-1:0] slot_free,
+    input logic [NumPorts-1:0] aux_req_valid,
+    input aux_req_t [NumPorts-1:0] aux_req
 );
 
   // three queues and two slots per pipe
@@ -27,6 +30,8 @@ module mrb_qsched_formal
   localparam int unsigned NumQueues = Cfg.num_queues;
   localparam int unsigned SlotsPerPipe = Cfg.slots_per_pipe;
   localparam int unsigned CountWidth = 8;
+  localparam int unsigned NumLevels = 4;
+  localparam int unsigned WaitLimit = 64;
 
   typedef logic [CountWidth-1:0] count_t;
 
@@ -37,6 +42,16 @@ module mrb_qsched_formal
   logic [MaxQueues-1:0] job_pending;
   logic grant_valid;
   dispatch_grant_t grant;
+  logic [MaxQueues-1:0] queue_busy;
+
+  // a grant registered but not yet taken
+  logic pending;
+  assign pending = u_dut.grant_valid_q;
+
+  // descriptor reads seen at the fetch ports
+  logic [MaxQueues-1:0] desc_seen;
+  logic [MaxQueues-1:0] desc_open_q;
+  logic [MaxQueues-1:0] job_pending_last_q;
 
   // shadow of slot ownership and bags in flight
   logic [NumPorts-1:0][SlotsPerPipe-1:0] owned_q;
@@ -48,8 +63,14 @@ module mrb_qsched_formal
   logic [NumQueues-1:0] eligible;
   logic [NumQueues-1:0] eligible_q;
   logic [NumQueues-1:0][1:0] level_q;
+  logic [NumQueues-1:0] credit;
+  logic [NumQueues-1:0] credit_q;
+  logic [NumQueues-1:0] blocking;
+  logic [NumLevels-1:0] level_refillable;
+  logic [NumLevels-1:0] level_refillable_q;
   logic fresh;
-  logic higher_waiting;
+  logic higher_in_credit;
+  logic higher_refillable;
 
   // reset in the first cycle only
   always_ff @(posedge clk) reset_done_q <= 1'b1;
@@ -73,13 +94,17 @@ module mrb_qsched_formal
       .grant            (grant),
       .grant_ready      (grant_ready),
       .slot_free_valid  (slot_free_valid),
-      .slot_free        (slot_free)
+      .slot_free        (slot_free),
+      .aux_req_valid    (aux_req_valid),
+      .aux_req          (aux_req),
+      .queue_busy       (queue_busy)
   );
 
   // environment
   always_comb begin
     for (int q = NumQueues; q < MaxQueues; q++) begin
       assume (!offer_valid[q]);
+      assume (!desc_seen[q]);
     end
     if (job_take_valid) begin
       assume (32'(job_take_queue) < NumQueues);
@@ -94,6 +119,35 @@ module mrb_qsched_formal
     end
     if (&slot_free_valid) begin
       assume (slot_free[0].pipe != slot_free[1].pipe || slot_free[0].slot != slot_free[1].slot);
+    end
+
+    // a descriptor read follows a pending job by a cycle, and a take needs an open read
+    assume ((desc_seen & ~job_pending_last_q & ~desc_open_q) == '0);
+    if (job_take_valid) assume (desc_open_q[job_take_queue]);
+  end
+
+  always_comb begin
+    desc_seen = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      aux_tag_t tag;
+      tag = aux_tag_t'(aux_req[p].tag);
+      if (aux_req_valid[p] && tag.kind == TagDesc) desc_seen[tag.payload[QueueWidth-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_open_q <= '0;
+      job_pending_last_q <= '0;
+    end else begin
+      job_pending_last_q <= job_pending;
+      for (int q = 0; q < MaxQueues; q++) begin
+        if (desc_seen[q]) begin
+          desc_open_q[q] <= 1'b1;
+        end else if (job_take_valid && job_take_queue == queue_t'(q)) begin
+          desc_open_q[q] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -135,14 +189,52 @@ module mrb_qsched_formal
     end
   end
 
+  // A level can be refilled when it has an eligible queue, none of them in credit, and no queue
+  // in credit with work left below its cap is waited for, or the wait has run out. Credit and the
+  // wait count have no port, so they are read from the scheduler.
+  always_comb begin
+    level_refillable = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      count_t cap;
+      count_t inflight;
+      cap = queue_cfg[q].slot_cap == '0 ? count_t'(NumPorts * MaxSlotsPerPipe) :
+          count_t'(queue_cfg[q].slot_cap);
+      inflight = inflight_q[q] + count_t'(pending && u_dut.grant_q.queue_id == queue_t'(q));
+      credit[q] = $signed(u_dut.deficit_q[q]) > 0;
+      blocking[q] = queue_cfg[q].enable && !queue_cfg[q].pause && credit[q] && inflight < cap &&
+          (offer_valid[q] || u_dut.pending_q[q] || inflight != '0);
+    end
+    for (int l = 0; l < NumLevels; l++) begin
+      logic any_eligible;
+      logic any_credit;
+      logic any_blocking;
+      any_eligible = 1'b0;
+      any_credit = 1'b0;
+      any_blocking = 1'b0;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (queue_cfg[q].priority_level == 2'(l)) begin
+          any_eligible = any_eligible || eligible[q];
+          any_credit = any_credit || eligible[q] && credit[q];
+          any_blocking = any_blocking || blocking[q];
+        end
+      end
+      level_refillable[l] = any_eligible && !any_credit &&
+          (!any_blocking || u_dut.wait_q[l] == 7'(WaitLimit));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_held_q <= 1'b0;
       eligible_q <= '0;
+      credit_q <= '0;
+      level_refillable_q <= '0;
       level_q <= '0;
     end else begin
       grant_held_q <= grant_valid && !grant_ready;
       eligible_q <= eligible;
+      credit_q <= credit;
+      level_refillable_q <= level_refillable;
       for (int q = 0; q < NumQueues; q++) level_q[q] <= queue_cfg[q].priority_level;
     end
   end
@@ -150,17 +242,20 @@ module mrb_qsched_formal
   assign fresh = grant_valid && !grant_held_q;
 
   always_comb begin
-    higher_waiting = 1'b0;
+    higher_in_credit = 1'b0;
+    higher_refillable = 1'b0;
     for (int q = 0; q < NumQueues; q++) begin
-      if (eligible_q[q] && level_q[q] > level_q[grant.queue_id[1:0]]) higher_waiting = 1'b1;
+      if (eligible_q[q] && credit_q[q] && level_q[q] > level_q[grant.queue_id[1:0]]) begin
+        higher_in_credit = 1'b1;
+      end
+    end
+    for (int l = 0; l < NumLevels; l++) begin
+      if (level_refillable_q[l] && 2'(l) > level_q[grant.queue_id[1:0]]) higher_refillable = 1'b1;
     end
   end
 
   // Invariants that tie the shadow to the scheduler's own state, so that induction closes. A
   // grant that is registered but not yet taken already counts in flight and holds its slot.
-  logic pending;
-  assign pending = u_dut.grant_valid_q;
-
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue_match
     logic [2:0] owned_count;
     always_comb begin
@@ -212,6 +307,19 @@ module mrb_qsched_formal
   grant_eligible :
   assert property (@(posedge clk) !rst_n || !fresh || eligible_q[grant.queue_id[1:0]]);
   strict_priority :
-  assert property (@(posedge clk) !rst_n || !fresh || !higher_waiting);
+  assert property (@(posedge clk) !rst_n || !fresh || !higher_in_credit);
+  refill_first :
+  assert property (@(posedge clk) !rst_n || !fresh || !higher_refillable);
+  desc_open_match :
+  assert property (@(posedge clk)
+    !rst_n || desc_open_q[NumQueues-1:0] == u_dut.desc_open_q[NumQueues-1:0]);
+  pending_last_match :
+  assert property (@(posedge clk)
+    !rst_n || (job_pending_last_q[NumQueues-1:0] & ~u_dut.pending_last_q[NumQueues-1:0]) == '0);
+  idle_no_read :
+  assert property (@(posedge clk)
+    !rst_n || (desc_seen[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
+  idle_nothing_open :
+  assert property (@(posedge clk) !rst_n || (desc_open_q[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
 
 endmodule

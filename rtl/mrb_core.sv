@@ -32,6 +32,7 @@ module mrb_core
   ring_idx_t [MaxQueues-1:0] queue_producer;
   ring_idx_t [MaxQueues-1:0] queue_consumer;
   logic [MaxQueues-1:0] queue_intake_hold;
+  logic [MaxQueues-1:0] queue_busy;
   logic stage_valid;
   table_t stage_table;
   tbl_desc_t stage_desc;
@@ -226,6 +227,7 @@ module mrb_core
       .queue_producer  (queue_producer),
       .queue_consumer  (queue_consumer),
       .queue_intake_hold(queue_intake_hold),
+      .queue_busy      (queue_busy),
       .stage_valid     (stage_valid),
       .stage_table     (stage_table),
       .stage_desc      (stage_desc),
@@ -268,7 +270,10 @@ module mrb_core
       .grant          (grant),
       .grant_ready    (grant_ready),
       .slot_free_valid(slot_free_valid),
-      .slot_free      (slot_free)
+      .slot_free      (slot_free),
+      .aux_req_valid  (aux_req_valid),
+      .aux_req        (aux_req),
+      .queue_busy     (queue_busy)
   );
 
   mrb_fetch #(

@@ -498,6 +498,7 @@ package mrb_pkg;
   localparam logic [7:0] QCplBaseHi = 8'h2c;
   localparam logic [7:0] QCplProducer = 8'h30;
   localparam logic [7:0] QCplConsumer = 8'h34;
+  localparam logic [7:0] QStatus = 8'h38;
 
   localparam logic [ApbAddrWidth-1:0] RegTableBase = 16'h1000;
   localparam int unsigned TableStride = 'h20;

@@ -1,5 +1,6 @@
 module mrb_qsched
   import mrb_pkg::*;
+  import mrb_fetch_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbDefaultCfg
 ) (
@@ -18,7 +19,10 @@ module mrb_qsched
     output dispatch_grant_t grant,
     input logic grant_ready,
     input logic [NumPorts-1:0] slot_free_valid,
-    input slot_free_t [NumPorts-1:0] slot_free
+    input slot_free_t [NumPorts-1:0] slot_free,
+    input logic [NumPorts-1:0] aux_req_valid,
+    input aux_req_t [NumPorts-1:0] aux_req,
+    output logic [MaxQueues-1:0] queue_busy
 );
 
   localparam int unsigned NumQueues = Cfg.num_queues;
@@ -47,7 +51,9 @@ module mrb_qsched
   logic            [NumLevels-1:0][MaxQueues-1:0] rr_mask_q;
   logic            [MaxQueues-1:0]                pending_q;
   logic            [CostWidth-1:0]                grant_cost_q;
-  logic            [WaitWidth-1:0]                wait_q;
+  logic            [NumLevels-1:0][WaitWidth-1:0] wait_q;
+  logic            [MaxQueues-1:0]                desc_open_q;
+  logic            [MaxQueues-1:0]                pending_last_q;
 
   // per pipe slot state
   slot_map_t       [ NumPorts-1:0]                free_map_q;
@@ -76,6 +82,10 @@ module mrb_qsched
   logic                                           load;
   logic                                           withdrawn;
   logic            [NumLevels-1:0]                level_eligible;
+  logic            [NumLevels-1:0]                level_credit;
+  logic            [NumLevels-1:0]                level_blocked;
+  logic            [NumLevels-1:0]                level_stalled;
+  logic            [NumLevels-1:0]                level_ready;
   logic            [NumLevels-1:0]                top_level;
   logic            [MaxQueues-1:0]                top_members;
   logic            [MaxQueues-1:0]                top_eligible;
@@ -97,6 +107,9 @@ module mrb_qsched
   logic            [ NumPorts-1:0]                pipe_taken;
   logic            [ NumPorts-1:0][          1:0] pipe_returned;
   logic            [MaxQueues-1:0][ NumPorts-1:0] queue_freed;
+
+  // descriptor reads
+  logic            [MaxQueues-1:0]                desc_seen;
 
   // every bit at or above a set bit, as a prefix OR of log depth
   function automatic logic [MaxQueues-1:0] spread_queues(input logic [MaxQueues-1:0] request);
@@ -143,6 +156,42 @@ module mrb_qsched
   // the hold is applied again after the register, because it follows the consumer one
   // cycle late and a take in the last cycle may have used the final completion entry
   assign job_pending = pending_q & ~queue_intake_hold;
+
+  // A descriptor read is open from the cycle its request shows at the port until the job is
+  // taken. Every read that is requested completes and is taken, also after the queue is disabled.
+  always_comb begin
+    desc_seen = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      aux_tag_t tag;
+      tag = aux_tag_t'(aux_req[p].tag);
+      if (aux_req_valid[p] && tag.kind == TagDesc) desc_seen[tag.payload[QueueWidth-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_open_q <= '0;
+      pending_last_q <= '0;
+    end else begin
+      pending_last_q <= pending_q;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (desc_seen[q]) begin
+          desc_open_q[q] <= 1'b1;
+        end else if (job_take_valid && job_take_queue == queue_t'(q)) begin
+          desc_open_q[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The fetch unit registers a descriptor request once before the port, so a queue stays busy
+  // for one cycle after its pending job is withdrawn, until an open read shows.
+  always_comb begin
+    queue_busy = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_busy[q] = pending_q[q] || pending_last_q[q] || desc_open_q[q] || inflight_q[q] != '0;
+    end
+  end
 
   // eligibility
   assign slot_available = free_count_q[0] != '0 || free_count_q[1] != '0;
@@ -195,14 +244,25 @@ module mrb_qsched
     end
   end
 
-  // strict priority, level 3 first
+  // A level is ready when a queue of it holds credit or when it can be refilled now. A level
+  // that waits for a late queue in credit is skipped, so the levels below it are served during
+  // the wait.
   always_comb begin
     for (int l = 0; l < NumLevels; l++) begin
       level_eligible[l] = (eligible & level_member[l]) != '0;
+      level_credit[l] = (eligible & credit & level_member[l]) != '0;
+      level_blocked[l] = (blocking & level_member[l]) != '0;
+      level_stalled[l] = level_eligible[l] && !level_credit[l] && level_blocked[l];
+      level_ready[l] = level_credit[l] ||
+          (level_eligible[l] && (!level_blocked[l] || wait_q[l] == WaitWidth'(WaitLimit)));
     end
+  end
+
+  // strict priority, level 3 first
+  always_comb begin
     top_level = '0;
     for (int l = 0; l < NumLevels; l++) begin
-      if (level_eligible[l]) top_level = NumLevels'(1) << l;
+      if (level_ready[l]) top_level = NumLevels'(1) << l;
     end
     top_members = '0;
     top_mask = '0;
@@ -229,28 +289,32 @@ module mrb_qsched
     end
   end
 
-  // Refill the level only when no queue of it with work left holds credit. A queue in credit
+  // Refill a level only when no queue of it with work left holds credit. A queue in credit
   // that is between two offers, or whose grant is being taken, is waited for. Refilling as
   // soon as the eligible queues ran dry would top up the light queues while the heavy ones
   // still had credit, and every queue would get the same number of bags. The wait is bounded
-  // so that a queue stalled on its offsets costs the others at most WaitLimit cycles.
+  // so that a queue stalled on its offsets costs its own level at most WaitLimit cycles.
   always_comb begin
     granted_queue = '0;
     if (grant_valid_q) granted_queue[grant_q.queue_id] = 1'b1;
   end
 
-  assign decide = load && top_eligible != '0;
-  assign issue = decide && candidates != '0;
-  assign refill = decide && candidates == '0 &&
-      ((blocking & top_members) == '0 || wait_q == WaitWidth'(WaitLimit));
+  assign decide = load && level_ready != '0;
+  assign issue  = decide && candidates != '0;
+  assign refill = decide && candidates == '0;
 
+  // wait counts per level, kept through a held grant and cleared by the level's refill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
-    end else if (decide && candidates == '0 && !refill) begin
-      wait_q <= wait_q + 1'b1;
     end else begin
-      wait_q <= '0;
+      for (int l = 0; l < NumLevels; l++) begin
+        if (!level_stalled[l] || (refill && top_level[l])) begin
+          wait_q[l] <= '0;
+        end else if (load && wait_q[l] != WaitWidth'(WaitLimit)) begin
+          wait_q[l] <= wait_q[l] + 1'b1;
+        end
+      end
     end
   end
 
@@ -424,6 +488,10 @@ module mrb_qsched
     assert property (@(posedge clk) disable iff (!rst_n) free_ones[p] == free_count_q[p]);
   end
 
+  mrb_qsched_desc_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (desc_seen & ~pending_last_q & ~desc_open_q) == '0);
+
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     mrb_qsched_inflight_range :
     assert property (@(posedge clk) disable iff (!rst_n) inflight_q[q] <= FullCap);
@@ -432,7 +500,12 @@ module mrb_qsched
         deficit_q[q] <= MaxCredit && deficit_q[q] > -deficit_t'(1 << CostWidth));
     mrb_qsched_strict_priority :
     assert property (@(posedge clk) disable iff (!rst_n)
-        issue && eligible[q] |-> queue_cfg[q].priority_level <= queue_cfg[pick_queue].priority_level);
+        issue && eligible[q] && queue_cfg[q].priority_level > queue_cfg[pick_queue].priority_level
+        |-> !credit[q] && level_stalled[queue_cfg[q].priority_level] &&
+            wait_q[queue_cfg[q].priority_level] != WaitWidth'(WaitLimit));
+    mrb_qsched_desc_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_take_valid && job_take_queue == queue_t'(q) |-> desc_open_q[q]);
   end
 `endif
 

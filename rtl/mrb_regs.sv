@@ -17,6 +17,7 @@ module mrb_regs
     output ring_idx_t [MaxQueues-1:0] queue_producer,
     input ring_idx_t [MaxQueues-1:0] queue_consumer,
     output logic [MaxQueues-1:0] queue_intake_hold,
+    input logic [MaxQueues-1:0] queue_busy,
     output logic stage_valid,
     output table_t stage_table,
     output tbl_desc_t stage_desc,
@@ -126,6 +127,7 @@ module mrb_regs
   logic [MaxQueues-1:0][15:0] cpl_base_hi_q;
   ring_idx_t [MaxQueues-1:0] cpl_producer_q;
   ring_idx_t [MaxQueues-1:0] cpl_consumer_q;
+  logic [MaxQueues-1:0] idle_q;
 
   // transfer state, captured in the setup phase
   logic decoded_q;
@@ -275,6 +277,7 @@ module mrb_regs
           write_kind = WrCplBaseHi;
         end
         QCplProducer: read_value = 32'(cpl_producer_q[addr_queue]);
+        QStatus: read_value = 32'(idle_q[addr_queue]);
         QCplConsumer: begin
           read_value = 32'(cpl_consumer_q[addr_queue]);
           write_kind = WrCplConsumer;
@@ -616,6 +619,19 @@ module mrb_regs
   end
 
   assign queue_producer = doorbell_q;
+
+  // A queue is idle once it is disabled, the scheduler holds nothing of it and every job taken
+  // from its ring has completed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        idle_q[q] <= !enable_q[q] && !queue_busy[q] &&
+            queue_consumer[q] == ring_idx_t'(cpl_count_q[q]);
+      end
+    end
+  end
 
   // job intake stops while every completion entry of the queue is spoken for
   always_comb begin

@@ -90,7 +90,11 @@ enum mrb_counter {
 /* completion ring indices, mrb_train only (read as 0 in mrb_infer) */
 #define MRB_Q_CPL_PRODUCER     0x30u
 #define MRB_Q_CPL_CONSUMER     0x34u
+#define MRB_Q_STATUS           0x38u
 #define MRB_Q_STRIDE           0x40u
+
+/* queue status: disabled, nothing in flight, every taken job completed; the ring may be moved */
+#define MRB_Q_STATUS_IDLE      (1u << 0)
 
 #define MRB_Q_CONFIG_VALUE(enable, pause, prio, weight, cap) \
   (((uint32_t)(enable) & 1u) | (((uint32_t)(pause) & 1u) << 1) | (((uint32_t)(prio) & 3u) << 2) | \

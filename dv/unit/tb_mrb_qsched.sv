@@ -2,6 +2,7 @@ module tb_mrb_qsched #(
     parameter bit LevelWait = 1'b0
 );
   import mrb_pkg::*;
+  import mrb_fetch_pkg::*;
 
   localparam mrb_cfg_t Cfg = MrbDefaultCfg;
   localparam int NumQ = Cfg.num_queues;
@@ -25,6 +26,9 @@ module tb_mrb_qsched #(
   logic grant_ready;
   logic [NumPorts-1:0] slot_free_valid;
   slot_free_t [NumPorts-1:0] slot_free;
+  logic [NumPorts-1:0] aux_req_valid;
+  aux_req_t [NumPorts-1:0] aux_req;
+  logic [MaxQueues-1:0] queue_busy;
 
   mrb_qsched #(
       .Cfg(Cfg)
@@ -44,7 +48,10 @@ module tb_mrb_qsched #(
       .grant          (grant),
       .grant_ready    (grant_ready),
       .slot_free_valid(slot_free_valid),
-      .slot_free      (slot_free)
+      .slot_free      (slot_free),
+      .aux_req_valid  (aux_req_valid),
+      .aux_req        (aux_req),
+      .queue_busy     (queue_busy)
   );
 
   always #5 clk = ~clk;
@@ -89,7 +96,7 @@ module tb_mrb_qsched #(
   int take_pct = 20;
   int bump_pct = 5;
   int offer_gap[MaxQueues];
-  // a level waits up to 64 cycles for a queue in credit between two offers
+  // consecutive decisions that refill a level instead of granting
   int idle_bound = 70;
   int hold_pct = 10;
   int withdraw_pct[MaxQueues];
@@ -105,6 +112,9 @@ module tb_mrb_qsched #(
   bit m_last_pipe;
   ring_idx_t m_consumer[MaxQueues];
   logic [MaxQueues-1:0] m_pending;
+  logic [MaxQueues-1:0] m_pending_last;
+  logic [MaxQueues-1:0] m_desc_open;
+  int m_wait[4];
   bit m_owned[NumPorts][MaxSlotsPerPipe];
 
   // decision snapshot from the previous edge
@@ -112,6 +122,7 @@ module tb_mrb_qsched #(
   bit s_decide;
   logic [MaxQueues-1:0] s_eligible;
   int s_top;
+  bit s_top_credit;
   int s_free_count[NumPorts];
   bit s_last_pipe;
   int s_inflight[MaxQueues];
@@ -127,6 +138,7 @@ module tb_mrb_qsched #(
   longint bags_granted[MaxQueues];
   int n_grants;
   int n_idle_decisions;
+  int n_wait_decisions;
   int max_inflight_seen[MaxQueues];
 
   // pending slot returns
@@ -144,6 +156,9 @@ module tb_mrb_qsched #(
       m_consumer[q] = '0;
     end
     m_pending = '0;
+    m_pending_last = '0;
+    m_desc_open = '0;
+    foreach (m_wait[l]) m_wait[l] = 0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int s = 0; s < MaxSlotsPerPipe; s++) begin
         m_reserved[p][s] = 1'b0;
@@ -177,6 +192,12 @@ module tb_mrb_qsched #(
       bit withdrawn;
       bit hidden;
 
+      logic [MaxQueues-1:0] pending_now;
+      logic [MaxQueues-1:0] pending_last_now;
+      pending_now = m_pending;
+      pending_last_now = m_pending_last;
+      m_pending_last = m_pending;
+
       // consumer indices, and pending jobs registered against the consumer after the take and
       // masked by the present hold
       for (int q = 0; q < MaxQueues; q++) begin
@@ -204,10 +225,13 @@ module tb_mrb_qsched #(
         if (!grant_valid || grant != s_grant) fail("grant changed before it was taken");
       end else if (s_valid && s_decide) begin
         new_grant = grant_valid;
-        if (!grant_valid && s_eligible != '0) begin
+        if (!grant_valid && s_top >= 0) begin
+          if (s_top_credit) fail($sformatf("no grant while level %0d held credit", s_top));
           idle_run++;
           n_idle_decisions++;
           if (idle_run > idle_bound) fail($sformatf("%0d decisions without a grant", idle_run));
+        end else if (!grant_valid && s_eligible != '0) begin
+          n_wait_decisions++;
         end
       end
 
@@ -224,12 +248,13 @@ module tb_mrb_qsched #(
         n_grants++;
         if (!s_eligible[q]) begin
           fail($sformatf("grant to queue %0d, which was not eligible (%b)", q, s_eligible));
-        end else if (int'(queue_cfg_q[q].priority_level) != s_top) begin
+        end else if (int'(queue_cfg_q[q].priority_level) != s_top || !s_top_credit) begin
           fail($sformatf(
-               "grant to queue %0d at level %0d while level %0d waited",
+               "grant to queue %0d at level %0d, expected level %0d%s",
                q,
                queue_cfg_q[q].priority_level,
-               s_top
+               s_top,
+               s_top_credit ? "" : " to refill"
                ));
         end
         if (s_inflight[q] >= s_cap[q]) fail($sformatf("queue %0d over its cap", q));
@@ -265,8 +290,69 @@ module tb_mrb_qsched #(
             m_inflight[q] < s_cap[q] && any_free &&
             !(grant_valid && int'(grant.queue_id) == q)) begin
           s_eligible[q] = 1'b1;
-          if (int'(queue_cfg[q].priority_level) > s_top) s_top = int'(queue_cfg[q].priority_level);
         end
+      end
+
+      // Levels in priority order. A level is served when an eligible queue of it holds credit,
+      // or refilled when none does and no queue of it in credit with work left is waited for,
+      // or the wait has reached 64 decisions. A waiting level is passed over.
+      begin
+        bit level_eligible[4];
+        bit level_credit[4];
+        bit level_blocked[4];
+        bit load;
+        foreach (level_eligible[l]) begin
+          level_eligible[l] = 1'b0;
+          level_credit[l] = 1'b0;
+          level_blocked[l] = 1'b0;
+        end
+        for (int q = 0; q < NumQ; q++) begin
+          int l;
+          bit in_credit;
+          l = int'(queue_cfg[q].priority_level);
+          in_credit = credit_of(q) > 0;
+          if (s_eligible[q]) begin
+            level_eligible[l] = 1'b1;
+            if (in_credit) level_credit[l] = 1'b1;
+          end
+          if (queue_cfg[q].enable && !queue_cfg[q].pause && in_credit && s_inflight[q] < s_cap[q] &&
+              (offer_valid[q] || pending_now[q] || s_inflight[q] != 0)) begin
+            level_blocked[l] = 1'b1;
+          end
+        end
+        s_top_credit = 1'b0;
+        for (int l = 3; l >= 0 && s_top < 0; l--) begin
+          if (level_credit[l] || level_eligible[l] && (!level_blocked[l] || m_wait[l] == 64)) begin
+            s_top = l;
+            s_top_credit = level_credit[l];
+          end
+        end
+        load = !grant_valid || grant_ready;
+        for (int l = 0; l < 4; l++) begin
+          if (!(level_eligible[l] && !level_credit[l] && level_blocked[l]) ||
+              load && s_top == l && !s_top_credit) begin
+            m_wait[l] = 0;
+          end else if (load && m_wait[l] < 64) begin
+            m_wait[l]++;
+          end
+        end
+      end
+
+      // busy while a job is pending now or a cycle ago, a descriptor read is open or a bag is in
+      // flight
+      for (int q = 0; q < NumQ; q++) begin
+        bit busy;
+        busy = pending_now[q] || pending_last_now[q] || m_desc_open[q] || s_inflight[q] != 0;
+        if (queue_busy[q] !== busy) fail($sformatf("queue_busy[%0d] is %b", q, queue_busy[q]));
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        aux_tag_t tag;
+        tag = aux_tag_t'(aux_req[p].tag);
+        if (aux_req_valid[p] && tag.kind == TagDesc) m_desc_open[tag.payload[QueueWidth-1:0]] = 1'b1;
+      end
+      if (job_take_valid) begin
+        if (!m_desc_open[job_take_queue]) fail("take without a descriptor read");
+        m_desc_open[job_take_queue] = 1'b0;
       end
       s_last_pipe = m_last_pipe;
 
@@ -315,6 +401,18 @@ module tb_mrb_qsched #(
   end
 
   // fetch and out side stimulus, driven on the falling edge
+  typedef enum int {
+    DescNone,
+    DescChosen,
+    DescOnPort,
+    DescInFlight,
+    DescReturned
+  } desc_state_e;
+
+  desc_state_e desc_state[MaxQueues];
+  int desc_time[MaxQueues];
+  int port_owner[NumPorts];
+  int take_now;
   int next_offer[MaxQueues];
   bit taken_last;
   dispatch_grant_t taken_grant;
@@ -334,7 +432,12 @@ module tb_mrb_qsched #(
       grant_ready <= 1'b0;
       slot_free_valid <= '0;
       job_take_valid <= 1'b0;
-      for (int q = 0; q < MaxQueues; q++) next_offer[q] = 0;
+      aux_req_valid <= '0;
+      for (int q = 0; q < MaxQueues; q++) begin
+        next_offer[q] = 0;
+        desc_state[q] = DescNone;
+      end
+      for (int p = 0; p < NumPorts; p++) port_owner[p] = -1;
     end else if (traffic_on) begin
       logic [MaxQueues-1:0] offers;
       offers = offer_valid;
@@ -392,15 +495,55 @@ module tb_mrb_qsched #(
         end
       end
 
-      // descriptor reads
+      // Descriptor reads of queue q use port q mod 2. A read is chosen while the queue shows a
+      // pending job, reaches the port a cycle later as the fetch unit's does, and is taken after
+      // its return, also when the queue was disabled meanwhile.
       job_take_valid <= 1'b0;
-      if (rnd_range(99) < take_pct) begin
-        int q;
-        q = rnd_range(NumQ - 1);
-        if (queue_producer[q] != queue_consumer[q]) begin
-          job_take_valid <= 1'b1;
-          job_take_queue <= queue_t'(q);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_owner[p] >= 0 && desc_state[port_owner[p]] == DescOnPort &&
+            cycle >= desc_time[port_owner[p]]) begin
+          desc_state[port_owner[p]] = DescInFlight;
+          desc_time[port_owner[p]] = cycle + rnd_range(5, 60);
+          port_owner[p] = -1;
         end
+      end
+      for (int q = 0; q < NumQ; q++) begin
+        if (desc_state[q] == DescChosen) begin
+          desc_state[q] = DescOnPort;
+          desc_time[q] = cycle + rnd_range(3);
+        end else if (desc_state[q] == DescInFlight && cycle >= desc_time[q]) begin
+          desc_state[q] = DescReturned;
+        end
+      end
+      take_now = -1;
+      begin
+        int first;
+        first = rnd_range(NumQ - 1);
+        for (int i = 0; i < NumQ; i++) begin
+          int q;
+          q = (first + i) % NumQ;
+          if (desc_state[q] == DescReturned && rnd_range(99) < 4 * take_pct) begin
+            job_take_valid <= 1'b1;
+            job_take_queue <= queue_t'(q);
+            desc_state[q] = DescNone;
+            take_now = q;
+            break;
+          end
+        end
+      end
+      for (int q = 0; q < NumQ; q++) begin
+        if (desc_state[q] == DescNone && job_pending[q] && port_owner[q%NumPorts] < 0 &&
+            take_now != q && rnd_range(99) < take_pct) begin
+          desc_state[q] = DescChosen;
+          port_owner[q%NumPorts] = q;
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        aux_req_valid[p] <= port_owner[p] >= 0 && desc_state[port_owner[p]] == DescOnPort;
+        aux_req[p].tag <= port_owner[p] >= 0 ? job_tag(TagDesc, 1'b0, queue_t'(port_owner[p])) :
+            job_tag(TagOffset, 1'b0, '0);
+        aux_req[p].addr <= AddrWidth'(rnd());
+        aux_req[p].beats <= 3'd2;
       end
       if (rnd_range(99) < bump_pct) begin
         int q;
@@ -827,7 +970,8 @@ module tb_mrb_qsched #(
       for (int q = 0; q < MaxQueues; q++) offer[q] = '0;
       run(rnd_range(1, 4));
 
-      // an offer and a descriptor read in the first cycle after reset
+      // An offer and a pending job in the first cycle after reset. No job can be taken then,
+      // because a take needs a descriptor read requested after reset.
       #1;
       grants_before = bags_granted[0];
       rst_n = 1'b1;
@@ -837,11 +981,8 @@ module tb_mrb_qsched #(
       offer_valid[0] = 1'b1;
       offer[0].rows = 17'd5;
       queue_producer[0] = 16'd3;
-      job_take_valid = 1'b1;
-      job_take_queue = 4'd0;
       grant_ready = 1'b1;
       @(negedge clk);
-      job_take_valid = 1'b0;
       run(2);
       if (bags_granted[0] == grants_before) fail("no grant after reset");
       traffic_on = 1'b1;
@@ -864,10 +1005,17 @@ module tb_mrb_qsched #(
       idle_bound = 2;
       clear_stats();
       n_idle_decisions = 0;
+      n_wait_decisions = 0;
       run(6000);
-      $display("level wait: bags q0:%0d q1:%0d q2:%0d, decisions without a grant %0d, errors %0d",
-               bags_granted[0], bags_granted[1], bags_granted[2], n_idle_decisions,
-               errors - errors_before);
+      $display("level wait: bags q0:%0d q1:%0d q2:%0d, errors %0d", bags_granted[0],
+               bags_granted[1], bags_granted[2], errors - errors_before);
+      $display("level wait: refill decisions %0d, decisions with every level waiting %0d",
+               n_idle_decisions, n_wait_decisions);
+
+      // Queue 2 can take every other decision, because no queue is granted twice in a row, and
+      // about 3,000 bags are expected. Served only while queue 1 holds credit, it would get half.
+      if (bags_granted[2] < 2600) fail("level 2 was not served while level 3 waited");
+      if (bags_granted[1] < 1000) fail("level 3 queue of weight 1 slowed down");
     end
     offer_gap[0] = 0;
     idle_bound = 70;
@@ -905,7 +1053,7 @@ module tb_mrb_qsched #(
     if (LevelWait) level_wait_case();
     else main_cases();
 
-    $display("grants %0d, decisions without a grant %0d", n_grants, n_idle_decisions);
+    $display("grants %0d, refill decisions %0d", n_grants, n_idle_decisions);
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", BenchName, errors);
       $fatal(1);

@@ -27,6 +27,7 @@ module tb_mrb_regs;
   ring_idx_t [MaxQueues-1:0] queue_producer;
   ring_idx_t [MaxQueues-1:0] queue_consumer;
   logic [MaxQueues-1:0] queue_intake_hold;
+  logic [MaxQueues-1:0] queue_busy;
   logic stage_valid;
   table_t stage_table;
   tbl_desc_t stage_desc;
@@ -65,6 +66,7 @@ module tb_mrb_regs;
       .queue_producer  (queue_producer),
       .queue_consumer  (queue_consumer),
       .queue_intake_hold(queue_intake_hold),
+      .queue_busy      (queue_busy),
       .stage_valid     (stage_valid),
       .stage_table     (stage_table),
       .stage_desc      (stage_desc),
@@ -163,6 +165,7 @@ module tb_mrb_regs;
   logic [31:0] m_cpl_hi[MaxQueues];
   logic [15:0] m_cpl_producer[MaxQueues];
   logic [15:0] m_cpl_consumer[MaxQueues];
+  logic [MaxQueues-1:0] m_idle;
   int n_holds;
   logic [2:0] m_irq;
 
@@ -186,6 +189,7 @@ module tb_mrb_regs;
 
   // coverage of the interesting cases
   int n_reads, n_writes, n_slverr, n_commit_waits, n_lock_waits, n_table_reads, n_races;
+  int n_idle_reads;
 
   task automatic model_reset();
     m_mask = '0;
@@ -220,6 +224,7 @@ module tb_mrb_regs;
       m_cpl_consumer[q] = '0;
     end
     m_irq = '0;
+    m_idle = '0;
     x_active = 1'b0;
     m_stage_due = 1'b0;
   endtask
@@ -265,6 +270,7 @@ module tb_mrb_regs;
         'h2c: v = m_cpl_hi[q] & 32'hffff;
         'h30: v = Train ? 32'(m_cpl_producer[q]) : 32'd0;
         'h34: v = Train ? 32'(m_cpl_consumer[q]) : 32'd0;
+        'h38: v = 32'(m_idle[q]);
         default: mapped = 1'b0;
       endcase
     end else if (ai >= 'h1000 && ai < 'h1000 + NumT * 'h20) begin
@@ -412,6 +418,14 @@ module tb_mrb_regs;
       bit lock_fire;
       bit err_clear;
       int err_queue;
+      logic [MaxQueues-1:0] idle_next;
+
+      // A queue reads idle a cycle after it is disabled, the scheduler reports it free and every
+      // job taken from its ring has completed.
+      idle_next = '0;
+      for (int q = 0; q < NumQ; q++) begin
+        idle_next[q] = !m_config[q][0] && !queue_busy[q] && queue_consumer[q] == m_cpl_count[q][15:0];
+      end
 
       setup  = apb_req.psel && !apb_req.penable;
       access = apb_req.psel && apb_req.penable;
@@ -508,6 +522,10 @@ module tb_mrb_regs;
         if (x_write) n_writes++;
         else n_reads++;
         if (x_table) n_table_reads++;
+        if (!x_write && x_ok && x_addr >= 16'h0400 && x_addr < 16'h0800 && x_addr[5:0] == 6'h38 &&
+            x_expect == 32'd1) begin
+          n_idle_reads++;
+        end
         x_active = 1'b0;
       end
 
@@ -563,6 +581,7 @@ module tb_mrb_regs;
         if (err_clear && err_queue == int'(job_done.queue_id)) n_races++;
       end
       for (int i = 0; i < NumCounters; i++) m_counter[i] = m_counter[i] + 32'(count_inc[i]);
+      m_idle = idle_next;
     end
   end
 
@@ -590,6 +609,15 @@ module tb_mrb_regs;
       job_done.tag <= rnd();
       for (int i = 0; i < NumCounters; i++) count_inc[i] <= 2'(rnd());
       if (rnd_range(9) == 0) queue_consumer[rnd_range(MaxQueues-1)] <= ring_idx_t'(rnd());
+      // a consumer that meets the completion count lets a disabled queue read idle
+      if (rnd_range(4) == 0) begin
+        int q;
+        q = rnd_range(MaxQueues - 1);
+        queue_consumer[q] <= m_cpl_count[q][15:0];
+      end
+      for (int q = 0; q < MaxQueues; q++) begin
+        if (rnd_range(19) == 0) queue_busy[q] <= rnd_range(2) == 0;
+      end
       if (!table_busy && rnd_range(9) == 0) begin
         int t;
         t = rnd_range(MaxTables - 1);
@@ -609,6 +637,7 @@ module tb_mrb_regs;
     release_ack <= 1'b0;
     job_done_valid <= 1'b0;
     count_inc <= '0;
+    queue_busy <= '0;
   endtask
 
   // APB driver
@@ -932,6 +961,46 @@ module tb_mrb_regs;
     join
     expect_read(16'h0018, 32'h1);
 
+    // Queue idle: disabled, not busy in the scheduler and every taken job completed. The bit is
+    // registered, so each change is given two cycles before the read.
+    wr(16'h0400 + 2 * 'h40 + 'h14, 32'h0000_0101);
+    @(negedge clk);
+    queue_consumer[2] <= ring_idx_t'(m_cpl_count[2][15:0] + 2);
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd0);
+    wr(16'h0400 + 2 * 'h40 + 'h14, 32'h0000_0100);
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd0);
+    @(negedge clk);
+    job_done_valid <= 1'b1;
+    job_done.queue_id <= 4'd2;
+    job_done.error <= ErrNone;
+    @(negedge clk);
+    job_done_valid <= 1'b0;
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd0);
+    @(negedge clk);
+    job_done_valid <= 1'b1;
+    @(negedge clk);
+    job_done_valid <= 1'b0;
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd1);
+    queue_busy[2] <= 1'b1;
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd0);
+    queue_busy[2] <= 1'b0;
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd1);
+    wr(16'h0400 + 2 * 'h40 + 'h38, 32'd0);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd1);
+    wr(16'h0400 + 2 * 'h40 + 'h14, 32'h0000_0103);
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd0);
+    wr(16'h0400 + 2 * 'h40 + 'h14, 32'h0000_0100);
+    repeat (2) @(negedge clk);
+    expect_read(16'h0400 + 2 * 'h40 + 'h38, 32'd1);
+    if (n_idle_reads == 0) fail("no idle queue read");
+
     // random traffic with random events and ready backpressure
     random_events = 1'b1;
     random_traffic(20000);
@@ -1001,9 +1070,9 @@ module tb_mrb_regs;
     $display(
         "reads %0d writes %0d slverr %0d table reads %0d commit waits %0d lock waits %0d races %0d",
         n_reads, n_writes, n_slverr, n_table_reads, n_commit_waits, n_lock_waits, n_races);
-    $display("intake hold seen on %0d queue cycles", n_holds);
+    $display("intake hold seen on %0d queue cycles, idle queue reads %0d", n_holds, n_idle_reads);
     if (n_commit_waits == 0 || n_lock_waits == 0 || n_table_reads == 0 || n_slverr == 0 ||
-        n_holds == 0) begin
+        n_holds == 0 || n_idle_reads < 20) begin
       fail("a case was not reached");
     end
     if (errors != 0) begin
