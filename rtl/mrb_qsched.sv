@@ -303,7 +303,7 @@ module mrb_qsched
   assign issue  = decide && candidates != '0;
   assign refill = decide && candidates == '0;
 
-  // wait counts per level, kept through a held grant and cleared by the level's refill
+  // wait counts per level in cycles, cleared by the level's refill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
@@ -311,7 +311,7 @@ module mrb_qsched
       for (int l = 0; l < NumLevels; l++) begin
         if (!level_stalled[l] || (refill && top_level[l])) begin
           wait_q[l] <= '0;
-        end else if (load && wait_q[l] != WaitWidth'(WaitLimit)) begin
+        end else if (wait_q[l] != WaitWidth'(WaitLimit)) begin
           wait_q[l] <= wait_q[l] + 1'b1;
         end
       end

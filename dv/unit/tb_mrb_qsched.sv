@@ -295,7 +295,7 @@ module tb_mrb_qsched #(
 
       // Levels in priority order. A level is served when an eligible queue of it holds credit,
       // or refilled when none does and no queue of it in credit with work left is waited for,
-      // or the wait has reached 64 decisions. A waiting level is passed over.
+      // or the wait has lasted 64 cycles. A waiting level is passed over.
       begin
         bit level_eligible[4];
         bit level_credit[4];
@@ -332,7 +332,7 @@ module tb_mrb_qsched #(
           if (!(level_eligible[l] && !level_credit[l] && level_blocked[l]) ||
               load && s_top == l && !s_top_credit) begin
             m_wait[l] = 0;
-          end else if (load && m_wait[l] < 64) begin
+          end else if (m_wait[l] < 64) begin
             m_wait[l]++;
           end
         end
