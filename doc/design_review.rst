@@ -506,6 +506,65 @@ Deficit refill
        meeting a withdrawal on seed 1; queue left without work at 64 rows and
        lowered to 32)
 
+Level wait and queue idle bit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The level-wait fix in ``mrb_qsched`` and the ``STATUS.idle`` bit came after
+the review above. The cases below were worked through with the change and
+have not had a separate review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The level-wait case of the deficit refill table. Queue 0 (weight
+       255, level 3) holds credit and offers a bag every 500 cycles, queue 1
+       (weight 1, level 3) is out of credit, and level 2 gets nothing while
+       level 3 waits.
+     - medium
+     - Each level has its own wait count. A level whose eligible queues are
+       out of credit while one of its queues blocks is stalled and not ready,
+       and the highest ready level is served. ``mrb_qsched_strict_priority``
+       now allows a higher-level eligible queue to be passed over only when
+       it is out of credit and its level is stalled with the wait not run
+       out. The formal ``strict_priority`` property was split into
+       ``strict_priority`` and ``refill_first``.
+     - ``tb_mrb_qsched_wait`` (seed 1: 2,878 level-2 bags and 1,467 bags of
+       queue 1 in 6,000 cycles), ``tb_mrb_qsched`` (every decision against
+       a model of the level choice), formal ``strict_priority`` and
+       ``refill_first``
+   * - Level 3 waits for queue 0 while a level-2 grant is held by
+       ``grant_ready`` low. A wait counted in decisions stops during the
+       hold, and the level waits longer than 64 cycles.
+     - low
+     - The wait counts cycles. At 64 the level is ready and is refilled at
+       the next decision.
+     - ``tb_mrb_qsched`` (the model counts cycles, with ``grant_ready`` at
+       10% to 100% in the random phases)
+   * - Queue 3 is disabled in the cycle after ``mrb_fetch`` took its
+       descriptor request into the port register. ``job_pending`` falls
+       before the request shows at the port, so an idle bit built from the
+       pending job and the open reads alone reads 1 for one cycle, and
+       software could move the ring under a read that is about to issue.
+     - high
+     - ``queue_busy`` also holds ``pending_last_q``, the pending job of the
+       cycle before. ``mrb_qsched_desc_pending`` checks at the top level that
+       a request never shows later than that.
+     - formal ``idle_no_read`` (fails with ``pending_last_q`` left out),
+       ``tb_mrb_qsched`` (``queue_busy`` against the model in every cycle),
+       ``tb_mrb_regs`` (the idle rule against the model)
+   * - A queue is disabled in the middle of a job. Its running and taken
+       jobs resume only when it is enabled again, so it never reads idle.
+     - low
+     - None. The interface states that such a queue must be enabled again
+       before its ring can be moved.
+     - ``tb_mrb_regs`` (a disabled queue with ``CONSUMER`` ahead of
+       ``CPL_COUNT`` reads 0 until its jobs complete)
+
 Drain guarantee
 ---------------
 

@@ -275,6 +275,10 @@ set wins.
      - ``CPL_BASE_HI``
      - RW
      - [15:0] completion ring base [47:32]
+   * - 0x38
+     - ``STATUS``
+     - RO
+     - [0] idle, see Rings
 
 .. list-table:: Table registers, at 0x1000 + 0x20 t for table t
    :header-rows: 1
@@ -414,11 +418,29 @@ descriptor read already issued still completes and is taken, so
 checked, and a job rejected at its check completes, but no bag of a disabled
 queue is dispatched. The running job and the taken job resume when the queue
 is enabled again, and bags already dispatched complete. ``RING_BASE`` and
-``RING_SIZE`` may be changed only while the queue is disabled and
-``CONSUMER`` equals ``DOORBELL``, because no descriptor read is issued or in
-flight for a queue whose indices are equal. There is no status bit that
-shows a disabled queue with pending entries to be idle, so such a queue
-keeps its ring until it is enabled again.
+``RING_SIZE`` may be changed only while the queue is disabled and either
+``CONSUMER`` equals ``DOORBELL`` or ``STATUS.idle`` reads 1. No descriptor
+read is issued or in flight for a queue whose indices are equal.
+
+``STATUS.idle`` is registered. It reads 1 in a cycle when all of the
+following held in the cycle before:
+
+- ``CONFIG.enable`` was clear
+- the queue had no job pending in that cycle or the one before it (enabled,
+  intake not held and ``DOORBELL`` different from the consumer index)
+- no descriptor read of the queue had been requested without its job being
+  taken
+- no bag of the queue was in flight
+- ``CONSUMER`` equalled ``CPL_COUNT`` [15:0], so every job taken from the
+  ring had completed
+
+Once the bit reads 1, it stays 1 until the queue is enabled again, because
+only a pending job starts a descriptor read and a disabled queue has none.
+Writes to ``DOORBELL`` and to the ring registers do not clear it. A queue
+that is disabled in the middle of a job never becomes idle, because its
+running job and its taken job only resume when it is enabled again. In
+``mrb_train`` a job counts as completed when its record's B response has
+arrived.
 
 Jobs of one queue run in ring order. Within a queue the next job's bags are
 dispatched after every bag of the previous job. Pausing a queue stops the
@@ -430,8 +452,9 @@ Queue scheduling
 
 The engine dispatches at most one bag per cycle. A queue is eligible at a
 decision when it is enabled, not paused and below its cap on bags in flight,
-and its next bag is formed (its offsets read). Only eligible queues are
-picked. Between priority levels the choice is strict. A level is served only
+and its next bag is formed (its offsets read). A queue is not eligible at
+the decision that follows its own grant, so one queue gets at most one bag
+every second cycle. Only eligible queues are picked. Between priority levels the choice is strict. A level is served only
 when no higher level can be served at that decision, and a level can be served
 when one of its eligible queues holds credit or when it is refilled at that
 decision. A level that waits for a queue in credit (below) cannot be served,
@@ -450,7 +473,9 @@ deficit is carried into the next round.
 When no eligible queue of the level holds credit, the level is refilled. The
 refill waits only for a queue that is enabled, not paused, below its cap, has
 work left and holds credit. Such a queue has its next bag late, and the level
-waits for it for at most 64 cycles and is then refilled without it. A paused
+waits for it for at most 64 cycles and is then refilled without it. The wait
+is counted for each level separately. When a grant to a lower level has not
+been taken by the end of the wait, the refill comes at the next decision. A paused
 queue, a queue at its cap and a queue without work never delay the refill,
 whatever their credit. A refill sets the credit of every enabled and unpaused
 queue of the level to the smaller of its credit plus its quantum and its
@@ -489,7 +514,7 @@ cost falls on the queues of the level that are out of credit. Beside a queue
 of large weight that holds credit and offers a bag only every few hundred
 cycles, every other queue of the level gets its quantum and then waits 64
 cycles in each round. A queue of weight 1 with one-row bags then gets 32 rows
-in about 96 cycles.
+in about 128 cycles, and the levels below are served during the waits.
 
 The rows that a queue gets over a short window are bounded. Take an interval
 that begins after the level's first refill since its weights last changed, and

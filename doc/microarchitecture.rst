@@ -79,19 +79,24 @@ that pipe, only to a queue whose ``offer_valid`` is high in that cycle and that 
 cap. The slot leaves the free list when ``grant_valid`` and ``grant_ready``
 are both high. ``slot_free`` returns it.
 
-Within the highest level that has an eligible queue, queues in credit are
-served round robin and each grant charges the bag's rows (one for an empty
-bag). ``mrb_fetch`` saturates the row count of ``offer`` at 131,071, so a
-longer gradient segment is charged 131,071. Only enabled and unpaused queues
+Each level is ready (``level_ready``) when one of its eligible queues holds
+credit (``level_credit``) or when it can be refilled now, and the highest
+ready level is served. Within it, queues in credit are served round robin and
+each grant charges the bag's rows (one for an empty bag). ``mrb_fetch``
+saturates the row count of ``offer`` at 131,071, so a longer gradient segment
+is charged 131,071. Only enabled and unpaused queues
 are members of a level (``level_member``). A queue blocks the refill of its
 level (``blocking``) when it is a member, has work left (``backlog``: an
 offer, a pending job or bags in flight), holds credit and is below its cap. A
 paused queue therefore neither blocks nor is refilled and keeps its credit,
-and a queue at its cap is refilled but does not block. When no eligible queue
-of the top level holds credit, the level is refilled at once if none of its
-queues blocks. Otherwise ``wait_q`` counts the decisions without a grant, and
-the level is refilled when it reaches 64. While the top level waits, no level
-is served, which falls short of the interface.
+and a queue at its cap is refilled but does not block. A level with an eligible
+queue but none in credit is refilled at once if none of its queues blocks.
+Otherwise it is stalled (``level_stalled``), is not ready, and its own
+``wait_q`` counts cycles up to 64, at which the level becomes ready and is
+refilled at the next decision. Levels below a stalled level are served
+meanwhile. The count is cleared when the level stops stalling or is refilled.
+It runs in cycles rather than decisions, because a lower-level grant held by
+``grant_ready`` low would otherwise stretch the wait.
 
 A refill writes the smaller of credit plus ``weight * 32`` and the limit,
 which is twice the quantum for a queue with work left and one quantum for a
@@ -102,6 +107,19 @@ is returned. A withdrawal can meet no other refill, because a grant held by
 queue keeps its credit when its work runs out, because its offer can be
 missing for a whole offsets read while none of its bags is in flight. A grant
 withdrawn because its job stopped returns its slot and its charge.
+
+``mrb_qsched`` also drives ``queue_busy[q]`` for the idle bit of
+``STATUS``. It watches ``aux_req`` for descriptor tags and keeps
+``desc_open_q[q]`` from the first cycle that a descriptor request of queue
+``q`` is valid at the port until its ``job_take``. The fetch unit registers
+a request once between its ``job_pending`` check and the port, so a read can
+appear a cycle after ``job_pending`` has fallen. ``pending_last_q`` covers
+that cycle, and ``queue_busy`` is the OR of ``pending_q``,
+``pending_last_q``, ``desc_open_q`` and a nonzero ``inflight_q``, all of
+them registers. ``mrb_regs`` registers the idle bit from ``queue_busy``, the
+enable bit and ``queue_consumer == CPL_COUNT[15:0]``. Assertion
+``mrb_qsched_desc_pending`` checks the one-cycle spacing at the top level,
+and ``mrb_qsched_desc_take`` checks that every take has an open read.
 
 In the cycle that ``mrb_fetch`` accepts a grant it drives ``snap_table``,
 reads ``snap`` (combinational from ``mrb_tblver``) and pulses ``snap_take``

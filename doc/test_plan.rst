@@ -22,17 +22,19 @@ Unit tests
    * - ``tb_mrb_regs``
      - ``mrb_regs``
      - every register's reset value and access type, PSLVERR cases, commit
-       and lock waits, interrupts, resets in mid-traffic
+       and lock waits, interrupts, queue idle bit, resets in mid-traffic
    * - ``tb_mrb_qsched``
      - ``mrb_qsched``
-     - strict priority, weighted fairness by rows, pause, reweight, caps,
-       slot uniqueness, withdrawn offers refunded, completion ring hold,
-       refills past paused and capped queues in credit, credit after every
-       refill, charges of 131,071 rows within the fairness bound
+     - every decision against a model of the level choice and the per-level
+       wait, weighted fairness by rows, pause, reweight, caps, slot
+       uniqueness, withdrawn offers refunded, completion ring hold, refills
+       past paused and capped queues in credit, credit after every refill,
+       charges of 131,071 rows within the fairness bound, descriptor reads
+       and ``queue_busy``
    * - ``tb_mrb_qsched_wait``
      - ``mrb_qsched``
      - a lower level is served while a level waits for a queue in credit
-       between two offers (a known failure)
+       between two offers
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,
@@ -506,12 +508,18 @@ undecided induction included. With three jobs the four proofs take about
      - k-induction, depth 4, proved
      - ``mrb_qsched_grant_offered``, ``mrb_qsched_grant_eligible``,
        ``mrb_qsched_inflight_cap``
-   * - ``strict_priority``
-     - In the cycle of the decision no eligible queue had a higher level
-       than the granted one.
+   * - ``strict_priority``, ``refill_first``
+     - In the cycle of the decision no eligible queue of a higher level than
+       the granted one held credit, and no higher level could be refilled.
      - as above
      - k-induction, depth 4, proved
      - ``mrb_qsched_strict_priority``
+   * - ``idle_no_read``, ``idle_nothing_open``
+     - ``queue_busy`` is high in every cycle in which a descriptor request
+       of the queue is at the port or its read is open.
+     - as above
+     - k-induction, depth 4, proved
+     - ``mrb_qsched_desc_pending``, ``mrb_qsched_desc_take``
    * - ``id_unique``, ``id_in_range``
      - AW never carries an ID whose B response is outstanding.
      - ``mrb_axim_write``, 4 write IDs, bursts of up to 4 beats, tags 0 to 3
@@ -558,9 +566,10 @@ undecided induction included. With three jobs the four proofs take about
 The assumptions are as follows:
 
 * ``mrb_qsched``: offers only on the three queues, frees only of granted
-  slots with their own queue and on distinct lanes, and descriptor takes only
-  of pending jobs. The queue configuration, offers and ``grant_ready`` are
-  otherwise free in every cycle.
+  slots with their own queue and on distinct lanes, descriptor requests only
+  a cycle after a pending job or while the queue's read is open, and
+  descriptor takes only of open reads. The queue configuration, offers and
+  ``grant_ready`` are otherwise free in every cycle.
 * ``mrb_axim_write``: runs and beats are held until taken, a run has 1 to 32
   beats at a 64-byte aligned address and a tag not open for its client, the
   client sends exactly the run's beats with ``last`` on the final one, and B
@@ -589,8 +598,12 @@ an undecided induction.
      - ``slot_unique`` (invariants removed), ``free_match``
    * - ``mrb_qsched`` ignores the slot cap
      - ``grant_eligible``
-   * - ``mrb_qsched`` serves the lowest eligible level
+   * - ``mrb_qsched`` serves the lowest ready level
      - ``strict_priority``
+   * - ``mrb_qsched`` never readies a level for a refill
+     - ``refill_first``
+   * - ``mrb_qsched`` leaves ``pending_last_q`` out of ``queue_busy``
+     - ``idle_no_read``
    * - ``mrb_axim_write`` never pops the ID recycle FIFO
      - ``id_unique`` (invariants removed), ``id_one_place``
    * - ``mrb_axim_write`` finishes a run before its last burst

@@ -39,8 +39,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 ## Features
 
 - APB4 registers for 16 queues (ring, doorbell, priority, weight, pause, slot
-  cap, completion count, first error, and in `mrb_train` the completion ring
-  producer and consumer) and 64 tables (staging, commit with acknowledge and
+  cap, completion count, first error, idle status, and in `mrb_train` the
+  completion ring producer and consumer) and 64 tables (staging, commit with acknowledge and
   version, retire watermark), row locks, counters and three level interrupts.
 - Job rings in memory, descriptors of 128 bytes, CSR offsets and indices in
   int32 or int64, up to 2^20 bags of up to 65,535 indices, and gradient
@@ -49,7 +49,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   `Cfg.index_chunks / 2` chunks, with a floor of one chunk per slot, so one
   large bag can keep a port busy.
 - Strict priority between four levels and deficit round robin by rows within
-  a level, with refunds for withdrawn grants.
+  a level, with refunds for withdrawn grants. Lower levels are served while a
+  level waits for a late queue in credit.
 - Index range policies zero, skip and abort, with poisoned bags that still
   complete and a record that reports the lowest bad bag.
 - Table commit without draining, a version count pool (192 entries, 324 in
@@ -155,9 +156,8 @@ simulation models of the macros in `dv/models/`.
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
 
-The `mrb_fp_add`, `mrb_fp_mul` and `mrb_qsched` figures and the two Murphi
-runs were measured before the latest changes to those units and were not
-repeated. The `mrb_tblver` figure was measured with the free-entry search
+The `mrb_fp_add` and `mrb_fp_mul` figures and the two Murphi runs were
+measured before the latest changes to those units and were not repeated. The `mrb_tblver` figure was measured with the free-entry search
 ahead of the allocation but before the one-hot table reads, which were not
 synthesized. Arrival-order vectors are checked against the error bound and
 deterministic vectors and optimizer rows bit for bit in every top-level test.
@@ -273,12 +273,12 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   already holds waits at the host share of 32 locks and hangs the APB port,
   and 64 slots that each park 1 + d reads of one locked row fill the
   160-entry hold queue and stall both pipes until the row is released
-  (`tb_mrb_rowlock_share`, a known failure). A level that waits up to 64
-  cycles for a queue in credit serves no lower level meanwhile
-  (`tb_mrb_qsched_wait`, a known failure). `lock_cmd_ready` can rise in the
+  (`tb_mrb_rowlock_share`, a known failure). `lock_cmd_ready` can rise in the
   cycle of a lock acknowledge, so the register file can take the next
-  command and keep the stale `LOCK_ACK`. There is no queue idle status bit,
-  so a disabled queue with pending entries cannot have its ring moved.
+  command and keep the stale `LOCK_ACK`.
+- The queue idle bit (`STATUS.idle`) is checked in the `mrb_qsched` and
+  `mrb_regs` unit benches and by the `mrb_qsched` proof, but no top-level
+  test disables a queue with pending entries and moves its ring.
 - The Murphi row protocol model still models one lock at a time. That model
   took 587 s on a loaded machine, over the 300 s limit of `make model`.
 - `patch_evict` locks the row only while the memory holds a read of another
