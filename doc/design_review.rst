@@ -464,7 +464,8 @@ Deficit refill
        interface claim that the scheduler never idles while a queue is
        eligible.
      - medium
-     - The RTL has the fault and is not changed. The interface now states
+     - At the time of this review the RTL was not changed (it is fixed
+       since, see Level wait and queue idle bit). The interface now states
        the intended outcome: a waiting level cannot be served and the levels
        under it are, and the wait and its cost for the level's own queues
        are stated in place of the claim. The wait itself stays, because it
@@ -474,8 +475,8 @@ Deficit refill
        a level choice that skips a waiting level, and it changes
        ``mrb_qsched_strict_priority``, the formal ``strict_priority``
        property and the level check of the unit testbench with it.
-     - ``tb_mrb_qsched_wait`` (fails with about 3,000 decisions without a
-       grant in 6,000 cycles on seed 1, a known failure)
+     - ``tb_mrb_qsched_wait`` (failed before the fix with about 3,000
+       decisions without a grant in 6,000 cycles on seed 1)
    * - A gradient segment of 1,000,000 entries beside lookup bags of 32
        rows at equal weight takes 1,000,000 rows for every 131,072 of the
        other queue, and the first segment exceeds the interface bound.
