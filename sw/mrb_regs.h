@@ -93,7 +93,7 @@ enum mrb_counter {
 #define MRB_Q_STATUS           0x38u
 #define MRB_Q_STRIDE           0x40u
 
-/* queue status: disabled, nothing in flight, every taken job completed; the ring may be moved */
+/* idle once the queue is disabled and every job taken from its ring has completed */
 #define MRB_Q_STATUS_IDLE      (1u << 0)
 
 #define MRB_Q_CONFIG_VALUE(enable, pause, prio, weight, cap) \
