@@ -90,10 +90,10 @@ enum mrb_counter {
 /* completion ring indices, mrb_train only (read as 0 in mrb_infer) */
 #define MRB_Q_CPL_PRODUCER     0x30u
 #define MRB_Q_CPL_CONSUMER     0x34u
-#define MRB_Q_STATUS           0x38u
 #define MRB_Q_STRIDE           0x40u
 
-/* idle once the queue is disabled and every job taken from its ring has completed */
+/* queue status, idle once the queue is disabled and every job taken from its ring has completed */
+#define MRB_Q_STATUS           0x38u
 #define MRB_Q_STATUS_IDLE      (1u << 0)
 
 #define MRB_Q_CONFIG_VALUE(enable, pause, prio, weight, cap) \
