@@ -437,8 +437,10 @@ following held in the cycle before:
 Once the bit reads 1, it stays 1 until the queue is enabled again, because
 only a pending job starts a descriptor read and a disabled queue has none.
 Writes to ``DOORBELL`` and to the ring registers do not clear it. A queue
-that is disabled in the middle of a job never becomes idle, because its
-running job and its taken job only resume when it is enabled again. In
+that is disabled in the middle of a job, or while a descriptor read is in
+flight, stays busy until it is enabled again, because its running job and its
+taken job only resume then. A taken job that is rejected at its check
+completes and does not keep the queue busy. In
 ``mrb_train`` a job counts as completed when its record's B response has
 arrived.
 
