@@ -182,11 +182,12 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   slot in the unused groups and a pick among the waiting beats would reach
   about 90% to 98% by the same model. That is not built.
 - `sched_change` timed out at the former 900 s wall-clock limit on both
-  variants in the last full run, before its shares were judged (a known
-  failure on `mrb_infer`, where it missed the share tolerance before the
-  32-row refill quantum). The port-bound policy tests simulate about 350,000
-  to 500,000 cycles, and the limit is now 1800 s. `sched_weights` passes on
-  both variants, with shares within 0.3% on `mrb_infer`.
+  variants in the last full run, before its shares were judged. The
+  port-bound policy tests simulate about 350,000 to 500,000 cycles, and the
+  limit is now 1800 s. On `mrb_infer` it has since passed in 1,228 s on a
+  loaded machine, with the per-level wait. On `mrb_train` it has not run
+  under the new limit. `sched_weights` passes on both variants, with shares
+  within 0.3% on `mrb_infer`.
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
