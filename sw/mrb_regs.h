@@ -92,6 +92,10 @@ enum mrb_counter {
 #define MRB_Q_CPL_CONSUMER     0x34u
 #define MRB_Q_STRIDE           0x40u
 
+/* queue status, idle once the queue is disabled and every job taken from its ring has completed */
+#define MRB_Q_STATUS           0x38u
+#define MRB_Q_STATUS_IDLE      (1u << 0)
+
 #define MRB_Q_CONFIG_VALUE(enable, pause, prio, weight, cap) \
   (((uint32_t)(enable) & 1u) | (((uint32_t)(pause) & 1u) << 1) | (((uint32_t)(prio) & 3u) << 2) | \
    (((uint32_t)(weight) & 0xFFu) << 8) | (((uint32_t)(cap) & 0xFFu) << 16))

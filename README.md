@@ -39,8 +39,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 ## Features
 
 - APB4 registers for 16 queues (ring, doorbell, priority, weight, pause, slot
-  cap, completion count, first error, and in `mrb_train` the completion ring
-  producer and consumer) and 64 tables (staging, commit with acknowledge and
+  cap, completion count, first error, idle status, and in `mrb_train` the
+  completion ring producer and consumer) and 64 tables (staging, commit with acknowledge and
   version, retire watermark), row locks, counters and three level interrupts.
 - Job rings in memory, descriptors of 128 bytes, CSR offsets and indices in
   int32 or int64, up to 2^20 bags of up to 65,535 indices, and gradient
@@ -49,7 +49,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   `Cfg.index_chunks / 2` chunks, with a floor of one chunk per slot, so one
   large bag can keep a port busy.
 - Strict priority between four levels and deficit round robin by rows within
-  a level, with refunds for withdrawn grants.
+  a level, with refunds for withdrawn grants. Lower levels are served while a
+  level waits for a late queue in credit.
 - Index range policies zero, skip and abort, with poisoned bags that still
   complete and a record that reports the lowest bad bag.
 - Table commit without draining, a version count pool (192 entries, 324 in
@@ -145,7 +146,7 @@ simulation models of the macros in `dv/models/`.
 | planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 301.8 ps, 10,442 cells | `make synth UNIT=mrb_qsched` |
+| `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 157.0 ps (`queue_cfg` to `inflight_q`), 17,309 cells | `make synth UNIT=mrb_qsched` |
 | `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -193.5 ps (`snap_table` to `commit_ready`), snapshot -190.8 ps, register to register +335.8 ps (was -868.3 ps to `alloc_idx_q`), 160,637 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
 | `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
@@ -155,9 +156,8 @@ simulation models of the macros in `dv/models/`.
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
 
-The `mrb_fp_add`, `mrb_fp_mul` and `mrb_qsched` figures and the two Murphi
-runs were measured before the latest changes to those units and were not
-repeated. The `mrb_tblver` figure was measured with the free-entry search
+The `mrb_fp_add` and `mrb_fp_mul` figures and the two Murphi runs were
+measured before the latest changes to those units and were not repeated. The `mrb_tblver` figure was measured with the free-entry search
 ahead of the allocation but before the one-hot table reads, which were not
 synthesized. Arrival-order vectors are checked against the error bound and
 deterministic vectors and optimizer rows bit for bit in every top-level test.
@@ -182,12 +182,12 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   slot in the unused groups and a pick among the waiting beats would reach
   about 90% to 98% by the same model. That is not built.
 - `sched_change` on `mrb_train` timed out at the former 900 s wall-clock
-  limit in the last full run, before its shares were judged, and has not run
-  under the present limit of 1800 s. On `mrb_infer` it passes at seed 1 in
-  1,084 s (535,000 cycles, on a loaded machine), every share within 6.4% of
-  its weight share, and `sched_weights` passes in 950 s with every share
-  within 1.2% (`make test TEST=sched_change`, `TEST=sched_weights`). Both
-  take more than the former 900 s on a loaded machine.
+  limit in one full run, before its shares were judged, and has not run
+  under the present limit of 1800 s. On `mrb_infer` it passed at seed 1 in
+  1,084 s before the per-level wait and in 1,228 s after it, both on a loaded
+  machine, with every share within 6.4% of its weight share in the first
+  run. `sched_weights` passes with every share within 1.2%
+  (`make test TEST=sched_change`, `TEST=sched_weights`).
 - `reset_apb` fails at seed 1 on `mrb_infer` (a known failure). The
   assertion `mrb_pool_head_row` of the port 1 pool fails at about cycle
   9,495, after the third of three resets in mid-traffic, while the four jobs
@@ -280,12 +280,12 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   already holds waits at the host share of 32 locks and hangs the APB port,
   and 64 slots that each park 1 + d reads of one locked row fill the
   160-entry hold queue and stall both pipes until the row is released
-  (`tb_mrb_rowlock_share`, a known failure). A level that waits up to 64
-  cycles for a queue in credit serves no lower level meanwhile
-  (`tb_mrb_qsched_wait`, a known failure). `lock_cmd_ready` can rise in the
+  (`tb_mrb_rowlock_share`, a known failure). `lock_cmd_ready` can rise in the
   cycle of a lock acknowledge, so the register file can take the next
-  command and keep the stale `LOCK_ACK`. There is no queue idle status bit,
-  so a disabled queue with pending entries cannot have its ring moved.
+  command and keep the stale `LOCK_ACK`.
+- The queue idle bit (`STATUS.idle`) is checked in the `mrb_qsched` and
+  `mrb_regs` unit benches and by the `mrb_qsched` proof, but no top-level
+  test disables a queue with pending entries and moves its ring.
 - The Murphi row protocol model still models one lock at a time. That model
   took 587 s on a loaded machine, over the 300 s limit of `make model`.
 - `patch_evict` locks the row only while the memory holds a read of another
