@@ -142,6 +142,8 @@ package mrb_pkg;
   typedef logic [31:0] fp32_t;
   typedef logic [15:0] fp16_t;
   typedef logic [9:0] dim_t;
+  // log2 of the accumulator copies a bag's rows spread over
+  typedef logic [1:0] copy_log2_t;
   typedef logic [15:0] stride_t;
   typedef logic [4:0] beat_idx_t;
   typedef logic [5:0] beat_count_t;

@@ -54,6 +54,7 @@ module mrb_pool
   dim_t                        dim_q                  [Slots];
   entry_count_t                expected_q             [Slots];
   beat_count_t                 row_beats_q            [Slots];
+  copy_log2_t                  copies_log2_q          [Slots];
   logic        [    Slots-1:0] ordered_q;
 
   // deterministic order: next position per bag and one retired run waiting for it
@@ -335,14 +336,24 @@ module mrb_pool
   assign window_release_valid = window_release_valid_q;
   assign window_release_beats = window_release_beats_q;
 
+  // Arrival-order rows spread over the slot's unused groups, up to four copies
+  // for rows of at most two groups. Index order keeps one copy, because its
+  // sum must follow the model add for add.
+  function automatic copy_log2_t bag_copies_log2(input order_e order, input dim_t dim);
+    if (order == OrderDeterministic || dim > dim_t'(256)) return copy_log2_t'(0);
+    if (dim > dim_t'(128)) return copy_log2_t'(1);
+    return copy_log2_t'(2);
+  endfunction
+
   // slot context
   always_ff @(posedge clk) begin
     if (bag_valid) begin
-      mode_q[bag.slot]      <= bag.pool;
-      fmt_q[bag.slot]       <= bag.fmt;
-      dim_q[bag.slot]       <= bag.dim;
-      expected_q[bag.slot]  <= bag.rows;
-      row_beats_q[bag.slot] <= row_data_beats(bag.fmt, bag.dim);
+      mode_q[bag.slot]        <= bag.pool;
+      fmt_q[bag.slot]         <= bag.fmt;
+      dim_q[bag.slot]         <= bag.dim;
+      expected_q[bag.slot]    <= bag.rows;
+      row_beats_q[bag.slot]   <= row_data_beats(bag.fmt, bag.dim);
+      copies_log2_q[bag.slot] <= bag_copies_log2(bag.order, bag.dim);
     end
   end
 
@@ -511,26 +522,28 @@ module mrb_pool
   mrb_pool_acc #(
       .Cfg(Cfg)
   ) u_acc (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (deq_out_valid),
-      .in            (deq_out),
-      .in_mode       (mode_q[deq_out.slot]),
-      .in_dim        (dim_q[deq_out.slot]),
-      .in_ready      (deq_out_ready),
-      .open_valid    (bag_valid),
-      .open_slot     (bag.slot),
-      .row_done_valid(row_done_valid),
-      .row_done_slot (row_done_slot),
-      .drain_valid   (drain_valid && active_q),
-      .drain_slot    (drain_slot),
-      .drain_mode    (mode_q[drain_slot]),
-      .drain_dim     (dim_q[drain_slot]),
-      .drain_zero    (zero_q[drain_slot]),
-      .drain_ready   (acc_drain_ready),
-      .acc_valid     (acc_valid),
-      .acc           (acc),
-      .acc_ready     (acc_ready)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (deq_out_valid),
+      .in               (deq_out),
+      .in_mode          (mode_q[deq_out.slot]),
+      .in_dim           (dim_q[deq_out.slot]),
+      .in_copies_log2   (copies_log2_q[deq_out.slot]),
+      .in_ready         (deq_out_ready),
+      .open_valid       (bag_valid),
+      .open_slot        (bag.slot),
+      .row_done_valid   (row_done_valid),
+      .row_done_slot    (row_done_slot),
+      .drain_valid      (drain_valid && active_q),
+      .drain_slot       (drain_slot),
+      .drain_mode       (mode_q[drain_slot]),
+      .drain_dim        (dim_q[drain_slot]),
+      .drain_zero       (zero_q[drain_slot]),
+      .drain_copies_log2(copies_log2_q[drain_slot]),
+      .drain_ready      (acc_drain_ready),
+      .acc_valid        (acc_valid),
+      .acc              (acc),
+      .acc_ready        (acc_ready)
   );
 
 `ifndef SYNTHESIS

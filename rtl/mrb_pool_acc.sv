@@ -9,6 +9,7 @@ module mrb_pool_acc
     input  deq_out_t   in,
     input  pool_mode_e in_mode,
     input  dim_t       in_dim,
+    input  copy_log2_t in_copies_log2,
     output logic       in_ready,
     input  logic       open_valid,
     input  slot_t      open_slot,
@@ -19,6 +20,7 @@ module mrb_pool_acc
     input  pool_mode_e drain_mode,
     input  dim_t       drain_dim,
     input  logic       drain_zero,
+    input  copy_log2_t drain_copies_log2,
     output logic       drain_ready,
     output logic       acc_valid,
     output acc_beat_t  acc,
@@ -34,13 +36,18 @@ module mrb_pool_acc
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
   localparam int unsigned FrontStages = FpMulStages + 1;
   localparam int unsigned HazardDistance = 4;
-  localparam int unsigned DrainFifoDepth = 4;
+  localparam int unsigned MaxCopies = 1 << $bits(copy_log2_t);
+  localparam int unsigned CopyWidth = $clog2(MaxCopies);
+  localparam int unsigned FoldLevels = CopyWidth;
+  localparam int unsigned DrainFifoDepth = 16;
   localparam fp32_t One = 32'h3f80_0000;
   localparam fp32_t NegZero = 32'h8000_0000;
 
   typedef logic [BankLanes-1:0][31:0] word_t;
   typedef logic [GroupWidth-1:0] group_t;
   typedef logic [Banks-1:0] bank_mask_t;
+  typedef logic [CopyWidth-1:0] copy_t;
+  typedef logic [$clog2(DrainFifoDepth+1)-1:0] drain_count_t;
 
   typedef struct packed {
     logic       valid;
@@ -63,7 +70,19 @@ module mrb_pool_acc
     pool_mode_e mode;
     dim_t       dim;
     logic       zero;
+    copy_log2_t copies_log2;
   } drain_cmd_t;
+
+  // one drain read on its way through the fold
+  typedef struct packed {
+    logic       valid;
+    logic       written;
+    logic       word_end;
+    logic       last;
+    logic       zero;
+    pool_mode_e mode;
+    logic [4:0] lanes;
+  } fold_t;
 
   // verilator lint_off UNUSEDSIGNAL
   // mode and row end do not take part in the compare
@@ -76,6 +95,14 @@ module mrb_pool_acc
     return RamAddrWidth'({slot, group});
   endfunction
 
+  // copy c of a group sits Groups / copies groups above copy 0
+  function automatic group_t copy_group(input group_t group, input copy_t copy,
+                                        input copy_log2_t copies_log2);
+    group_t offset;
+    offset = group_t'(copy) << (GroupWidth - int'(copies_log2));
+    return group + offset;
+  endfunction
+
   // front: lane rotation, then the weight multiply
   op_t front_q[FrontStages];
   word_t [Banks-1:0] front_value_q;
@@ -86,6 +113,9 @@ module mrb_pool_acc
   op_t issue_op;
   logic hazard;
   logic drain_bubble;
+  op_t in_base;
+  logic [MaxCopies-1:0] copy_blocked;
+  copy_t in_copy;
 
   // read-modify-write pipe
   op_t p1_q;
@@ -120,6 +150,7 @@ module mrb_pool_acc
   logic drain_finish;
   logic drain_cmd_valid;
   drain_cmd_t drain_cmd;
+  drain_cmd_t drain_request;
   slot_t drain_slot_q;
   pool_mode_e drain_mode_q;
   dim_t drain_dim_q;
@@ -138,10 +169,27 @@ module mrb_pool_acc
   logic d1_zero_q;
   pool_mode_e d1_mode_q;
   logic [4:0] d1_lanes_q;
+  logic d1_word_end_q;
   dim_t drain_left;
-  word_t d1_value;
-  logic [$clog2(DrainFifoDepth+1)-1:0] drain_count;
+  drain_count_t drain_count;
   logic drain_push_ready;
+
+  // partial sums: copies of the drained word and the fold
+  copy_log2_t drain_copies_log2_q;
+  copy_t drain_copy_q;
+  logic [Groups-1:0][Banks-1:0] drain_written_q;
+  logic [MaxCopies-1:0] drain_copy_written;
+  logic drain_word_end;
+  copy_t drain_next_copy;
+  group_t drain_read_group;
+  drain_count_t fold_words_q;
+  fold_t fold_in[FoldLevels+1];
+  word_t fold_value[FoldLevels+1];
+  fold_t fold_first_q;
+  word_t fold_first_value_q;
+  fold_t fold_out;
+  word_t fold_out_value;
+  word_t drain_value;
 
   // lane rotation into bank order
   op_t in_op;
@@ -149,17 +197,17 @@ module mrb_pool_acc
   logic [1:0] in_bank0;
   always_comb begin
     in_bank0 = in.first_elem[5:4];
-    in_op = '0;
-    in_op.valid = in_valid;
-    in_op.slot = in.slot;
-    in_op.group = group_t'(in.first_elem[8:6]);
-    in_op.mode = in_mode;
-    in_op.last = in.last;
+    in_base = '0;
+    in_base.valid = in_valid;
+    in_base.slot = in.slot;
+    in_base.group = group_t'(in.first_elem[8:6]);
+    in_base.mode = in_mode;
+    in_base.last = in.last;
     in_value = '0;
     for (int block = 0; block < Banks; block++) begin
       if (7'(block * BankLanes) < in.lanes && 10'(in.first_elem) + 10'(block * BankLanes) < in_dim)
       begin
-        in_op.banks[2'(in_bank0+2'(block))] = 1'b1;
+        in_base.banks[2'(in_bank0+2'(block))] = 1'b1;
       end
       in_value[2'(in_bank0+2'(block))] = in.value[block*BankLanes+:BankLanes];
     end
@@ -167,13 +215,28 @@ module mrb_pool_acc
 
   // The front never stalls, so a beat issues exactly FrontStages cycles after
   // it enters. The beats that will sit in p1, p2 and the first two adder
-  // stages at its issue are the ones in the front now, and a beat that shares
-  // a word with one of them waits at the input instead of at issue.
+  // stages at its issue are the ones in the front now. A beat goes to the
+  // lowest copy of its word that none of them holds, and waits at the input
+  // only when every copy of its slot is taken.
   always_comb begin
-    hazard = 1'b0;
-    for (int stage = 0; stage < HazardDistance; stage++) begin
-      if (same_word(in_op, front_q[stage])) hazard = 1'b1;
+    for (int copy = 0; copy < MaxCopies; copy++) begin
+      op_t candidate;
+      candidate = in_base;
+      candidate.group = copy_group(in_base.group, copy_t'(copy), in_copies_log2);
+      copy_blocked[copy] = copy >= (1 << in_copies_log2);
+      for (int stage = 0; stage < HazardDistance; stage++) begin
+        if (same_word(candidate, front_q[stage])) copy_blocked[copy] = 1'b1;
+      end
     end
+
+    hazard  = &copy_blocked;
+    in_copy = '0;
+    for (int copy = MaxCopies - 1; copy >= 0; copy--) begin
+      if (!copy_blocked[copy]) in_copy = copy_t'(copy);
+    end
+
+    in_op = in_base;
+    in_op.group = copy_group(in_base.group, in_copy, in_copies_log2);
   end
 
   // a drain read that has waited asks for a cycle its bank is free at issue
@@ -224,7 +287,27 @@ module mrb_pool_acc
   // a drain read takes a bank the issuing beat leaves free
   assign drain_bank = drain_beat_q[1:0];
   assign drain_group = group_t'(drain_beat_q[4:2]);
-  assign drain_want = draining_q && 32'(drain_count) + 32'(d1_valid_q) < DrainFifoDepth;
+  assign drain_want = draining_q && 32'(drain_count) + 32'(fold_words_q) < DrainFifoDepth;
+
+  // Copy 0 of a word is always read. A later copy is read only if a row wrote
+  // it, so a bag whose rows never met at the input drains at one word a cycle.
+  always_comb begin
+    for (int copy = 0; copy < MaxCopies; copy++) begin
+      drain_copy_written[copy] = copy < (1 << drain_copies_log2_q) &&
+          drain_written_q[copy_group(drain_group, copy_t'(copy), drain_copies_log2_q)][drain_bank];
+    end
+
+    drain_word_end  = 1'b1;
+    drain_next_copy = '0;
+    for (int copy = MaxCopies - 1; copy >= 0; copy--) begin
+      if (copy_t'(copy) > drain_copy_q && drain_copy_written[copy]) begin
+        drain_word_end  = 1'b0;
+        drain_next_copy = copy_t'(copy);
+      end
+    end
+  end
+
+  assign drain_read_group = copy_group(drain_group, drain_copy_q, drain_copies_log2_q);
   assign drain_read = drain_want && !(issue && issue_op.banks[drain_bank]);
 
   always_comb begin
@@ -233,7 +316,7 @@ module mrb_pool_acc
       read_addr[bank]   = word_addr(issue_op.slot, issue_op.group);
       if (drain_read && drain_bank == 2'(bank)) begin
         read_enable[bank] = 1'b1;
-        read_addr[bank]   = word_addr(drain_slot_q, drain_group);
+        read_addr[bank]   = word_addr(drain_slot_q, drain_read_group);
       end else if (issue && issue_op.banks[bank]) begin
         read_enable[bank] = 1'b1;
       end
@@ -357,6 +440,14 @@ module mrb_pool_acc
     );
   end
 
+  assign drain_request = '{
+          slot: drain_slot,
+          mode: drain_mode,
+          dim: drain_dim,
+          zero: drain_zero,
+          copies_log2: drain_copies_log2
+      };
+
   // Drain commands queue ahead of the reader, so the next vector starts in the
   // cycle after the last read of the one before.
   mrb_fifo #(
@@ -365,7 +456,7 @@ module mrb_pool_acc
   ) u_drain_cmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_data ('{slot: drain_slot, mode: drain_mode, dim: drain_dim, zero: drain_zero}),
+      .push_data (drain_request),
       .push_valid(drain_valid),
       .push_ready(drain_ready),
       .pop_data  (drain_cmd),
@@ -374,60 +465,173 @@ module mrb_pool_acc
       .count     ()
   );
 
-  assign drain_finish = drain_read && drain_beat_q + 1'b1 == drain_beats_q;
+  assign drain_finish = drain_read && drain_word_end && drain_beat_q + 1'b1 == drain_beats_q;
   assign drain_start  = drain_cmd_valid && (!draining_q || drain_finish);
   assign drain_left   = drain_dim_q - {drain_beat_q[4:0], 4'b0000};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      draining_q     <= 1'b0;
-      drain_slot_q   <= '0;
-      drain_mode_q   <= PoolSum;
-      drain_dim_q    <= '0;
-      drain_zero_q   <= 1'b0;
-      drain_beat_q   <= '0;
-      drain_beats_q  <= '0;
-      drain_urgent_q <= 1'b0;
-      d1_valid_q     <= 1'b0;
-      d1_bank_q      <= '0;
-      d1_written_q   <= 1'b0;
-      d1_last_q      <= 1'b0;
-      d1_zero_q      <= 1'b0;
-      d1_mode_q      <= PoolSum;
-      d1_lanes_q     <= '0;
+      draining_q          <= 1'b0;
+      drain_slot_q        <= '0;
+      drain_mode_q        <= PoolSum;
+      drain_dim_q         <= '0;
+      drain_zero_q        <= 1'b0;
+      drain_copies_log2_q <= '0;
+      drain_written_q     <= '0;
+      drain_beat_q        <= '0;
+      drain_copy_q        <= '0;
+      drain_beats_q       <= '0;
+      drain_urgent_q      <= 1'b0;
+      d1_valid_q          <= 1'b0;
+      d1_bank_q           <= '0;
+      d1_written_q        <= 1'b0;
+      d1_word_end_q       <= 1'b0;
+      d1_last_q           <= 1'b0;
+      d1_zero_q           <= 1'b0;
+      d1_mode_q           <= PoolSum;
+      d1_lanes_q          <= '0;
+      fold_words_q        <= '0;
     end else begin
       if (drain_start) begin
-        draining_q    <= 1'b1;
-        drain_slot_q  <= drain_cmd.slot;
-        drain_mode_q  <= drain_cmd.mode;
-        drain_dim_q   <= drain_cmd.dim;
-        drain_zero_q  <= drain_cmd.zero;
-        drain_beat_q  <= '0;
-        drain_beats_q <= beat_count_t'((drain_cmd.dim + 10'(BankLanes - 1)) >> 4);
+        draining_q          <= 1'b1;
+        drain_slot_q        <= drain_cmd.slot;
+        drain_mode_q        <= drain_cmd.mode;
+        drain_dim_q         <= drain_cmd.dim;
+        drain_zero_q        <= drain_cmd.zero;
+        drain_copies_log2_q <= drain_cmd.copies_log2;
+        drain_written_q     <= written_q[drain_cmd.slot];
+        drain_beat_q        <= '0;
+        drain_copy_q        <= '0;
+        drain_beats_q       <= beat_count_t'((drain_cmd.dim + 10'(BankLanes - 1)) >> 4);
       end else if (drain_read) begin
-        drain_beat_q <= drain_beat_q + 1'b1;
+        if (drain_word_end) begin
+          drain_beat_q <= drain_beat_q + 1'b1;
+          drain_copy_q <= '0;
+        end else begin
+          drain_copy_q <= drain_next_copy;
+        end
         if (drain_finish) draining_q <= 1'b0;
       end
       drain_urgent_q <= drain_want && !drain_read;
       d1_valid_q     <= drain_read;
       if (drain_read) begin
-        d1_bank_q    <= drain_bank;
-        d1_written_q <= written_q[drain_slot_q][drain_group][drain_bank];
-        d1_last_q    <= drain_finish;
-        d1_zero_q    <= drain_zero_q;
-        d1_mode_q    <= drain_mode_q;
-        d1_lanes_q   <= drain_left >= dim_t'(BankLanes) ? 5'(BankLanes) : 5'(drain_left);
+        d1_bank_q     <= drain_bank;
+        d1_written_q  <= drain_copy_written[drain_copy_q];
+        d1_word_end_q <= drain_word_end;
+        d1_last_q     <= drain_finish;
+        d1_zero_q     <= drain_zero_q;
+        d1_mode_q     <= drain_mode_q;
+        d1_lanes_q    <= drain_left >= dim_t'(BankLanes) ? 5'(BankLanes) : 5'(drain_left);
       end
+      fold_words_q <= fold_words_q + drain_count_t'(drain_read && drain_word_end) -
+          drain_count_t'(fold_out.valid);
     end
   end
+
+  // fold input: the word read, registered off the banks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_first_q <= '0;
+    end else begin
+      fold_first_q <= '{
+          valid: d1_valid_q,
+          written: d1_written_q,
+          word_end: d1_word_end_q,
+          last: d1_last_q,
+          zero: d1_zero_q,
+          mode: d1_mode_q,
+          lanes: d1_lanes_q
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fold_first_value_q <= read_data[d1_bank_q];
+  end
+
+  assign fold_in[0] = fold_first_q;
+  assign fold_value[0] = fold_first_value_q;
+
+  // Each level adds the copies of a word in pairs. A copy that opens a pair
+  // waits in the held register, and one that ends its word alone passes
+  // through the adder with -0.0 as the other operand, which leaves it unchanged.
+  for (genvar level = 0; level < FoldLevels; level++) begin : g_fold
+    logic held_valid_q;
+    logic held_written_q;
+    word_t held_value_q;
+    fold_t stage_q[FpAddStages];
+    fold_t next;
+    word_t pair_a;
+    word_t pair_b;
+    logic pair;
+
+    assign pair = held_valid_q && fold_in[level].valid;
+
+    always_comb begin
+      next = fold_in[level];
+      next.valid = fold_in[level].valid && (held_valid_q || fold_in[level].word_end);
+      next.written = fold_in[level].written || (pair && held_written_q);
+      for (int lane = 0; lane < BankLanes; lane++) begin
+        pair_b[lane] = NegZero;
+        if (pair && held_written_q && fold_in[level].written) begin
+          if (fold_in[level].mode == PoolMax) begin
+            pair_a[lane] = mrb_fp_pkg::fp32_max(held_value_q[lane], fold_value[level][lane]);
+          end else begin
+            pair_a[lane] = held_value_q[lane];
+            pair_b[lane] = fold_value[level][lane];
+          end
+        end else if (pair && held_written_q) begin
+          pair_a[lane] = held_value_q[lane];
+        end else begin
+          pair_a[lane] = fold_value[level][lane];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_valid_q   <= 1'b0;
+        held_written_q <= 1'b0;
+        for (int stage = 0; stage < FpAddStages; stage++) stage_q[stage] <= '0;
+      end else begin
+        if (pair) begin
+          held_valid_q <= 1'b0;
+        end else if (fold_in[level].valid && !fold_in[level].word_end) begin
+          held_valid_q   <= 1'b1;
+          held_written_q <= fold_in[level].written;
+        end
+        stage_q[0] <= next;
+        for (int stage = 1; stage < FpAddStages; stage++) stage_q[stage] <= stage_q[stage-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!held_valid_q) held_value_q <= fold_value[level];
+    end
+
+    for (genvar lane = 0; lane < BankLanes; lane++) begin : g_lane
+      mrb_fp_add u_add (
+          .clk   (clk),
+          .enable(1'b1),
+          .a     (pair_a[lane]),
+          .b     (pair_b[lane]),
+          .sum   (fold_value[level+1][lane])
+      );
+    end
+
+    assign fold_in[level+1] = stage_q[FpAddStages-1];
+  end
+
+  assign fold_out = fold_in[FoldLevels];
+  assign fold_out_value = fold_value[FoldLevels];
 
   // words no row wrote read as +0.0, and a zero row is applied here once
   always_comb begin
     for (int lane = 0; lane < BankLanes; lane++) begin
       fp32_t value;
-      value = read_data[d1_bank_q][lane];
-      if (d1_zero_q) begin
-        if (d1_mode_q == PoolMax) begin
+      value = fold_out_value[lane];
+      if (fold_out.zero) begin
+        if (fold_out.mode == PoolMax) begin
           value = mrb_fp_pkg::fp32_max(value, '0);
         end else if (value == NegZero) begin
           value = '0;
@@ -435,18 +639,19 @@ module mrb_pool_acc
           value = mrb_fp_pkg::CanonicalNan;
         end
       end
-      d1_value[lane] = d1_written_q && 5'(lane) < d1_lanes_q ? value : '0;
+      drain_value[lane] = fold_out.written && 5'(lane) < fold_out.lanes ? value : '0;
     end
   end
 
-  mrb_fifo #(
+  // the reader holds back while the words in the fold and the FIFO could fill it
+  mrb_pool_in_fifo #(
       .T    (acc_beat_t),
       .Depth(DrainFifoDepth)
   ) u_drain_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_data ('{data: d1_value, last: d1_last_q}),
-      .push_valid(d1_valid_q),
+      .push_data ('{data: drain_value, last: fold_out.last}),
+      .push_valid(fold_out.valid),
       .push_ready(drain_push_ready),
       .pop_data  (acc),
       .pop_valid (acc_valid),
@@ -472,7 +677,25 @@ module mrb_pool_acc
   mrb_pool_acc_front_length :
   assert property (@(posedge clk) disable iff (!rst_n) FrontStages >= HazardDistance);
   mrb_pool_acc_drain_room :
-  assert property (@(posedge clk) disable iff (!rst_n) d1_valid_q |-> drain_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) fold_out.valid |-> drain_push_ready);
+  mrb_pool_acc_copy_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_take |-> 32'(in_copy) < (1 << in_copies_log2));
+  mrb_pool_acc_copy_rows_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> 32'(in_base.group) < (Groups >> in_copies_log2));
+  mrb_pool_acc_drain_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      draining_q |-> !(issue && issue_op.slot == drain_slot_q) &&
+      !(write_op.valid && write_op.slot == drain_slot_q));
+  mrb_pool_acc_fold_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_read && drain_copy_q != '0 |-> drain_copy_written[drain_copy_q]);
+  mrb_pool_acc_fold_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fold_words_q) + 32'(drain_count) <= DrainFifoDepth);
+  mrb_pool_acc_fold_held_word :
+  assert property (@(posedge clk) disable iff (!rst_n) fold_out.valid |-> fold_out.word_end);
   mrb_pool_acc_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_read && issue |-> !issue_op.banks[drain_bank]);

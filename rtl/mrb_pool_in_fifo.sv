@@ -16,27 +16,31 @@ module mrb_pool_in_fifo #(
 
   localparam int unsigned Width = $bits(T);
   localparam int unsigned PtrWidth = $clog2(Depth);
-  localparam int unsigned HeadDepth = 2;
+  localparam int unsigned HeadDepth = 4;
+  localparam int unsigned HeadCountWidth = $clog2(HeadDepth + 1);
 
-  logic [  PtrWidth-1:0] read_ptr_q;
-  logic [  PtrWidth-1:0] write_ptr_q;
-  logic [CountWidth-1:0] stored_q;
-  logic [CountWidth-1:0] count_q;
-  logic                  reading_q;
-  logic                  push;
-  logic                  pop;
-  logic                  read;
-  logic [     Width-1:0] read_data;
-  logic                  head_ready;
-  logic [           1:0] head_count;
+  logic [      PtrWidth-1:0] read_ptr_q;
+  logic [      PtrWidth-1:0] write_ptr_q;
+  logic [    CountWidth-1:0] stored_q;
+  logic [    CountWidth-1:0] count_q;
+  logic                      reading_q;
+  logic                      push;
+  logic                      pop;
+  logic                      read;
+  logic [         Width-1:0] read_data;
+  logic                      head_ready;
+  logic [HeadCountWidth-1:0] head_count;
 
   assign push_ready = count_q != CountWidth'(Depth);
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
   assign count = count_q;
 
-  // keep the head buffer topped up, counting the read in flight
-  assign read = stored_q != '0 && 2'(head_count) + 2'(reading_q) - 2'(pop) < 2'(HeadDepth);
+  // Keep the head buffer topped up, counting the read in flight. The read
+  // leaves the pop out and the head holds more entries instead, so the RAM
+  // enable does not wait on the consumer's ready.
+  assign read = stored_q != '0 &&
+      HeadCountWidth'(head_count) + HeadCountWidth'(reading_q) < HeadCountWidth'(HeadDepth);
 
   function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);
     return ptr == PtrWidth'(Depth - 1) ? '0 : ptr + 1'b1;

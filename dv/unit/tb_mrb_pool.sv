@@ -8,6 +8,8 @@ module tb_mrb_pool;
   localparam int unsigned SpeedCycles = 6000;
   localparam int unsigned WatchdogCycles = 20000;
   localparam real DrainTarget = 0.9;
+  localparam real ArrivalTarget = 0.9;
+  localparam int LoneDims[5] = '{8, 64, 128, 256, 512};
 
   // beats of one row, in order
   class row_stream;
@@ -159,6 +161,16 @@ module tb_mrb_pool;
   bit drain_hold;
   bit drain_eager;
   bit small_mode;
+  bit lone_mode;
+  bit lone_interleave;
+  bit lone_ordered;
+  pool_mode_e lone_pool;
+  int lone_dim;
+  int lone_rows;
+  bit burst_mode;
+  int take_count;
+  longint unsigned take_first;
+  longint unsigned take_last;
   int drain_vectors;
   longint unsigned drain_first;
   longint unsigned drain_last;
@@ -338,7 +350,19 @@ module tb_mrb_pool;
     model = new();
     model.slot = slot;
     model.ordered = $urandom % 100 < ordered_percent;
-    if (small_mode) begin
+    if (lone_mode) begin
+      model.ordered = lone_ordered;
+      model.mode = lone_pool;
+      model.fmt = FmtBf16;
+      model.dim = lone_dim;
+      rows = lone_rows;
+    end else if (burst_mode) begin
+      model.ordered = 1'b0;
+      model.mode = pool_mode_e'($urandom % 4);
+      model.fmt = FmtBf16;
+      model.dim = 128;
+      rows = 8;
+    end else if (small_mode) begin
       model.ordered = 1'b0;
       model.mode = pool_mode_e'($urandom % 4);
       model.fmt  = FmtFp32;
@@ -381,10 +405,10 @@ module tb_mrb_pool;
     seq = 0;
     while (seq < rows) begin
       int kind;
-      kind = speed_mode || small_mode ? 0 : int'($urandom % 10);
+      kind = speed_mode || small_mode || lone_mode || burst_mode ? 0 : int'($urandom % 10);
       if (kind < 7) begin
-        make_row(model, slot, seq, speed_mode ? 1'b0 : 1'($urandom % 3 == 0),
-                 !speed_mode && $urandom % 50 == 0);
+        make_row(model, slot, seq, speed_mode || lone_mode ? 1'b0 : 1'($urandom % 3 == 0),
+                 !speed_mode && !lone_mode && !burst_mode && $urandom % 50 == 0);
         seq++;
       end else begin
         row_retire_t run;
@@ -549,6 +573,9 @@ module tb_mrb_pool;
       if (port_valid && port_ready) begin
         port_valid <= 1'b0;
         beats_sent++;
+        if (take_count == 0) take_first = cycle;
+        take_last = cycle;
+        take_count++;
         if (speed_measure) speed_beats++;
         last_progress = cycle;
       end
@@ -635,7 +662,7 @@ module tb_mrb_pool;
       // next port and hit beats
       if ((!port_valid || port_ready) && $urandom % 100 < port_busy_percent) begin
         pipe_beat_t beat;
-        beat = next_beat(port_streams, speed_mode, found);
+        beat = next_beat(port_streams, speed_mode || (lone_mode && !lone_interleave), found);
         if (found) begin
           port_valid <= 1'b1;
           port_beat  <= beat;
@@ -705,6 +732,65 @@ module tb_mrb_pool;
       fail($sformatf("%s throughput below %0.2f beats per cycle", label, target));
   endtask
 
+  // One bag alone on the pipe, its rows offered one beat a cycle, either row
+  // by row or with the beats of all its rows mixed at random. The port must
+  // take an arrival-order bag at the requirement's share of cycles.
+  task automatic run_lone_bag(input int dim, input pool_mode_e pool, input bit ordered,
+                              input int rows, input bit interleave, input bit measure);
+    int  opened_before;
+    real rate;
+    lone_mode = 1'b1;
+    lone_dim = dim;
+    lone_pool = pool;
+    lone_ordered = ordered;
+    lone_rows = rows;
+    lone_interleave = interleave;
+    port_busy_percent = 100;
+    hit_busy_percent = 0;
+    acc_ready_percent = 100;
+    open_limit = 1;
+    take_count = 0;
+    opened_before = bags_opened;
+    generate_on = 1'b1;
+    force_open = 1'b1;
+    while (bags_opened == opened_before) @(posedge clk);
+    generate_on = 1'b0;
+    wait_idle();
+    lone_mode = 1'b0;
+    if (take_count != rows * int'(row_data_beats(FmtBf16, dim_t'(dim))))
+      fail($sformatf("lone bag took %0d beats", take_count));
+    rate = real'(take_count - 1) / real'(take_last - take_first);
+    $display("lone bag, BF16 dim %0d, pool %0d, %s, %s: %0.3f beats per cycle", dim, pool,
+             ordered ? "index order" : "arrival order", interleave ? "rows mixed" : "row by row",
+             rate);
+    if (measure && rate < ArrivalTarget)
+      fail($sformatf("lone bag of dim %0d taken at %0.3f beats per cycle", dim, rate));
+  endtask
+
+  // every slot done, then drained back to back
+  task automatic drain_back_to_back(input string label, input real target);
+    small_mode = !burst_mode;
+    drain_hold = 1'b1;
+    open_limit = Slots;
+    port_busy_percent = 100;
+    hit_busy_percent = 0;
+    acc_ready_percent = 100;
+    generate_on = 1'b1;
+    while (drain_queue.size() != Slots) @(posedge clk);
+    generate_on = 1'b0;
+    drain_vectors = 0;
+    drain_eager = 1'b1;
+    drain_hold = 1'b0;
+    wait_idle();
+    small_mode  = 1'b0;
+    drain_eager = 1'b0;
+    $display("vectors per cycle, %s back to back: %0.3f", label,
+             real'(drain_vectors - 1) / real'(drain_last - drain_first));
+    if (drain_vectors != Slots) fail($sformatf("drained %0d vectors of %0d", drain_vectors, Slots));
+    if (real'(drain_vectors - 1) / real'(drain_last - drain_first) < target)
+      fail($sformatf("%s drains are not back to back", label));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -714,6 +800,16 @@ module tb_mrb_pool;
     generate_on = 1'b0;
     speed_mode = 1'b0;
     small_mode = 1'b0;
+    lone_mode = 1'b0;
+    lone_interleave = 1'b0;
+    lone_ordered = 1'b0;
+    lone_pool = PoolSum;
+    lone_dim = 128;
+    lone_rows = 0;
+    burst_mode = 1'b0;
+    take_count = 0;
+    take_first = 0;
+    take_last = 0;
     drain_hold = 1'b0;
     drain_eager = 1'b0;
     drain_vectors = 0;
@@ -748,30 +844,36 @@ module tb_mrb_pool;
     // after a random latency and in random order
     ordered_percent = 0;
     open_limit = 16;
-    measure_speed("arrival order", 0.85);
+    measure_speed("arrival order", ArrivalTarget);
     ordered_percent = 100;
     open_limit = 48;
     latency_low = 20;
     latency_high = 300;
     measure_speed("index order", 0.75);
 
-    // every slot done, then drained back to back
-    small_mode = 1'b1;
-    drain_hold = 1'b1;
-    open_limit = Slots;
-    port_busy_percent = 100;
-    generate_on = 1'b1;
-    while (drain_queue.size() != Slots) @(posedge clk);
-    generate_on = 1'b0;
-    drain_vectors = 0;
-    drain_eager = 1'b1;
-    drain_hold = 1'b0;
-    wait_idle();
-    $display("vectors per cycle, one-beat drains back to back: %0.3f",
-             real'(drain_vectors - 1) / real'(drain_last - drain_first));
-    if (drain_vectors != Slots) fail($sformatf("drained %0d vectors of %0d", drain_vectors, Slots));
-    if (real'(drain_vectors - 1) / real'(drain_last - drain_first) < DrainTarget)
-      fail("drains are not back to back");
+    // one-beat vectors drain at one a cycle, and a vector of BF16 dim 128
+    // whose rows met at the input reads up to four copies of each of its
+    // eight words
+    drain_back_to_back("one-beat vectors", DrainTarget);
+    burst_mode = 1'b1;
+    drain_back_to_back("eight-row BF16 dim 128 vectors", DrainTarget / 32.0);
+    burst_mode   = 1'b0;
+
+    // lone bags: throughput of BF16 dim 128, then every dimension class and
+    // pooling mode against the references, in both orders
+    latency_low  = 2;
+    latency_high = 60;
+    run_lone_bag(128, PoolSum, 1'b0, 1024, 1'b0, 1'b1);
+    run_lone_bag(128, PoolSum, 1'b0, 1024, 1'b1, 1'b1);
+    foreach (LoneDims[d]) begin
+      run_lone_bag(LoneDims[d], PoolSum, 1'b0, 128, 1'b1, 1'b0);
+      run_lone_bag(LoneDims[d], PoolMean, 1'b0, 96, 1'b0, 1'b0);
+      run_lone_bag(LoneDims[d], PoolMax, 1'b0, 96, 1'b1, 1'b0);
+      run_lone_bag(LoneDims[d], PoolWsum, 1'b0, 96, 1'b1, 1'b0);
+      run_lone_bag(LoneDims[d], PoolSum, 1'b1, 64, 1'b0, 1'b0);
+      run_lone_bag(LoneDims[d], PoolMax, 1'b1, 32, 1'b0, 1'b0);
+    end
+
     $display("bags checked %0d, beats %0d", bags_checked, beats_sent);
     if (errors != 0) fail($sformatf("%0d element mismatches", errors));
     $display("PASS tb_mrb_pool");
