@@ -506,6 +506,73 @@ Deficit refill
        meeting a withdrawal on seed 1; queue left without work at 64 rows and
        lowered to 32)
 
+Accumulator copies
+~~~~~~~~~~~~~~~~~~
+
+The copies of an arrival-order accumulator and their fold at drain change the
+pool, so the cases below were worked through against the plan and then the
+RTL. No review by readers of the requirements and the plan alone has been
+held for this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Slot 5 of pipe 0 holds a BF16 bag of dimension 128 in arrival order
+       with all four copies written. Its vector drains, ``mrb_out`` frees the
+       slot after the last stream beat, and a new bag opens slot 5, clearing
+       its written bits, while a fold of slot 5 could still be running. A fold
+       that re-issued copy words into copy 0 through the read-modify-write
+       pipe after the drain, or that read the written bits at each read,
+       would add rows of the new bag into the old vector or drop copies.
+     - high
+     - The fold reads every copy of a word before the word leaves, from a
+       copy of the written bits taken when the drain starts, and the fold
+       pipe carries data only. The last vector beat leaves after the last
+       read of the slot, so the open that follows ``slot_free`` comes after
+       every read of the old bag. ``mrb_pool_acc_open_idle`` checks that no
+       open meets a drain of its slot.
+     - ``tb_mrb_pool`` (1,500 random bags reopening 64 slots, arrival bags
+       of up to 40 rows, and 64 eight-row BF16 vectors of dimension 128
+       drained back to back)
+   * - The last beat of the last row of a lone bag is accepted in cycle t
+       and reaches write-back in cycle t + 11, where ``row_done`` is pulsed.
+       A drain that started before that write would copy the written bits
+       without it and read a stale word.
+     - high
+     - None needed. Rows are counted when their last beat is written, the
+       beats of a row enter in order and the pipe keeps their order, so every
+       beat of the bag has been written when ``done`` is pulsed two cycles
+       later. Retired runs cannot finish the count earlier, because every
+       data row still counts at its own write. The reader starts two cycles
+       after ``drain`` at the earliest. ``mrb_pool_acc_drain_settled`` checks
+       that no beat of the draining slot issues or writes during its drain.
+     - ``tb_mrb_pool`` (lone bags of dimensions 8 to 512 drained as soon as
+       they are done, and the assertion in every case)
+   * - ``mrb_out`` holds ``acc_ready`` low while the reader has eight words
+       of one vector in the fold. The old credit counted only the read in
+       its first stage, so up to twelve more words could arrive at a full
+       FIFO and be lost.
+     - high
+     - The reader counts the words in the fold and issues a word only while
+       they and the FIFO's contents leave room in the 16-entry FIFO.
+       ``mrb_pool_acc_drain_room`` and ``mrb_pool_acc_fold_credit`` check it.
+     - ``tb_mrb_pool`` (``acc_ready`` at 70% in random traffic)
+   * - A deterministic bag drains through the fold with one copy, and each
+       word passes its adders with -0.0 as the other operand. If that changed
+       a word (a -0.0 sum, or a NaN), the result would differ from the model.
+     - medium
+     - None needed. Every stored word is an adder output, and the adder
+       returns such a word unchanged when -0.0 is added (-0.0 stays -0.0,
+       and a NaN is already canonical). MAX words pass the same way in the
+       accumulate stage.
+     - ``tb_mrb_pool`` (deterministic bags bit for bit in random traffic,
+       lone deterministic bags of dimensions 8 to 512 under SUM and MAX)
+
 Drain guarantee
 ---------------
 

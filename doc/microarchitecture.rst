@@ -606,16 +606,74 @@ moves one beat per cycle while its output is ready.
 
 The weight multipliers in front of the accumulators and their operand
 registers run without an enable, and a beat issues to the read-modify-write
-pipe exactly four cycles after it is accepted.
-A beat that touches a word of one of the four beats accepted before it is
-held at the input, and a drain read that has waited for its bank holds the
-input for one cycle to make a free slot.
+pipe exactly four cycles after it is accepted. The accumulator RAM of a pipe
+has four banks of sixteen lanes and holds eight groups of four words per
+slot. A row of dimension ``d`` uses the first ``ceil(d / 64)`` groups, and a
+beat must not add into a word that one of the four beats accepted before it
+is still adding into.
+
+In arrival order the groups that a row does not use hold further copies of
+the accumulator, so that the rows of one bag add into different words. Copy
+``c`` of group ``g`` is placed at group ``g + c * 8 / K``, where ``K`` is the
+number of copies of the bag, set when the bag opens:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Bag
+     - Copies ``K``
+   * - deterministic order, any dimension
+     - 1
+   * - arrival order, dimension up to 128
+     - 4
+   * - arrival order, dimension 136 to 256
+     - 2
+   * - arrival order, dimension above 256
+     - 1
+
+A beat goes to the lowest copy of its word that none of the four beats before
+it uses, and it is held at the input only when every copy is in use. The
+beats of one row may land in different copies, because each element of a row
+is in exactly one beat and is added once, whichever copy holds it. A lone bag
+of BF16 rows of dimension 128, whose rows all touch the same four words, is
+therefore taken at one beat per cycle. A deterministic bag keeps one copy, so
+its sum follows the reference model add for add. The write-back merge and the
+forwarding compare the physical group, so they treat copies as separate
+words. A drain read that has waited for its bank holds the input for one
+cycle to make a free slot.
 
 ``done`` is pulsed when every row of a bag is accounted for, with the number
 of rows counted for MEAN and the error flag. ``mrb_out`` then asks for the
 accumulator with ``drain`` and receives it on ``acc`` as beats of sixteen
 binary32 lanes. The pool queues two drain commands, so the vectors of one pipe
-leave back to back. When the last stream beat of the vector is accepted,
+leave back to back.
+
+A drain folds the copies into one vector. The written bits of the slot are
+copied when the drain starts, and the reader then takes each output word in
+turn: copy 0 always, and a later copy only if a row wrote it. The reads pass
+through two adder levels of sixteen lanes. Each level adds the copies of a
+word in pairs, so four copies leave as ``(c0 + c1) + (c2 + c3)``, and a word
+that is alone at a level passes through its adder with -0.0 as the other
+operand, which returns it unchanged. MAX takes the larger of each pair
+instead. A copy that no row wrote takes no part, and a word with no copy
+written leaves as +0.0. The zero-row rule and the lane mask are applied to
+the folded word, and MEAN is scaled in ``mrb_out`` after the fold. The fold
+never stalls. Its output goes into a 16-entry FIFO, and the reader issues a word only while the words in the fold
+and in the FIFO leave room for it. A vector whose rows never met at the input
+drains at one word per cycle, and one with every copy written takes ``K``
+reads per word. Since the number of words times ``K`` is at most 32 for every
+dimension, no drain takes more reads than a vector of dimension 512.
+
+In arrival order an element passes through the rows of its copy and at most
+two fold additions. With ``m`` copies written, no copy holds more than
+``P - m + 1`` of the bag's ``P`` rows, so an element of a bag still passes
+through at most ``P - 1`` additions and the error bound of the specification
+holds.
+
+The input FIFO of the pool reads its RAM ahead into a four-entry head buffer
+without looking at the consumer's ``ready``, which keeps the pool's take out
+of the RAM enable path. When the last stream beat of the vector is accepted,
 ``mrb_out`` pulses ``slot_free`` and ``count_release``. After the completion
 record of a job is accepted it pulses ``job_done``.
 

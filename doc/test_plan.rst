@@ -74,7 +74,11 @@ Unit tests
      - every format, subnormal FP16, scale and bias edge cases
    * - ``tb_mrb_pool``
      - ``mrb_pool``
-     - arrival bound, deterministic bit exactness, retire runs, throughput
+     - arrival bound, deterministic bit exactness, retire runs, throughput,
+       lone bags of dimensions 8 to 512 in every mode and both orders, a lone
+       BF16 bag of dimension 128 taken at one beat per cycle (fails below
+       90% of cycles, rows whole or mixed), vectors with copies drained
+       back to back
    * - ``tb_mrb_out``
      - ``mrb_out``
      - per-queue order, packing, conversions, MEAN scale, records, MEAN at
