@@ -66,7 +66,9 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   W, and four write clients (vectors, records, optimizer rows and state).
 - Two pipes of 64 lanes that dequantize every row format, and accumulate SUM,
   MEAN, MAX and WSUM in 64 slots each, in arrival order or, through a 64-row
-  reorder window that head rows bypass, in deterministic order.
+  reorder window that head rows bypass, in deterministic order. In arrival
+  order a slot keeps up to four partial sums in its unused groups, folded
+  when the vector drains.
 - Output in FP32, BF16 or FP16, in dispatch order per queue, with MEAN scaled
   through a pipelined correctly rounded divider: on the stream with a
   completion record after each job (`mrb_infer`), or to the job's output array
@@ -242,8 +244,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   buffer was read into a two-entry skid. The skid keeps one beat per cycle in
   `tb_mrb_dequant`, and the unit has not been synthesized since. The pool's
   multiplier operands now load every cycle, so the hazard check no longer
-  reaches them, and `mrb_pool_acc` has not been synthesized either.
-  `mrb_pool_in_fifo` still derives its RAM read enable from the pool's take.
+  reaches them, and `mrb_pool_acc` has not been synthesized either. Its
+  input now also picks one of up to four accumulator copies in the cycle of
+  the hazard check, and its drain has two levels of sixteen adders.
+  `mrb_pool_in_fifo` now reads ahead without the pool's take, and it has not
+  been synthesized since either.
   `mrb_fetch_slots`: -1,800.4 ps through the pick arbiter into the chunk
   pools' head update (-1,143.5 ps before the pools). The pools now apply a
   pick's release a cycle after it, and the unit has not been synthesized
