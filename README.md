@@ -138,7 +138,8 @@ simulation models of the macros in `dv/models/`.
 | cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 225 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
 | cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 858.5 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
-| read-beat slots of its port used by that bag at the top level, BF16 | 90% | 52.3% (missed) | `make test TEST=lone_bag` |
+| read-beat slots of its port used by that bag at the top level, BF16 | 90% | 100% on `mrb_infer` (52.3% before the accumulator copies), not run on `mrb_train` since | `make test TEST=lone_bag` |
+| beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
 | unit tests | pass | 19 of 21 pass, 2 known failures | `make test` |
@@ -170,19 +171,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   read-beat slots per port against 75% on both variants (`perf_determ_bf16`).
   Head rows bypass the reorder window, but the rows in flight per pipe stay
   bounded by the 64-row window plus the bags whose head is in flight.
-- One 65,535-row bag of distinct rows keeps 52% of its port's read-beat slots
-  busy against 90% (`lone_bag`, a known failure). The shared index buffer
-  issues 0.994 rows per cycle for such a bag at unit level. The limit is the
-  read-after-write stall of the accumulator in `mrb_pool_acc`, found by
-  reading the RTL and modelling it (not yet confirmed by counters at the top
-  level). A beat waits while any of the four beats ahead of it adds into the
-  same accumulator word. A lone bag has one slot, and a BF16 row of dimension
-  128 touches the same four words once each, so whole rows in order give at
-  most 80%, and the memory model's 30% beat interleaving between IDs brings
-  that to 52%. Many bags per pipe hide the stall, which is why
-  `perf_arrival_bf16` reaches 100%. In arrival order, four partial sums per
-  slot in the unused groups and a pick among the waiting beats would reach
-  about 90% to 98% by the same model. That is not built.
+- `lone_bag` has not been run on `mrb_train` since the accumulator copies
+  were added, and stays a known failure there. Before them it kept 52% of
+  its port's read-beat slots busy against 90%, held back by the accumulator's
+  read-after-write stall on the one slot that a lone bag uses. The pool RTL
+  is shared by both variants, and `mrb_infer` now reaches 100%.
 - `sched_change` timed out at the former 900 s wall-clock limit on both
   variants in the last full run, before its shares were judged (a known
   failure on `mrb_infer`, where it missed the share tolerance before the
