@@ -647,7 +647,9 @@ cycle to make a free slot.
 of rows counted for MEAN and the error flag. ``mrb_out`` then asks for the
 accumulator with ``drain`` and receives it on ``acc`` as beats of sixteen
 binary32 lanes. The pool queues two drain commands, so the vectors of one pipe
-leave back to back.
+leave back to back. When the last stream beat of the vector is accepted,
+``mrb_out`` pulses ``slot_free`` and ``count_release``. After the completion
+record of a job is accepted it pulses ``job_done``.
 
 A drain folds the copies into one vector. The written bits of the slot are
 copied when the drain starts, and the reader then takes each output word in
@@ -659,10 +661,10 @@ operand, which returns it unchanged. MAX takes the larger of each pair
 instead. A copy that no row wrote takes no part, and a word with no copy
 written leaves as +0.0. The zero-row rule and the lane mask are applied to
 the folded word, and MEAN is scaled in ``mrb_out`` after the fold. The fold
-never stalls. Its output goes into a 16-entry FIFO, and the reader issues a word only while the words in the fold
-and in the FIFO leave room for it. A vector whose rows never met at the input
-drains at one word per cycle, and one with every copy written takes ``K``
-reads per word. Since the number of words times ``K`` is at most 32 for every
+never stalls. Its output goes into a 16-entry FIFO, and the reader issues a
+word only while the words in the fold and in the FIFO leave room for it. A
+vector whose rows never met at the input drains at one word per cycle, and
+one with every copy written takes ``K`` reads per word. Since the number of words times ``K`` is at most 32 for every
 dimension, no drain takes more reads than a vector of dimension 512.
 
 In arrival order an element passes through the rows of its copy and at most
@@ -673,9 +675,7 @@ holds.
 
 The input FIFO of the pool reads its RAM ahead into a four-entry head buffer
 without looking at the consumer's ``ready``, which keeps the pool's take out
-of the RAM enable path. When the last stream beat of the vector is accepted,
-``mrb_out`` pulses ``slot_free`` and ``count_release``. After the completion
-record of a job is accepted it pulses ``job_done``.
+of the RAM enable path.
 
 The MEAN scale of a bag is ``1 / rows`` from ``mrb_fp_recip``, which converts
 the count and divides in ``mrb_fp_div``. A bag starts its division in the
