@@ -128,7 +128,7 @@ simulation models of the macros in `dv/models/`.
 | figure | target | measured | by |
 | --- | --- | --- | --- |
 | read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on `mrb_infer`, 99% and 99% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 66% and 68% on `mrb_infer`, 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
+| the same in deterministic order | 75% | 64.9% and 65.5% on `mrb_infer` with the accumulator copies (66% and 68% before them), 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 91% | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
 | read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.85% for the worst queue on `mrb_infer`, 100.01% on `mrb_train` | `make test TEST=commit_load` |
@@ -167,10 +167,15 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 
 ## Known issues
 
-- Deterministic order misses its target after two attempts: 66% to 67% of
+- Deterministic order misses its target after two attempts: 65% to 67% of
   read-beat slots per port against 75% on both variants (`perf_determ_bf16`).
   Head rows bypass the reorder window, but the rows in flight per pipe stay
   bounded by the 64-row window plus the bags whose head is in flight.
+  With the accumulator copies `mrb_infer` measured 64.9% and 65.5%, against
+  66% and 68% before. A deterministic bag keeps one copy, but its vector
+  still passes the fold, which holds the slot about a dozen cycles longer.
+  Whether that or the seed's traffic accounts for the drop has not been
+  measured.
 - `lone_bag` has not been run on `mrb_train` since the accumulator copies
   were added, and stays a known failure there. Before them it kept 52% of
   its port's read-beat slots busy against 90%, held back by the accumulator's
