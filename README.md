@@ -174,8 +174,8 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   With the accumulator copies `mrb_infer` measured 64.9% and 65.5%, against
   66% and 68% before. A deterministic bag keeps one copy, but its vector
   still passes the fold, which holds the slot about a dozen cycles longer.
-  Whether that or the seed's traffic accounts for the drop has not been
-  measured.
+  Whether that or other changes since the last measurement account for the
+  drop has not been measured.
 - `lone_bag` has not been run on `mrb_train` since the accumulator copies
   were added, and stays a known failure there. Before them it kept 52% of
   its port's read-beat slots busy against 90%, held back by the accumulator's
