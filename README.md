@@ -67,7 +67,9 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   W, and four write clients (vectors, records, optimizer rows and state).
 - Two pipes of 64 lanes that dequantize every row format, and accumulate SUM,
   MEAN, MAX and WSUM in 64 slots each, in arrival order or, through a 64-row
-  reorder window that head rows bypass, in deterministic order.
+  reorder window that head rows bypass, in deterministic order. In arrival
+  order a slot keeps up to four partial sums in its unused groups, folded
+  when the vector drains.
 - Output in FP32, BF16 or FP16, in dispatch order per queue, with MEAN scaled
   through a pipelined correctly rounded divider: on the stream with a
   completion record after each job (`mrb_infer`), or to the job's output array
@@ -127,7 +129,7 @@ simulation models of the macros in `dv/models/`.
 | figure | target | measured | by |
 | --- | --- | --- | --- |
 | read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on `mrb_infer`, 99% and 99% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 66% and 68% on `mrb_infer`, 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
+| the same in deterministic order | 75% | 64.9% and 65.5% on `mrb_infer` with the accumulator copies (66% and 68% before them), 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 91% | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
 | read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.85% for the worst queue on `mrb_infer`, 100.01% on `mrb_train` | `make test TEST=commit_load` |
@@ -137,7 +139,8 @@ simulation models of the macros in `dv/models/`.
 | cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 225 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
 | cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 858.5 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
-| read-beat slots of its port used by that bag at the top level, BF16 | 90% | 52.3% (missed) | `make test TEST=lone_bag` |
+| read-beat slots of its port used by that bag at the top level, BF16 | 90% | 100% on `mrb_infer` (52.3% before the accumulator copies), not run on `mrb_train` since | `make test TEST=lone_bag` |
+| beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
 | unit tests | pass | 19 of 21 pass, 2 known failures | `make test` |
@@ -164,23 +167,20 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
 
 ## Known issues
 
-- Deterministic order misses its target after two attempts: 66% to 67% of
+- Deterministic order misses its target after two attempts: 65% to 67% of
   read-beat slots per port against 75% on both variants (`perf_determ_bf16`).
   Head rows bypass the reorder window, but the rows in flight per pipe stay
   bounded by the 64-row window plus the bags whose head is in flight.
-- One 65,535-row bag of distinct rows keeps 52% of its port's read-beat slots
-  busy against 90% (`lone_bag`, a known failure). The shared index buffer
-  issues 0.994 rows per cycle for such a bag at unit level. The limit is the
-  read-after-write stall of the accumulator in `mrb_pool_acc`, found by
-  reading the RTL and modelling it (not yet confirmed by counters at the top
-  level). A beat waits while any of the four beats ahead of it adds into the
-  same accumulator word. A lone bag has one slot, and a BF16 row of dimension
-  128 touches the same four words once each, so whole rows in order give at
-  most 80%, and the memory model's 30% beat interleaving between IDs brings
-  that to 52%. Many bags per pipe hide the stall, which is why
-  `perf_arrival_bf16` reaches 100%. In arrival order, four partial sums per
-  slot in the unused groups and a pick among the waiting beats would reach
-  about 90% to 98% by the same model. That is not built.
+  With the accumulator copies `mrb_infer` measured 64.9% and 65.5%, against
+  66% and 68% before. A deterministic bag keeps one copy, but its vector
+  still passes the fold, which holds the slot about a dozen cycles longer.
+  Whether that or other changes since the last measurement account for the
+  drop has not been measured.
+- `lone_bag` has not been run on `mrb_train` since the accumulator copies
+  were added, and stays a known failure there. Before them it kept 52% of
+  its port's read-beat slots busy against 90%, held back by the accumulator's
+  read-after-write stall on the one slot that a lone bag uses. The pool RTL
+  is shared by both variants, and `mrb_infer` now reaches 100%.
 - `sched_change` on `mrb_train` timed out at the former 900 s wall-clock
   limit in one full run, before its shares were judged, and has not run
   under the present limit of 1800 s. On `mrb_infer` it passed at seed 1 in
@@ -249,8 +249,11 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   buffer was read into a two-entry skid. The skid keeps one beat per cycle in
   `tb_mrb_dequant`, and the unit has not been synthesized since. The pool's
   multiplier operands now load every cycle, so the hazard check no longer
-  reaches them, and `mrb_pool_acc` has not been synthesized either.
-  `mrb_pool_in_fifo` still derives its RAM read enable from the pool's take.
+  reaches them, and `mrb_pool_acc` has not been synthesized either. Its
+  input now also picks one of up to four accumulator copies in the cycle of
+  the hazard check, and its drain has two levels of sixteen adders.
+  `mrb_pool_in_fifo` now reads ahead without the pool's take, and it has not
+  been synthesized since either.
   `mrb_fetch_slots`: -1,800.4 ps through the pick arbiter into the chunk
   pools' head update (-1,143.5 ps before the pools). The pools now apply a
   pick's release a cycle after it, and the unit has not been synthesized
