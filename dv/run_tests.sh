@@ -12,6 +12,11 @@ jobs=${JOBS:-4}
 build=${BUILD:-build}
 units=${UNITS:-1}
 coverage=${COVERAGE:-0}
+durations=dv/tests/durations.txt
+
+# while the process SHARE_PID runs, tests take only SHARE_JOBS slots
+share_pid=${SHARE_PID:-}
+share_jobs=${SHARE_JOBS:-$jobs}
 top=mrb_${variant}
 case "$variant" in
   infer) tb_sources=dv/tb/sources.f ;;
@@ -19,13 +24,18 @@ case "$variant" in
 esac
 results=$build/test/results
 logs=$build/test/logs
+times=$build/test/times
 coverage_data=$build/coverage
-mkdir -p "$results" "$logs" "$build/dv" "$coverage_data"
-rm -f "$results"/*
+mkdir -p "$results" "$logs" "$times" "$build/dv" "$coverage_data"
+rm -f "$results"/* "$times"/*
 
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
   rtl/lint.vlt -f "rtl/$top.f")
 [ "$coverage" = 1 ] && vflags+=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
+
+# the top-level testbenches compile their generated code at -O1 instead of Verilator's -Os, which
+# cuts the mrb_train C++ build by about four times for a small loss of simulation speed
+top_flags=(-MAKEFLAGS OPT_FAST=-O1)
 
 build_unit() {
   local name=$1; shift
@@ -47,6 +57,7 @@ run_one() {
     +verilator+coverage+file+"$coverage_data/${name}_$test_seed.dat" "$@" >"$log" 2>&1
   local status=$?
   echo "run time: $((SECONDS - start)) s" >>"$log"
+  echo "$variant $name $test_seed $((SECONDS - start))" >"$times/${name}_$test_seed"
   if [ $status -eq 0 ] && grep -q "^PASS" "$log"; then
     echo "PASS $name seed=$test_seed" >"$results/${name}_$test_seed"
   else
@@ -58,6 +69,18 @@ run_one() {
 }
 
 selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
+
+slots() {
+  if [ -n "$share_pid" ] && kill -0 "$share_pid" 2>/dev/null; then
+    echo "$share_jobs"
+  else
+    echo "$jobs"
+  fi
+}
+
+wait_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$(slots)" ]; do sleep 0.2; done
+}
 
 # top-level testbench, built once per variant alongside the unit tests
 tops=$(grep -vE '^\s*(#|$)' "dv/tests/$variant.list" 2>/dev/null || true)
@@ -74,8 +97,8 @@ elif [ -z "$tops" ] || [ ! -f "$tb_sources" ]; then
 elif [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
   mkdir -p "$build/unit/$tb"
   # shellcheck disable=SC2046
-  verilator "${vflags[@]}" -j "$jobs" $(cat "$tb_sources") --top-module "$tb" -Mdir "$build/unit/$tb/obj" \
-    >"$logs/build_$tb.log" 2>&1 &
+  verilator "${vflags[@]}" "${top_flags[@]}" -j "$(slots)" $(cat "$tb_sources") --top-module "$tb" \
+    -Mdir "$build/unit/$tb/obj" >"$logs/build_$tb.log" 2>&1 &
   top_build=$!
 fi
 
@@ -86,10 +109,26 @@ while read -r name sources; do
   selected "$name" || continue
   # shellcheck disable=SC2086
   (build_unit "$name" $sources; run_one "$name" "$build/unit/$name/obj/V$name" "$seed") &
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
+  wait_slot
 done < dv/tests/units.list
 
-# top-level tests: name and seed per line
+# top-level tests: name and seed per line, started longest first by the times of a recorded run
+# a test without a recorded time starts before the others, since it may be a long one
+ordered() {
+  local record=/dev/null
+  [ -f "$durations" ] && record=$durations
+  awk -v variant="$variant" '
+    NR == FNR {
+      if ($0 ~ /^[[:space:]]*#/ || NF != 4) next
+      key = $2 " " $3
+      if ($1 == variant) { seconds[key] = $4; own[key] = 1 }
+      else if (!(key in own)) seconds[key] = $4
+      next
+    }
+    { key = $1 " " $2; print (key in seconds ? seconds[key] : "inf"), FNR, $0 }
+  ' "$record" - <<<"$tops" | sort -s -k1,1gr -k2,2n | cut -d' ' -f3-
+}
+
 if [ -n "$top_build" ]; then
   wait "$top_build"
   while read -r name test_seed args; do
@@ -97,10 +136,13 @@ if [ -n "$top_build" ]; then
     [ -n "$only" ] && test_seed=$seed
     # shellcheck disable=SC2086
     run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" +DUMP="$build/dv/${name}_$test_seed.txt" $args &
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
-  done <<<"$tops"
+    wait_slot
+  done < <(ordered)
 fi
 wait
+
+# run times in the form of the durations record, longest first
+cat "$times"/* 2>/dev/null | sort -k4,4nr >"$build/test/durations.txt"
 
 # summary, with the failures the README lists as known
 passed=0 failed=0 known=0
