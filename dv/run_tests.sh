@@ -34,7 +34,7 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x
 [ "$coverage" = 1 ] && vflags+=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
 # the top-level testbenches compile their generated code at -O1 instead of Verilator's -Os, which
-# cuts the mrb_train C++ build by about four times for a small loss of simulation speed
+# cuts the mrb_train C++ build to about a third with no measurable loss of simulation speed
 top_flags=(-MAKEFLAGS OPT_FAST=-O1)
 
 build_unit() {

@@ -111,15 +111,48 @@ CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
 `make elab`, the unit and top-level tests of `mrb_infer` and the top-level
 tests of `mrb_train` side by side, then `make coverage`. `make formal` starts
 once lint has passed, and `make mutants` starts at once with two of the cores
-and takes them all when the other steps have ended. Each step writes its
-output and wall time to `build/steps/`, and the run ends with every step's
-time and the total. Every testbench that `make test` builds has line and branch
+and takes them all when the other steps have ended. Each variant's test step
+has three of the eight cores, and the `mrb_train` step takes the `mrb_infer`
+share as well once that step has ended, because its list is the longer one.
+Each step writes its output and wall time to `build/steps/`, and the run ends
+with every step's time and the total. Every testbench that `make test` builds has line and branch
 coverage on (`COVERAGE=0` turns it off), and the `mrb_train` top-level
 testbench runs on the simulation models of the ASAP7 macros. The waivers of `make lint` are in
 `rtl/lint.vlt`, each with its reason. The NumPy check uses the PyPI packages
 `numpy` and `ml-dtypes`. The RAM wrappers use the ASAP7 fakeram and
 fakeregfile macros when `SYNTHESIS` (or `MRB_RAM_MACROS`) is defined, with
 simulation models of the macros in `dv/models/`.
+
+The top-level tests start longest first, by the run times kept in
+`dv/tests/durations.txt` (variant, test, seed and seconds on each line), and
+in list order while that file is absent. A test without a time there starts
+before all timed tests, in list order, and a test timed only on the other
+variant takes that variant's time. Every
+`make test` writes the run times of its own tests in the same form to
+`build/test/durations.txt`, so the record is refreshed after a full run by
+joining that file from both variants' steps (`build/test/` and
+`build/train/test/` under `.ci/run`).
+
+The top-level testbenches compile Verilator's generated C++ at `-O1` rather
+than Verilator's default `-Os`, which cuts the C++ build of `mrb_train`, the
+first part of the critical path of CI, by about two thirds. The unit
+testbenches keep `-Os`. The figures below come from one Verilation of
+`tb_mrb_train` with the flags of `dv/run_tests.sh` (coverage on, three output
+groups as at `-j 3`), compiled and run with two jobs at low priority while
+other builds held the machine at a load average of 10 to 25 on 8 cores.
+
+| measured on `tb_mrb_train` | `-O0` | `-O1` | `-O2` | `-Os` |
+| --- | --- | --- | --- | --- |
+| g++ on `Vtb_mrb_train_tb_mrb_train__18.cpp` (2.8 MB) alone | 8.7 s | 14.2 s | 45.2 s | 60.0 s |
+| g++ on the largest group, `Vtb_mrb_train_vm_classes_0.cpp` (35 MB) | not run | 330 s | not run | 2,034 s |
+| g++ on the group holding the testbench classes, `Vtb_mrb_train_vm_classes_2.cpp` (23 MB) | not run | 441 s | not run | 1,134 s |
+| whole C++ build, `make -j 2` | not run | 734 s | not run | 2,108 s |
+| `smoke` seed 1, run time | not run | 8 s | not run | 7 s |
+| `perf_arrival_bf16` seed 1, run time | not run | 839 s (331 s of CPU) | not run | 836 s (334 s of CPU) |
+
+The two runs of each test ran side by side on the two binaries, so that both
+saw the same load, and all four passed. `-O0` compiles faster still, but its
+simulation speed was not measured, so it was not taken.
 
 ## Measured results
 
@@ -293,5 +326,10 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   proofs 150 s, while the top-level steps of `mrb_infer` (4,395 s) and
   `mrb_train` (5,303 s) ran side by side with the mutants at low priority.
   The run took 5,757 s (96 minutes). The critical path
-  is the `mrb_train` testbench, whose build took about 45 minutes, then its
-  port-bound policy and gradient tests.
+  is the `mrb_train` testbench, whose build took about 45 minutes at `-Os`,
+  then its port-bound policy and gradient tests. The `-O1` build of the
+  top-level testbenches, the longest-first order and the hand-over of the
+  `mrb_infer` cores to `mrb_train` came after that run, and `.ci/run` has
+  not been run with them. `dv/tests/durations.txt` is not committed yet,
+  because no full run has recorded every test's time, so the top-level tests
+  still start in list order.
