@@ -127,7 +127,12 @@ The top-level tests start longest first, by the run times kept in
 `dv/tests/durations.txt` (variant, test, seed and seconds on each line), and
 in list order while that file is absent. A test without a time there starts
 before all timed tests, in list order, and a test timed only on the other
-variant takes that variant's time. Every
+variant takes that variant's time. The record holds only the `mrb_train`
+tests that passed within 30 s in a run of the `-O1` testbench stopped at 30 s
+per test, so the 20 tests that ran longer start first in list order. So do
+the six tests (seven runs) that failed in that run only because it was started
+outside the repository and could not find the NumPy check or the case file.
+Every
 `make test` writes the run times of its own tests in the same form to
 `build/test/durations.txt`, so the record is refreshed after a full run by
 joining that file from both variants' steps (`build/test/` and
@@ -330,6 +335,6 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   then its port-bound policy and gradient tests. The `-O1` build of the
   top-level testbenches, the longest-first order and the hand-over of the
   `mrb_infer` cores to `mrb_train` came after that run, and `.ci/run` has
-  not been run with them. `dv/tests/durations.txt` is not committed yet,
-  because no full run has recorded every test's time, so the top-level tests
-  still start in list order.
+  not been run with them. `dv/tests/durations.txt` holds only the tests
+  that passed within 30 s, because no full run has recorded every test's
+  time yet.
