@@ -41,7 +41,10 @@ module mrb_fetch_index_pool #(
 
   chunk_t free_head_q;
   count_t free_count_q;
+  count_t free_count_d;
   logic [SlotCountWidth-1:0] empty_slots_q;
+  logic [SlotCountWidth-1:0] empty_slots_d;
+  logic spare_q;
 
   // per-slot chains, oldest chunk at the head
   chunk_t [Slots-1:0] head_q;
@@ -56,7 +59,6 @@ module mrb_fetch_index_pool #(
   logic [Slots-1:0] second_ready_q;
   logic [Slots-1:0] second_error_q;
 
-  logic spare;
   chunk_t popped_head;
   chunk_t stack_base;
   chunk_t release_chunk;
@@ -70,13 +72,13 @@ module mrb_fetch_index_pool #(
   logic became_empty;
   logic became_holding;
 
-  // a slot that holds no chunk may always take one, because the free count never falls below
-  // the number of such slots. Any other slot takes only the chunks above that floor.
-  assign spare = 32'(free_count_q) > 32'(empty_slots_q);
-
+  // A slot that holds no chunk may always take one, because the free count never falls below
+  // the number of such slots. Any other slot takes only the chunks above that floor. The
+  // comparison is registered from the next counts, because it starts the path through the
+  // read arbiter to the request address.
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      may_take[s] = held_q[s] == '0 || spare;
+      may_take[s] = held_q[s] == '0 || spare_q;
       holding[s] = held_q[s] != '0;
       pending[s] = pending_q[s] != '0;
       next_ready[s] = second_ready_q[s] && held_q[s] > count_t'(1);
@@ -110,6 +112,11 @@ module mrb_fetch_index_pool #(
       !(take_valid && take_slot == release_slot)) || (flush_valid && flush_count != '0);
   assign became_holding = take_valid && held_q[take_slot] == '0;
 
+  assign free_count_d = free_count_q - count_t'(take_valid) + count_t'(release_valid) +
+      (flush_valid ? flush_count : '0);
+  assign empty_slots_d = empty_slots_q + SlotCountWidth'(became_empty) -
+      SlotCountWidth'(became_holding);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < Chunks; c++) next_q[c] <= chunk_t'(c + 1);
@@ -119,6 +126,7 @@ module mrb_fetch_index_pool #(
       free_head_q <= '0;
       free_count_q <= count_t'(Chunks);
       empty_slots_q <= SlotCountWidth'(Slots);
+      spare_q <= Chunks > Slots;
       head_q <= '0;
       tail_q <= '0;
       held_q <= '0;
@@ -150,10 +158,9 @@ module mrb_fetch_index_pool #(
       end else if (take_valid) begin
         free_head_q <= popped_head;
       end
-      free_count_q <= free_count_q - count_t'(take_valid) + count_t'(release_valid) +
-          (flush_valid ? flush_count : '0);
-      empty_slots_q <= empty_slots_q + SlotCountWidth'(became_empty) -
-          SlotCountWidth'(became_holding);
+      free_count_q <= free_count_d;
+      empty_slots_q <= empty_slots_d;
+      spare_q <= 32'(free_count_d) > 32'(empty_slots_d);
 
       // link a taken chunk behind the tail of its slot
       if (take_valid && !take_fresh) next_q[tail_q[take_slot]] <= take_chunk;
@@ -228,6 +235,9 @@ module mrb_fetch_index_pool #(
   // eligible, and a slot with chunks already holds the one its next row waits for.
   mrb_fetch_index_pool_floor :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count_q) >= 32'(empty_slots_q));
+  mrb_fetch_index_pool_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_q == (32'(free_count_q) > 32'(empty_slots_q)));
   mrb_fetch_index_pool_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) held_total + 32'(free_count_q) == Chunks);
   mrb_fetch_index_pool_take_allowed :

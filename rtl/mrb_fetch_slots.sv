@@ -103,6 +103,8 @@ module mrb_fetch_slots
   logic        [ SlotIndexWidth-1:0]      pick_index;
 
   logic        [        2*Slots-1:0]      fetch_request;
+  logic        [        2*Slots-1:0]      fetch_grant;
+  beat_addr_t                             fetch_addr;
   logic        [   SlotIndexWidth:0]      fetch_index;
   logic                                   fetch_any;
   slot_t                                  fetch_slot;
@@ -245,7 +247,7 @@ module mrb_fetch_slots
       .rst_n      (rst_n),
       .request    (fetch_request),
       .advance    (req_take),
-      .grant      (),
+      .grant      (fetch_grant),
       .grant_index(fetch_index),
       .grant_valid(fetch_any)
   );
@@ -261,9 +263,18 @@ module mrb_fetch_slots
     fetch_tag.payload[ChunkWidth-1:0] = fetch_chunk;
   end
 
+  // The address is an AND-OR select on the one-hot grant, so each grant bit drives one
+  // address rather than the binary index driving every leaf of a 128-way mux.
+  always_comb begin
+    fetch_addr = '0;
+    for (int s = 0; s < Slots; s++) begin
+      fetch_addr |= index_addr_q[s] & {$bits(beat_addr_t) {fetch_grant[s]}};
+      fetch_addr |= weight_addr_q[s] & {$bits(beat_addr_t) {fetch_grant[Slots+s]}};
+    end
+  end
+
   assign req_valid = fetch_any;
-  assign req.addr = fetch_weight ? {weight_addr_q[fetch_slot], 6'b0} :
-      {index_addr_q[fetch_slot], 6'b0};
+  assign req.addr = {fetch_addr, 6'b0};
   assign req.beats = 3'd1;
   assign req.tag = fetch_tag;
 
