@@ -71,6 +71,8 @@ module mrb_tblver
     return mask;
   endfunction
 
+  typedef logic [$bits(tbl_desc_t)+2*$bits(version_t)-1:0] info_word_t;
+
   // per table
   tbl_desc_t active_q[NumTables];
   version_t version_q[NumTables];
@@ -145,37 +147,65 @@ module mrb_tblver
   logic retire_event_q;
   logic advance;
 
+  // table reads
+  table_mask_t snap_select;
+  table_mask_t info_select;
+  tbl_snapshot_t [NumTables-1:0] snap_words;
+  info_word_t [NumTables-1:0] info_words;
+  info_word_t info_word;
+  table_mask_t [NumPorts-1:0] mark_select;
+
   // The table reads are one-hot AND-OR selects rather than index muxes. Each
   // decoded select then drives one bit slice, where a binary mux tree has its
-  // low table bit driving every leaf of every field.
+  // low table bit driving every leaf of every field. Every bit is a reduction
+  // over its column, because an OR accumulated across the loop maps to a
+  // chain 64 gates deep.
+  assign snap_select = table_bit(snap_table);
+  assign info_select = table_bit(info_table);
+
   always_comb begin
-    table_mask_t snap_select;
-    table_mask_t info_select;
-    snap_select = table_bit(snap_table);
-    info_select = table_bit(info_table);
-    snap = '0;
-    info_version = '0;
-    info_retired = '0;
-    info_desc = '0;
     for (int t = 0; t < NumTables; t++) begin
-      snap.desc |= active_q[t] & {$bits(tbl_desc_t) {snap_select[t]}};
-      snap.version |= version_q[t] & {$bits(version_t) {snap_select[t]}};
-      snap.count_idx |= count_idx_t'(current_q[t]) & {$bits(count_idx_t) {snap_select[t]}};
-      info_version |= version_q[t] & {$bits(version_t) {info_select[t]}};
-      info_retired |= retired_q[t] & {$bits(version_t) {info_select[t]}};
-      info_desc |= active_q[t] & {$bits(tbl_desc_t) {info_select[t]}};
+      snap_words[t] = {active_q[t], version_q[t], count_idx_t'(current_q[t])};
+      info_words[t] = {active_q[t], version_q[t], retired_q[t]};
+    end
+  end
+
+  for (genvar b = 0; b < $bits(tbl_snapshot_t); b++) begin : g_snap_bit
+    table_mask_t column;
+
+    always_comb begin
+      for (int t = 0; t < NumTables; t++) column[t] = snap_words[t][b];
+    end
+
+    assign snap[b] = |(column & snap_select);
+  end
+
+  for (genvar b = 0; b < $bits(info_word_t); b++) begin : g_info_bit
+    table_mask_t column;
+
+    always_comb begin
+      for (int t = 0; t < NumTables; t++) column[t] = info_words[t][b];
+    end
+
+    assign info_word[b] = |(column & info_select);
+  end
+
+  assign {info_desc, info_version, info_retired} = info_word;
+
+  for (genvar b = 0; b < $bits(version_t); b++) begin : g_mark_bit
+    table_mask_t column;
+
+    always_comb begin
+      for (int t = 0; t < NumTables; t++) column[t] = retired_q[t][b];
+    end
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      assign mark_version[p][b] = |(column & mark_select[p]);
     end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_mark
-    always_comb begin
-      table_mask_t mark_select;
-      mark_select = table_bit(mark_table[p]);
-      mark_version[p] = '0;
-      for (int t = 0; t < NumTables; t++) begin
-        mark_version[p] |= retired_q[t] & {$bits(version_t) {mark_select[t]}};
-      end
-    end
+    assign mark_select[p] = table_bit(mark_table[p]);
   end
 
   assign commit_ack = commit_ack_q;
