@@ -146,9 +146,9 @@ simulation models of the macros in `dv/models/`.
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 301.8 ps, 10,442 cells | `make synth UNIT=mrb_qsched` |
-| `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -193.5 ps (`snap_table` to `commit_ready`), snapshot -190.8 ps, register to register +335.8 ps (was -868.3 ps to `alloc_idx_q`), 160,637 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
-| `mrb_dequant` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -548.6 ps (`out_ready` to the buffer macros' read enables), 231,789 cells | `make synth UNIT=mrb_dequant` |
-| `mrb_fetch_slots` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | -1,800.4 ps (pick arbiter into the chunk pools), 158,720 cells | `make synth UNIT=mrb_fetch_slots` |
+| `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -55.9 ps (`snap_table` to `snap`, input to output), `commit_ready` -22.5 ps, register to register +343.4 ps, 140,430 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
+| `mrb_dequant` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 47.7 ps (`reading_q` to `stored_q`), 308,659 cells | `make synth UNIT=mrb_dequant ABC_AREA=1` |
+| `mrb_fetch_slots` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 71.9 ps (`seq_q` to the read address `req`, register to output), register to register +358.7 ps, 248,276 cells (-573.7 ps before the one-hot address select) | `make synth UNIT=mrb_fetch_slots ABC_AREA=1` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
 | cover points of the test plan | all hit | 126 of 126 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
@@ -157,10 +157,11 @@ simulation models of the macros in `dv/models/`.
 
 The `mrb_fp_add`, `mrb_fp_mul` and `mrb_qsched` figures and the two Murphi
 runs were measured before the latest changes to those units and were not
-repeated. The `mrb_tblver` figure was measured with the free-entry search
-ahead of the allocation but before the one-hot table reads, which were not
-synthesized. Arrival-order vectors are checked against the error bound and
-deterministic vectors and optimizer rows bit for bit in every top-level test.
+repeated. The unit synthesis figures take 40% of the clock period as the
+delay outside each input and each output, so a path from an input to an
+output has 500 ps inside the unit. Arrival-order vectors are checked against
+the error bound and deterministic vectors and optimizer rows bit for bit in
+every top-level test.
 
 ## Known issues
 
@@ -230,24 +231,24 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   is ABC with the speed script on the largest flat modules (`mrb_tblver` at
   about 129,000 gates took over 43 minutes alone). There is no full-design
   slack, cell count or area, and no layout.
-- Unit synthesis misses timing in three units. `mrb_tblver` (area script)
-  misses by -193.5 ps from `snap_table` to `commit_ready` and by -190.8 ps on
-  the combinational snapshot, both input to output. Register to register it
-  meets timing since the free-entry search runs a cycle ahead of the
-  allocation. The one-hot table reads that followed have not been
-  synthesized. The snapshot stays a path from `snap_table`
-  back out to `mrb_fetch` in one cycle. Registering it needs `mrb_fetch` to
-  build the bag context a cycle after the grant. `mrb_dequant`: -548.6 ps
-  from `out_ready` to the buffer macros' read enables, measured before the
-  buffer was read into a two-entry skid. The skid keeps one beat per cycle in
-  `tb_mrb_dequant`, and the unit has not been synthesized since. The pool's
-  multiplier operands now load every cycle, so the hazard check no longer
-  reaches them, and `mrb_pool_acc` has not been synthesized either.
+- Unit synthesis of `mrb_tblver` misses timing after two attempts, on
+  paths from an input to an output only: -55.9 ps on the snapshot
+  (`snap_table` to `snap`) and -22.5 ps from the count releases to
+  `commit_ready`, which had +18.9 ps in the run before with the same logic.
+  Register to register it meets timing. The first one-hot table reads
+  accumulated their OR in a loop, which mapped to a chain 64 gates deep
+  (-1,180.1 ps), and each bit is now one reduction over its column. Both
+  paths are real at the top level. `mrb_fetch` drives `snap_table` from the
+  scheduler's grant register through a 16-way select of the queue's table
+  and takes the snapshot into its own registers and the bag context, and
+  `mrb_regs` takes `commit_ready` into the APB ready and its commit
+  registers. The lookup count releases come from registers in `mrb_out`.
+  The parts outside `mrb_tblver` are short, but only a full-design run can
+  time them. Registering the snapshot needs `mrb_fetch` to build the bag
+  context a cycle after the grant.
+- The pool's multiplier operands now load every cycle, so the hazard check
+  no longer reaches them, and `mrb_pool_acc` has not been synthesized.
   `mrb_pool_in_fifo` still derives its RAM read enable from the pool's take.
-  `mrb_fetch_slots`: -1,800.4 ps through the pick arbiter into the chunk
-  pools' head update (-1,143.5 ps before the pools). The pools now apply a
-  pick's release a cycle after it, and the unit has not been synthesized
-  since.
 - The 64 active descriptors of `mrb_tblver` (6,976 bits) are in flops, above
   the 4,096-bit limit for arrays outside the RAM wrappers. `mrb_fetch` and
   `mrb_regs` read a descriptor in the cycle that they present its table, and
