@@ -314,20 +314,17 @@ Row lock engine
        ``LOCK_CMD`` write waits for a release that software cannot write,
        and the register port hangs.
      - high
-     - Not fixed. The fault holds. ``lock_cmd_ready`` requires
-       ``host_room`` before the compare runs, so a relock at 32 host locks
-       waits for a release that software cannot write. Below the share the
-       relock is placed and counted, and its share entry is returned when
-       ``skip_void`` drops its place, so the share is not lowered for good.
-       Comparing the host lock before it is placed was tried and broke the
-       stated order of host and optimizer locks of one row (an optimizer
-       lock taken after the host command was placed ahead of it), so the
-       fix needs the compare without moving the placement, for example a
-       probe of the waiting command's key through the engine while the host
-       is at its share. That is not small and is not done.
+     - Fixed. At the host share the waiting command is compared once
+       through the engine without being taken (``HostProbe``). A relock of
+       a row the host holds is then taken and acknowledged with no place in
+       the order queue and no share entry. Any other lock stays on the port
+       and is placed as before once the share has room, so the order of host
+       and optimizer locks of one row is unchanged. Below the share a relock
+       is still placed and its share entry returned by ``skip_void``.
      - ``tb_mrb_rowlock`` (a lock of row 91, 40 relocks, 31 new locks, then
-       a relock at 32 host locks that must be acknowledged at once), in
-       ``tb_mrb_rowlock_share``, a known failure
+       a relock at 32 host locks that must be acknowledged at once, and the
+       case in which a lock of a new row waits at the share while optimizer
+       locks go on), in ``tb_mrb_rowlock_share``
    * - Software locks row 91, then writes a lock of row 92 and reads
        ``LOCK_STATUS`` at once. If ``LOCK_ACK`` still shows the first
        acknowledge, software writes row 92 during the optimizer's update. A
@@ -342,13 +339,14 @@ Row lock engine
        proposed. One hole remains in the RTL: ``lock_cmd_ready`` can rise
        in the cycle of ``lock_ack``, and the register file, which gives the
        acknowledge priority over the clear, could take a waiting command in
-       that cycle and keep the stale ``LOCK_ACK``. Holding
-       ``lock_cmd_ready`` low in an acknowledge cycle passed
-       ``tb_mrb_rowlock`` but has not run at the top level, so it is not in
-       the design yet.
-     - Not covered. The top-level row patch test that reads
-       ``LOCK_STATUS`` after every command and writes a second command
-       while ``BUSY`` is set does not exist yet.
+       that cycle and keep the stale ``LOCK_ACK``. ``lock_cmd_ready`` is
+       now held low in the cycle of ``lock_ack`` and ``release_ack``, and
+       ``mrb_rowlock_cmd_after_ack`` checks it.
+     - ``tb_mrb_rowlock`` (20 rounds in which the next lock or release
+       waits on the port through each host acknowledge, and a command taken
+       in an acknowledge cycle fails). The top-level row patch test that
+       reads ``LOCK_STATUS`` after every command and writes a second
+       command while ``BUSY`` is set does not exist yet.
    * - The host holds row X, and 64 bags of one pipe each have 1 + d reads
        of X in flight when the first one parks. The hold queue of 160
        entries, shared by both pipes, fills, the check stops taking
@@ -356,17 +354,27 @@ Row lock engine
        per-slot park flag in ``mrb_fetch`` also lets a slot with two parked
        reads resume when the first one re-enters.
      - high
-     - Not fixed. The fault holds. ``mrb_fetch_slots`` keeps one
-       ``parked_q`` flag per slot, set by ``park`` and cleared by
-       ``unpark``, and the hold queue (``Cfg.hold_entries``, 160) is smaller
-       than 64 slots times 1 + d on one pipe. The fix, a per-slot park count
-       in ``mrb_fetch`` and a hold queue of 1 + d entries per slot with d
-       stated, lies outside the lock engine and is not done.
+     - Fixed in the lock engine. ``mrb_rowlock_check`` counts held reads
+       per slot and pulses ``park`` for the first and ``unpark`` for the
+       last, so the one flag per slot in ``mrb_fetch`` stays set until every
+       held read of the slot has re-entered. With d = 3 (the pick, the issue
+       register and stage A) a slot holds at most four reads, and the hold
+       queue is sized for all 128 slots at four plus the four check stages
+       (516 entries). An elaboration check enforces the size and
+       ``mrb_rowlock_slot_bound`` the four-read bound. Ready reads re-enter
+       round robin per pipe, not in hold queue order, so a row locked again
+       at once delays a held read of another row by at most 515 re-entries,
+       and the interface now states that bound.
      - ``tb_mrb_rowlock`` (64 slots of pipe 0 each send 4 reads of a
-       locked row, d = 3 as the review takes it, then a read of another row
-       on pipe 1 must pass within 200 cycles), in ``tb_mrb_rowlock_share``,
-       which fails at 160 held reads and is a known failure; the ``tb_mrb_fetch`` case with two parked rows of one bag
-       does not exist yet
+       locked row, then a read of another row on pipe 1 must pass within
+       200 cycles), in ``tb_mrb_rowlock_share``. ``tb_mrb_rowlock`` fails a
+       read still held 400 cycles (scaled by the output's ready rate) after
+       its row was released, plus three cycles for each read still waiting
+       at the release, which covers the re-entry bound in cycles but does
+       not count re-entries. The random traffic of the
+       bench issues no read of a parked slot, as ``mrb_fetch`` does. The
+       ``tb_mrb_fetch`` case with two parked rows of one bag does not exist
+       yet.
    * - The optimizer bound of about 0.1 rows per cycle leaves out the
        acknowledge wait. At the top level an entry waits for the drain in
        progress and then for its own drain, and gradient-array reads count

@@ -796,7 +796,8 @@ been acknowledged, and is then taken. A release written before its lock is
 acknowledged therefore releases the lock once it has been granted.
 
 A lock of a row that software has already locked is acknowledged at once,
-also while software holds 32 locks, because it takes no lock entry. A
+also while software holds 32 locks, because it takes no lock entry. Its
+``LOCK_CMD`` write never waits for a release. A
 release of a row that software has not locked is acknowledged at once. In
 ``mrb_train`` a lock of a row that the optimizer is updating is acknowledged
 after that update has released it.
@@ -818,9 +819,13 @@ ports:
   before the lock was inserted has delivered its last beat. A lock inserted
   while an earlier lock is still draining is acknowledged after the next
   drain.
-* A bag whose read of a locked row is held issues no further rows until that
-  read resumes, so the held reads of one bag never fill the hold queue and
-  other bags continue.
+* A bag whose read of a locked row is held issues no further rows until every
+  held read of it has resumed. Reads of rows that are not locked are never
+  stalled by the reads that locks hold, at any number of held reads.
+* A held read is issued again after the release acknowledge of its lock,
+  before more than 515 other held reads of the same memory port have been
+  issued again. A row that is locked again and again therefore delays the
+  held reads of other rows by at most that many reads.
 * After the release, held reads resume in any order relative to new reads of
   other rows.
 * A row read that is served from a fill in flight, or merged into one, sees

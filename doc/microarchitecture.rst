@@ -203,9 +203,9 @@ issue without window space, and ``reserved`` is set on every other row.
 
 ``mrb_rowlock`` passes each request to ``checked`` with ``epoch`` set, or
 parks it in its hold queue when the row is locked. It pulses ``park`` with the
-slot when it parks a request and ``unpark`` when that request re-enters.
-``mrb_fetch`` issues no row of a parked slot between the two. The hold queue
-holds one request per slot plus those in flight between issue and the check.
+slot when the first read of a slot is held and ``unpark`` when the last held
+read of that slot re-enters, and ``hold_event`` for every held read.
+``mrb_fetch`` issues no row of a parked slot between the two.
 
 ``delivered`` is pulsed by ``mrb_pool`` with the request's epoch when the last
 beat of a request is accepted at the pipe input. The lock acknowledge waits
@@ -275,9 +275,12 @@ placed lock always finds a vacant entry and the head of the order queue
 never waits for one. Frees are subtracted from the count a cycle late, which
 delays the next placement but never lets the shares overlap.
 
-A host lock is placed when ``lock_cmd`` accepts it, and ``lock_cmd_ready``
-stays low while the host is at its share and in the cycle of a host
-acknowledge. Host releases are accepted at any share. Optimizer locks are
+A host lock is placed when ``lock_cmd`` accepts it. ``lock_cmd_ready`` stays
+low while the host is at its share, except for a relock as described below,
+and in the cycle of ``lock_ack`` or ``release_ack``. The register file gives
+an acknowledge priority over the clear that a new command makes, so a
+command taken in that cycle would keep the old acknowledge. Host releases
+are accepted at any share. Optimizer locks are
 taken off ``opt_lock`` at once into an intake FIFO of ``Cfg.optim_rows``
 tickets and placed from its head. A lock held on the channel would block the
 releases behind it, and only those releases can bring the optimizer back
@@ -305,6 +308,14 @@ holds the order queue until it has decided. A host lock of a row that the
 host already holds is therefore acknowledged at once. Its place in the order
 queue is skipped when it reaches the head, and its share entry is returned
 then.
+
+At the host share a waiting host lock is not taken but compared once
+through the engine (state ``HostProbe``). If the host holds the row, the
+command is taken in the cycle of the decision and acknowledged in the next,
+with no place in the order queue and no share entry. Otherwise it stays on
+``lock_cmd`` and is taken as usual once a host entry is freed. The compare is
+not repeated for the same command, because each compare holds the order
+queue and a lock of a new row can wait at the share for a long time.
 
 Every request that passes the check is counted in the epoch of its own cycle
 (``epoch_q``) and carries that epoch on ``checked``. An entry starts blocking
@@ -335,9 +346,27 @@ as soon as ``inval_done`` arrives. ``direct`` requests pass without the
 check but are counted in the epoch. A two-entry skid per pipe sits between
 the check and ``checked``, so ``checked_ready`` reaches no input ready.
 
-The hold queue has ``Cfg.hold_entries`` (160) entries shared by both pipes.
+The hold queue has ``Cfg.hold_entries`` (516) entries shared by both pipes.
 A request is taken only while an entry is left for it, so the hold queue
-never overflows. When it is full the check takes no request on either pipe.
+never overflows. The check keeps a count of held reads per slot and pipe.
+Once the first read of a slot is held, at most three more reads of that
+slot reach the check (the one picked in ``mrb_fetch`` before the park
+reaches it, the issue register and stage A), so a slot holds at most four reads. The queue
+is sized for every slot of both pipes at four held reads plus the two check
+stages of each pipe (2 x 64 x 4 + 4). It can therefore fill only when every
+slot is parked, and reads of unlocked rows are never stalled by it. An
+elaboration check stops a configuration with fewer entries, and
+``mrb_rowlock_slot_bound`` checks the four-read bound in simulation.
+
+Ready entries re-enter round robin per pipe, from a pointer that moves past
+each entry taken. No hold entry is taken twice while another ready entry of
+the pipe waits, so a ready read re-enters before more than ``Cfg.hold_entries - 1``
+(515) other reads of its pipe have re-entered, however often other rows are
+locked and released meanwhile. The hold queue has one read port, so pipes
+that both have ready entries take turns. A pipe takes at most one re-entry
+every three cycles (the read, the re-entry register and stage A), and new
+reads of the pipe are taken in the two cycles between. A backlog of n held
+reads on one pipe therefore takes at least 3n cycles to re-enter.
 
 An optimizer entry is held from placement until it is freed. It first waits
 for the drain in progress (half a drain on average) and then for its own

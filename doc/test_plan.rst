@@ -48,12 +48,14 @@ Unit tests
        optimizer tickets, host and optimizer shares, grant order on one row,
        the hot-row wait bound, ghost relock, no second park, a lock compared
        as its predecessor is freed, reads passed as a lock starts blocking,
-       locks of two rows starting in consecutive cycles
+       locks of two rows starting in consecutive cycles, no host command
+       taken in an acknowledge cycle while the next one waits on the port,
+       one park and one unpark per slot however many of its reads are held
    * - ``tb_mrb_rowlock_share``
      - ``mrb_rowlock``
      - a host relock at the host share is acknowledged, and 64 slots that
-       each park several reads of one locked row leave the other pipe
-       running (a known failure)
+       each park four reads of one locked row leave the other pipe
+       running
    * - ``tb_mrb_cache``
      - ``mrb_dedup``, ``mrb_cache``
      - every request served once with its own row and version, followers,

@@ -64,7 +64,8 @@ module mrb_rowlock
   typedef enum logic [1:0] {
     HostIdle,
     HostLock,
-    HostRelease
+    HostRelease,
+    HostProbe
   } host_state_e;
 
   function automatic lock_key_t key_of(input table_t table_id, input row_t row);
@@ -112,6 +113,7 @@ module mrb_rowlock
   lock_idx_t vacant_idx;
 
   // request check
+  logic [NumPorts-1:0] held_valid;
   logic park_any;
   lock_idx_t park_lock;
   logic [NumPorts-1:0] leave_valid;
@@ -131,6 +133,11 @@ module mrb_rowlock
   lock_key_t host_key_q;
   logic host_looked_q;
   logic host_turn_q;
+  logic host_probed_q;
+  logic host_probe;
+  logic host_relock_take;
+  logic ack_cycle;
+  logic host_place;
   logic host_lock_offer;
   logic opt_lock_offer;
   share_t host_used_q;
@@ -212,18 +219,31 @@ module mrb_rowlock
   assign host_lock_offer = lock_cmd_valid && host_state_q == HostIdle &&
       lock_cmd.op == LockOpLock && host_room;
   assign opt_lock_offer = opt_intake_valid && opt_room;
-  assign lock_cmd_ready = active_q && host_state_q == HostIdle &&
-      (lock_cmd.op != LockOpLock ||
-       (host_room && order_push_ready && !(opt_lock_offer && !host_turn_q)));
+
+  // the register file gives an acknowledge priority over the clear that a new
+  // command makes, so no command is taken in an acknowledge cycle
+  assign ack_cycle = lock_ack_q || release_ack_q;
+
+  // at the host share a lock is compared before it is taken and is taken only
+  // as a relock of a row the host holds. Each command is compared once, so a
+  // new row waiting for the share does not keep the optimizer out of the engine.
+  assign host_probe = active_q && lock_cmd_valid && host_state_q == HostIdle &&
+      lock_cmd.op == LockOpLock && !host_room && !host_probed_q;
+  assign host_relock_take = decide_valid_q && decide_host_q && host_state_q == HostProbe &&
+      own_hit_q;
+
+  assign lock_cmd_ready = active_q && !ack_cycle &&
+      ((host_state_q == HostIdle &&
+        (lock_cmd.op != LockOpLock ||
+         (host_room && order_push_ready && !(opt_lock_offer && !host_turn_q)))) ||
+       host_relock_take);
   assign opt_lock_ready = active_q && (opt_lock.op != LockOpLock || opt_intake_ready);
-  assign host_accept = lock_cmd_valid && lock_cmd_ready;
+  assign host_accept = lock_cmd_valid && lock_cmd_ready && host_state_q == HostIdle;
+  assign host_place = host_accept && lock_cmd.op == LockOpLock;
   assign opt_accept = opt_lock_valid && opt_lock_ready;
   assign opt_place = opt_lock_offer && order_push_ready && !(host_lock_offer && host_turn_q);
-  assign order_push = (host_accept && lock_cmd.op == LockOpLock) || opt_place;
-  assign order_push_data = '{
-          host: host_accept && lock_cmd.op == LockOpLock,
-          ticket: opt_intake_ticket
-      };
+  assign order_push = host_place || opt_place;
+  assign order_push_data = '{host: host_place, ticket: opt_intake_ticket};
 
   // optimizer locks leave the channel at once and wait here for a share
   // entry, because a lock stalled on the channel would hold back the releases
@@ -255,8 +275,7 @@ module mrb_rowlock
     end else begin
       host_freed_q <= share_t'($countones(free_mask & entry_host_q));
       opt_freed_q <= share_t'($countones(free_mask & ~entry_host_q));
-      host_used_q  <= host_used_q + share_t'(host_accept && lock_cmd.op == LockOpLock) -
-          share_t'(skip_void) - host_freed_q;
+      host_used_q  <= host_used_q + share_t'(host_place) - share_t'(skip_void) - host_freed_q;
       opt_used_q <= opt_used_q + share_t'(opt_place) - opt_freed_q;
     end
   end
@@ -367,6 +386,7 @@ module mrb_rowlock
       .checked_valid  (checked_valid),
       .checked        (checked),
       .checked_ready  (checked_ready),
+      .held_valid     (held_valid),
       .park_valid     (park_valid),
       .park_slot      (park_slot),
       .unpark_valid   (unpark_valid),
@@ -388,7 +408,7 @@ module mrb_rowlock
       .epoch_empty    (epoch_empty)
   );
 
-  assign hold_event = park_valid;
+  assign hold_event = held_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,6 +449,7 @@ module mrb_rowlock
       host_key_q         <= '0;
       host_looked_q      <= 1'b0;
       host_turn_q        <= 1'b0;
+      host_probed_q      <= 1'b0;
       void_count_q       <= '0;
       read_valid_q       <= 1'b0;
       read_order_q       <= '0;
@@ -490,6 +511,12 @@ module mrb_rowlock
         host_key_q    <= key_of(lock_cmd.table_id, lock_cmd.row);
         host_looked_q <= 1'b0;
       end
+      if (host_probe) begin
+        host_state_q  <= HostProbe;
+        host_key_q    <= key_of(lock_cmd.table_id, lock_cmd.row);
+        host_looked_q <= 1'b0;
+      end
+      if (!lock_cmd_valid || lock_cmd_ready) host_probed_q <= 1'b0;
       if (opt_accept && opt_lock.op == LockOpRelease) begin
         entry_release_q[ticket_entry_q[opt_lock.ticket]] <= 1'b1;
       end
@@ -532,6 +559,10 @@ module mrb_rowlock
             release_ack_q <= 1'b1;
             host_state_q  <= HostIdle;
           end
+        end else if (host_state_q == HostProbe) begin
+          lock_ack_q    <= host_relock_take && lock_cmd_ready;
+          host_state_q  <= HostIdle;
+          host_probed_q <= !own_hit_q;
         end else if (own_hit_q) begin
           lock_ack_q   <= 1'b1;
           host_state_q <= HostIdle;
@@ -682,6 +713,16 @@ module mrb_rowlock
   mrb_rowlock_free_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (free_mask & entry_pred_valid_q) == '0);
+  mrb_rowlock_cmd_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock_cmd_valid && lock_cmd_ready |-> !lock_ack && !release_ack);
+  mrb_rowlock_flip_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!drain_active_q || flip) |-> epoch_empty[!epoch_q]);
+  mrb_rowlock_probe_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_state_q == HostProbe |-> lock_cmd_valid && lock_cmd.op == LockOpLock &&
+      key_of(lock_cmd.table_id, lock_cmd.row) == host_key_q);
   mrb_rowlock_opt_lock_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       opt_lock_valid && !opt_lock_ready |=> opt_lock_valid && $stable(

@@ -16,6 +16,7 @@ module mrb_rowlock_check
     output logic     [    NumPorts-1:0]                   checked_valid,
     output row_req_t [    NumPorts-1:0]                   checked,
     input  logic     [    NumPorts-1:0]                   checked_ready,
+    output logic     [    NumPorts-1:0]                   held_valid,
     output logic     [    NumPorts-1:0]                   park_valid,
     output slot_t    [    NumPorts-1:0]                   park_slot,
     output logic     [    NumPorts-1:0]                   unpark_valid,
@@ -42,6 +43,15 @@ module mrb_rowlock_check
   localparam int unsigned ClaimWidth = $clog2(NumHold + 1);
   localparam int unsigned InflightWidth = 16;
   localparam int unsigned SkidDepth = 2;
+  localparam int unsigned NumSlots = Cfg.slots_per_pipe;
+  localparam int unsigned SlotIdxWidth = $clog2(NumSlots);
+
+  // a slot whose first read parks can have this many more reads in flight
+  // (the pick of mrb_fetch, its issue register and stage A)
+  localparam int unsigned SlotReadsAfterPark = 3;
+  localparam int unsigned SlotHeldMax = 1 + SlotReadsAfterPark;
+  localparam int unsigned SlotHeldWidth = $clog2(SlotHeldMax + 1);
+  localparam int unsigned HoldNeeded = NumPorts * NumSlots * SlotHeldMax + NumPorts * 2;
 
   typedef logic [LockIdxWidth-1:0] lock_idx_t;
   typedef logic [HoldIdxWidth-1:0] hold_idx_t;
@@ -49,6 +59,8 @@ module mrb_rowlock_check
   typedef logic [InflightWidth-1:0] inflight_t;
   typedef logic [NumLocks-1:0] lock_mask_t;
   typedef logic [NumHold-1:0] hold_mask_t;
+  typedef logic [SlotIdxWidth-1:0] slot_idx_t;
+  typedef logic [SlotHeldWidth-1:0] slot_held_t;
 
   function automatic key_t key_of(input table_t table_id, input row_t row);
     return key_t'({table_id, row});
@@ -131,10 +143,18 @@ module mrb_rowlock_check
   lock_idx_t [NumPorts-1:0] reentry_from_q;
   logic [NumPorts-1:0] reentry_load;
   row_req_t hold_rdata;
+  logic [NumPorts-1:0] held_valid_q;
   logic [NumPorts-1:0] park_valid_q;
   slot_t [NumPorts-1:0] park_slot_q;
   logic [NumPorts-1:0] unpark_valid_q;
   slot_t [NumPorts-1:0] unpark_slot_q;
+
+  // held reads per slot; park and unpark mark the first and the last
+  slot_held_t slot_held_q[NumPorts][NumSlots];
+  slot_idx_t [NumPorts-1:0] park_slot_idx;
+  slot_idx_t [NumPorts-1:0] leave_slot_idx;
+  logic [NumPorts-1:0] slot_park_first;
+  logic [NumPorts-1:0] slot_leave_last;
 
   // requests in flight per epoch
   inflight_t [1:0] inflight_q;
@@ -254,6 +274,7 @@ module mrb_rowlock_check
       reentry_valid_q <= '0;
       reentry_req_q   <= '0;
       reentry_from_q  <= '0;
+      held_valid_q    <= '0;
       park_valid_q    <= '0;
       park_slot_q     <= '0;
       unpark_valid_q  <= '0;
@@ -295,9 +316,10 @@ module mrb_rowlock_check
           reenter_next_q[p] <= reenter_idx[p] + 1'b1;
         end
 
-        park_valid_q[p]   <= b_park[p];
+        held_valid_q[p]   <= b_park[p];
+        park_valid_q[p]   <= slot_park_first[p];
         park_slot_q[p]    <= b_req_q[p].slot;
-        unpark_valid_q[p] <= reentry_load[p];
+        unpark_valid_q[p] <= slot_leave_last[p];
         unpark_slot_q[p]  <= reentry_req_q[p].slot;
       end
       claims_q <= claims_q + claim_t'(accept[0]) + claim_t'(accept[1]) - claim_t'(b_pass[0]) -
@@ -339,6 +361,7 @@ module mrb_rowlock_check
     end
   end
 
+  assign held_valid = held_valid_q;
   assign park_valid = park_valid_q;
   assign park_slot = park_slot_q;
   assign unpark_valid = unpark_valid_q;
@@ -346,6 +369,35 @@ module mrb_rowlock_check
   assign leave_valid = b_leave_reentered;
   assign leave_lock = b_from_q;
   assign epoch_empty = {inflight_q[1] == '0, inflight_q[0] == '0};
+
+  // A slot stays parked until its last held read re-enters, because mrb_fetch
+  // keeps one flag per slot. A read parked and one re-entered on the same slot
+  // in one cycle leave the count and the flag as they are.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      park_slot_idx[p] = b_req_q[p].slot[SlotIdxWidth-1:0];
+      leave_slot_idx[p] = reentry_req_q[p].slot[SlotIdxWidth-1:0];
+      slot_park_first[p] = b_park[p] && slot_held_q[p][park_slot_idx[p]] == '0;
+      slot_leave_last[p] = reentry_load[p] && slot_held_q[p][leave_slot_idx[p]] == slot_held_t'(1) &&
+          !(b_park[p] && park_slot_idx[p] == leave_slot_idx[p]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int s = 0; s < NumSlots; s++) slot_held_q[p][s] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int s = 0; s < NumSlots; s++) begin
+          slot_held_q[p][s] <= slot_held_q[p][s] +
+              slot_held_t'(b_park[p] && park_slot_idx[p] == slot_idx_t'(s)) -
+              slot_held_t'(reentry_load[p] && leave_slot_idx[p] == slot_idx_t'(s));
+        end
+      end
+    end
+  end
 
   // hold entry flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -402,6 +454,8 @@ module mrb_rowlock_check
   initial begin
     assert (NumPorts == 2)
     else $fatal(1, "mrb_rowlock_check: two pipes expected");
+    assert (NumHold >= HoldNeeded)
+    else $fatal(1, "mrb_rowlock_check: %0d hold entries, %0d needed", NumHold, HoldNeeded);
   end
 
   mrb_rowlock_hold_bound :
@@ -425,6 +479,13 @@ module mrb_rowlock_check
         req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
         req[p]
     ));
+    mrb_rowlock_slot_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        b_park[p] |-> 32'(slot_held_q[p][park_slot_idx[p]]) < SlotHeldMax ||
+        reentry_load[p] && leave_slot_idx[p] == park_slot_idx[p]);
+    mrb_rowlock_slot_leave :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reentry_load[p] |-> slot_held_q[p][leave_slot_idx[p]] != '0);
     mrb_rowlock_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
         delivered_valid[p] |-> inflight_q[delivered_epoch[p]] >=

@@ -15,6 +15,7 @@ module tb_mrb_rowlock #(
   localparam int OptShare = Cfg.row_locks - HostShare;
   localparam int GhostWindow = 4000;
   localparam int RateLocks = 64;
+  localparam int ReentryCycles = 3;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -128,6 +129,7 @@ module tb_mrb_rowlock #(
   int key_granted[longint];
   int key_grants[longint][$];
   int last_release[longint];
+  int release_backlog[longint];
   int opt_release_cycles[$];
 
   locker_t host;
@@ -170,6 +172,10 @@ module tb_mrb_rowlock #(
   int pass_at_promote_hits;
   int join_pair_hits;
   logic join_last;
+  logic host_queued;
+  lock_op_e host_queued_op;
+  longint host_queued_key;
+  int acks_with_command_waiting;
 
   localparam string BenchName = Shares ? "tb_mrb_rowlock_share" : "tb_mrb_rowlock";
 
@@ -196,6 +202,16 @@ module tb_mrb_rowlock #(
     if (hot_row) return key_of(table_t'(0), row_t'(0));
     if (two_rows) return key_of(table_t'(0), row_t'($urandom_range(1)));
     return key_of(table_t'($urandom_range(3)), row_t'($urandom_range(5)));
+  endfunction
+
+  // a slot parked by an earlier pulse issues nothing, as in mrb_fetch
+  function automatic int unparked_slot(int pipe);
+    int start;
+    start = $urandom_range(NumSlots - 1);
+    for (int i = 0; i < NumSlots; i++) begin
+      if (park_balance[pipe][(start+i)%NumSlots] == 0) return (start + i) % NumSlots;
+    end
+    return -1;
   endfunction
 
   function automatic row_req_t random_request();
@@ -233,6 +249,7 @@ module tb_mrb_rowlock #(
     key_granted.delete();
     key_grants.delete();
     last_release.delete();
+    release_backlog.delete();
     opt_release_cycles.delete();
     for (int p = 0; p < NumPorts; p++) begin
       undelivered[p].delete();
@@ -240,6 +257,7 @@ module tb_mrb_rowlock #(
     end
     host.state = LockerIdle;
     host.hold_until = 0;
+    host_queued = 1'b0;
     host_keys.delete();
     for (int t = 0; t < NumTickets; t++) begin
       ticket[t].state = LockerIdle;
@@ -293,9 +311,10 @@ module tb_mrb_rowlock #(
     for (int p = 0; p < NumPorts; p++) begin
       if (req_taken[p]) req_valid[p] = 1'b0;
       req_taken[p] = 1'b0;
-      if (!req_valid[p] && requests_on && $urandom_range(99) < p_req) begin
+      if (!req_valid[p] && requests_on && $urandom_range(99) < p_req && unparked_slot(p) >= 0) begin
         req_valid[p] = 1'b1;
         req[p] = random_request();
+        req[p].slot = slot_t'(unparked_slot(p));
       end
       checked_ready[p] = $urandom_range(99) < p_ready;
     end
@@ -331,6 +350,16 @@ module tb_mrb_rowlock #(
     end
     lock_cmd_valid = host.state == LockerOffer;
     lock_cmd = '{op: host.op, table_id: table_t'(host.key >> 32), row: row_t'(host.key)};
+
+    // a command written while the last one is in progress waits on the port
+    if (host_queued && host.state inside {LockerWaitLock, LockerWaitRelease}) begin
+      lock_cmd_valid = 1'b1;
+      lock_cmd = '{
+          op: host_queued_op,
+          table_id: table_t'(host_queued_key >> 32),
+          row: row_t'(host_queued_key)
+      };
+    end
 
     // optimizer: many tickets, one command offered at a time
     if (opt_offer < 0 && $urandom_range(99) < p_cmd) begin
@@ -472,6 +501,8 @@ module tb_mrb_rowlock #(
       void'(key_queue[key].pop_front());
       key_granted[key] = Nobody;
       last_release[key] = cycle;
+      release_backlog[key] = 0;
+      foreach (tracked[other]) release_backlog[key] += !tracked[other].passed;
       if (id != Host) opt_release_cycles.push_back(cycle);
       if (id == Host) begin
         foreach (host_keys[i]) begin
@@ -547,12 +578,22 @@ module tb_mrb_rowlock #(
 
   // outputs and transfers of this cycle, after the inputs settle
   task automatic observe();
-    if (hold_event != park_valid) fail("hold_event differs from park_valid");
+    for (int p = 0; p < NumPorts; p++) begin
+      if (park_valid[p] && !hold_event[p]) fail("slot parked without a held read");
+      if (park_valid[p] && park_balance[p][park_slot[p]] != 0) fail("parked slot parked again");
+    end
     sample_races();
 
     // acknowledges first: a release acknowledged now frees its row for this cycle
+    if ((lock_ack || release_ack) && lock_cmd_valid) acks_with_command_waiting++;
     if (lock_ack) granted(Host);
     if (release_ack) released(Host);
+    if (host_queued && host.state == LockerIdle) begin
+      host.op = host_queued_op;
+      host.key = host_queued_key;
+      host.state = LockerOffer;
+      host_queued = 1'b0;
+    end
     if (opt_ack_valid) begin
       if (opt_ack.op == LockOpLock) granted(int'(opt_ack.ticket));
       else if (opt_ack.op == LockOpRelease) released(int'(opt_ack.ticket));
@@ -561,6 +602,8 @@ module tb_mrb_rowlock #(
 
     // command handshakes
     if (lock_cmd_valid && lock_cmd_ready) begin
+      if (lock_ack || release_ack) fail("lock command taken in the cycle of an acknowledge");
+      if (host.state != LockerOffer) fail("lock command taken while the last one is in progress");
       accepted(Host);
     end
     if (opt_lock_valid && opt_lock_ready) begin
@@ -630,10 +673,8 @@ module tb_mrb_rowlock #(
         undelivered[p].push_back(id);
         passed_count++;
       end
-      if (park_valid[p]) begin
-        park_balance[p][park_slot[p]]++;
-        parked_count++;
-      end
+      if (hold_event[p]) parked_count++;
+      if (park_valid[p]) park_balance[p][park_slot[p]]++;
       if (unpark_valid[p]) begin
         park_balance[p][unpark_slot[p]]--;
         if (park_balance[p][unpark_slot[p]] < 0) fail("unpark without a park");
@@ -653,9 +694,12 @@ module tb_mrb_rowlock #(
           key   = key_of(tracked[id].request.table_id, tracked[id].request.row);
           since = tracked[id].accept_cycle;
           if (last_release.exists(key) && last_release[key] > since) since = last_release[key];
+          // held reads re-enter one every three cycles per pipe, so a long backlog adds to the limit
           if (!tracked[id].passed && granted_to(key) == Nobody &&
-              cycle - since > AgeLimit * 100 / p_ready) begin
-            fail("request not released after its row was unlocked");
+              cycle - since > AgeLimit * 100 / p_ready +
+              (release_backlog.exists(key) ? ReentryCycles * release_backlog[key] : 0)) begin
+            fail($sformatf("request on pipe %0d still held %0d cycles after its row was unlocked",
+                           tracked[id].pipe, cycle - since));
           end
         end
       end
@@ -915,6 +959,45 @@ module tb_mrb_rowlock #(
       p_req = 60;
       drain_all();
       opt_limit = 16;
+    end
+
+    // the next host command waits on the port through each acknowledge, as a LOCK_CMD
+    // written while BUSY is set does
+    begin
+      longint row_r;
+      row_r = key_of(6'd4, row_t'(33));
+      host_manual = 1'b1;
+      p_cmd = 0;
+      p_req = 60;
+      p_ready = 70;
+      hold_cycles = 1000000;
+      acks_with_command_waiting = 0;
+      for (int round = 0; round < 20; round++) begin
+        host.op = LockOpLock;
+        host.key = row_r;
+        host.state = LockerOffer;
+        while (host.state == LockerOffer) run_cycles(1);
+        host_queued = 1'b1;
+        host_queued_op = round % 4 == 3 ? LockOpLock : LockOpRelease;
+        host_queued_key = row_r;
+        wait_host(3000, "host command queued behind a lock");
+        if (host.state == LockerHeld || host_keys.size() != 0) begin
+          host.op = LockOpRelease;
+          host.key = row_r;
+          host.state = LockerOffer;
+          while (host.state == LockerOffer) run_cycles(1);
+          host_queued = 1'b1;
+          host_queued_op = LockOpLock;
+          host_queued_key = row_r;
+          wait_host(3000, "host lock queued behind a release");
+          host_command(LockOpRelease, row_r, 3000, "host release of R");
+        end
+        run_cycles($urandom_range(20));
+      end
+      $display("host acknowledges with the next command waiting: %0d", acks_with_command_waiting);
+      if (acks_with_command_waiting < 20) fail("too few acknowledges with a command waiting");
+      host_manual = 1'b0;
+      drain_all();
     end
 
     // random traffic with a reset in the middle and a request right after it
@@ -1197,6 +1280,10 @@ module tb_mrb_rowlock #(
     pass_at_promote_hits = 0;
     join_pair_hits = 0;
     join_last = 1'b0;
+    host_queued = 1'b0;
+    host_queued_op = LockOpLock;
+    host_queued_key = 0;
+    acks_with_command_waiting = 0;
     drive_idle();
     model_reset();
     repeat (3) @(negedge clk);

@@ -269,16 +269,15 @@ deterministic vectors and optimizer rows bit for bit in every top-level test.
   The row lock table, dedup, the retire watermark and weighted fairness are
   not proved.
 - The design review of the lock engine, the job read-ahead and the deficit
-  refill found faults that still hold. A host relock of a row that software
-  already holds waits at the host share of 32 locks and hangs the APB port,
-  and 64 slots that each park 1 + d reads of one locked row fill the
-  160-entry hold queue and stall both pipes until the row is released
-  (`tb_mrb_rowlock_share`, a known failure). A level that waits up to 64
-  cycles for a queue in credit serves no lower level meanwhile
-  (`tb_mrb_qsched_wait`, a known failure). `lock_cmd_ready` can rise in the
-  cycle of a lock acknowledge, so the register file can take the next
-  command and keep the stale `LOCK_ACK`. There is no queue idle status bit,
-  so a disabled queue with pending entries cannot have its ring moved.
+  refill found faults that still hold. A level that waits up to 64 cycles
+  for a queue in credit serves no lower level meanwhile
+  (`tb_mrb_qsched_wait`, a known failure). There is no queue idle status
+  bit, so a disabled queue with pending entries cannot have its ring moved.
+- The hold queue of `mrb_rowlock_check` has 516 entries so that reads of
+  unlocked rows never wait on it. Its flags, the free-entry pick and the
+  round-robin re-entry pick over all 516 entries are not timed yet, and the
+  bound of four held reads per slot rests on the three-read lag of
+  `mrb_fetch`, which only the assertion `mrb_rowlock_slot_bound` checks.
 - The Murphi row protocol model still models one lock at a time. That model
   took 587 s on a loaded machine, over the 300 s limit of `make model`.
 - `patch_evict` locks the row only while the memory holds a read of another
