@@ -345,7 +345,9 @@ Row lock engine
      - ``tb_mrb_rowlock`` (20 rounds in which the next lock or release
        waits on the port through each host acknowledge, and a command taken
        in an acknowledge cycle fails, as it does on a copy of the RTL
-       without the hold). The top-level row patch test that
+       without the hold). ``patch_running``, ``patch_evict``,
+       ``grad_patch`` and ``optim_model_dump`` pass on ``mrb_train`` with
+       the change. The top-level row patch test that
        reads ``LOCK_STATUS`` after every command and writes a second
        command while ``BUSY`` is set does not exist yet.
    * - The host holds row X, and 64 bags of one pipe each have 1 + d reads
