@@ -340,8 +340,11 @@ Row lock engine
        in the cycle of ``lock_ack``, and the register file, which gives the
        acknowledge priority over the clear, could take a waiting command in
        that cycle and keep the stale ``LOCK_ACK``. ``lock_cmd_ready`` is
-       now held low in the cycle of ``lock_ack`` and ``release_ack``, and
-       ``mrb_rowlock_cmd_after_ack`` checks it.
+       now held low in the cycle of ``lock_ack`` and ``release_ack``. An
+       assertion of this inside ``mrb_rowlock`` would restate the ready term,
+       so the check is the unit bench case, and no assertion in
+       ``mrb_regs`` checks that a taken ``LOCK_CMD`` leaves no acknowledge
+       bit set.
      - ``tb_mrb_rowlock`` (20 rounds in which the next lock or release
        waits on the port through each host acknowledge, and a command taken
        in an acknowledge cycle fails, as it does on a copy of the RTL

@@ -713,9 +713,6 @@ module mrb_rowlock
   mrb_rowlock_free_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (free_mask & entry_pred_valid_q) == '0);
-  mrb_rowlock_cmd_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lock_cmd_valid && lock_cmd_ready |-> !lock_ack && !release_ack);
   mrb_rowlock_flip_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!drain_active_q || flip) |-> epoch_empty[!epoch_q]);
