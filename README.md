@@ -269,14 +269,18 @@ every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- No full-design synthesis has finished. Four attempts at `make synth
-  VARIANT=infer` were stopped (two at 90 minutes on a loaded machine, one in
-  its second coarse pass after 50 minutes, and one by the out-of-memory
-  killer after 23 minutes, at 3.8 GB, while testbenches were compiling). Identical module copies are now
-  shared before mapping (626 modules become 80), and the remaining long step
-  is ABC with the speed script on the largest flat modules (`mrb_tblver` at
-  about 129,000 gates took over 43 minutes alone). There is no full-design
-  slack, cell count or area, and no layout.
+- No full-design synthesis has finished. Five attempts at `make synth
+  VARIANT=infer` were stopped: two at 90 minutes on a loaded machine, one in
+  its second coarse pass after 50 minutes, one by the out-of-memory killer
+  after 23 minutes while testbenches were compiling, and the last, with
+  `ABC_AREA=1`, after 100 minutes in ABC at the 33rd of the shared modules
+  (`mrb_pool`), when testbench builds exhausted the machine's memory.
+  Identical module copies are shared before mapping (626 modules become 80),
+  and the long step is ABC on the largest flat modules. `make synth
+  VARIANT=train` stopped first at the flow's memory check on a 7,840-bit
+  array of stage registers in `mrb_fp_sqrt`, which is now a packed array. Its
+  later runs were stopped in their coarse passes to free memory. There is no
+  full-design slack, cell count or area, and no layout.
 - Unit synthesis of `mrb_tblver` misses timing after two attempts, on
   paths from an input to an output only: -55.9 ps on the snapshot
   (`snap_table` to `snap`) and -22.5 ps from the count releases to
@@ -321,10 +325,28 @@ every top-level test.
   `mrb_regs` unit benches and by the `mrb_qsched` proof, but no top-level
   test disables a queue with pending entries and moves its ring.
 - The hold queue of `mrb_rowlock_check` has 516 entries so that reads of
-  unlocked rows never wait on it. Its flags, the free-entry pick and the
-  round-robin re-entry pick over all 516 entries are not timed yet, and the
+  unlocked rows never wait on it. Its free-entry pick and its round-robin
+  re-entry pick are priority loops over all 516 entries in one cycle, which
+  cannot be expected to close at 400 MHz, and they are not timed yet. The
   bound of four held reads per slot rests on the three-read lag of
   `mrb_fetch`, which only the assertion `mrb_rowlock_slot_bound` checks.
+- The per-level wait of `mrb_qsched` is not bounded at 64 cycles when the
+  slots run out, found by reading the RTL and not yet shown by a test. The
+  wait count restarts whenever no queue of the waiting level is eligible,
+  and with every slot in use the lower levels, now served during the wait,
+  take each freed slot, so the level is eligible for one cycle at a time.
+  A queue out of credit on a level whose in-credit queue is late then gets
+  nothing until that queue's credit runs out, against the interface's bound
+  of 64 cycles. `tb_mrb_qsched_wait` returns slots after about 12 cycles and
+  its model restarts the count the same way, so neither sees it. The count
+  should run while the level waits, whether or not a slot is free.
+- `mrb_rowlock` flips the host's turn in an acknowledge cycle in which the
+  host command is held back, so the host loses one placement cycle after
+  each acknowledge while the optimizer offers locks.
+- Lowest-request picks are written several times: `mrb_rr_arb`,
+  `mrb_qsched` (its own round robin and spread functions), and the
+  `first_lock` and `first_hold` loops of the row lock units, which lack the
+  arbiter's prefix-OR depth.
 - The Murphi row protocol model still models one lock at a time. That model
   took 587 s on a loaded machine, over the 300 s limit of `make model`.
 - `patch_evict` locks the row only while the memory holds a read of another
