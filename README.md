@@ -130,12 +130,8 @@ The top-level tests start longest first, by the run times kept in
 `dv/tests/durations.txt` (variant, test, seed and seconds on each line), and
 in list order while that file is absent. A test without a time there starts
 before all timed tests, in list order, and a test timed only on the other
-variant takes that variant's time. The record holds only the `mrb_train`
-tests that passed within 30 s in a run of the `-O1` testbench stopped at 30 s
-per test, so the 20 tests that ran longer start first in list order. So do
-the six tests (seven runs) that failed in that run only because it was started
-outside the repository and could not find the NumPy check or the case file.
-Every
+variant takes that variant's time. The record holds every top-level test
+of both variants, from one full run of `.ci/run`. Every
 `make test` writes the run times of its own tests in the same form to
 `build/test/durations.txt`, so the record is refreshed after a full run by
 joining that file from both variants' steps (`build/test/` and
@@ -177,13 +173,13 @@ simulation speed was not measured, so it was not taken.
 | cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 225 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
 | cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 858.5 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
-| read-beat slots of its port used by that bag at the top level, BF16 | 90% | 100% on `mrb_infer` (52.3% before the accumulator copies), not run on `mrb_train` since | `make test TEST=lone_bag` |
+| read-beat slots of its port used by that bag at the top level, BF16 | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
-| unit tests | pass | 19 of 21 pass, 2 known failures | `make test` |
-| top-level tests of `mrb_infer` | pass | 41 of 44 pass, 3 known failures, in the last full run, which had neither `reset_apb` nor `commit_next_bag` and in which `sched_change` timed out | `make test` |
-| top-level tests of `mrb_train` | pass | 60 of 63 pass, 2 known failures, and `sched_change` timed out at the former 900 s limit | `make test VARIANT=train` |
+| unit tests | pass | 21 of 21 pass | `make test` |
+| top-level tests of `mrb_infer` | pass | 45 of 46 pass, 1 known failure (`perf_determ_bf16`), in the last full run | `make test` |
+| top-level tests of `mrb_train` | pass | 62 of 63 pass, 1 known failure (`perf_determ_bf16`), in the last full run | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
@@ -191,7 +187,7 @@ simulation speed was not measured, so it was not taken.
 | `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -55.9 ps (`snap_table` to `snap`, input to output), `commit_ready` -22.5 ps, register to register +343.4 ps, 140,430 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
 | `mrb_dequant` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 47.7 ps (`reading_q` to `stored_q`), 308,659 cells | `make synth UNIT=mrb_dequant ABC_AREA=1` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 71.9 ps (`seq_q` to the read address `req`, register to output), register to register +358.7 ps, 248,276 cells (-573.7 ps before the one-hot address select) | `make synth UNIT=mrb_fetch_slots ABC_AREA=1` |
-| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
+| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.5% of branches | `make coverage` |
 | cover points of the test plan | all hit | 126 of 126 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
@@ -216,24 +212,18 @@ every top-level test.
   still passes the fold, which holds the slot about a dozen cycles longer.
   Whether that or other changes since the last measurement account for the
   drop has not been measured.
-- `lone_bag` has not been run on `mrb_train` since the accumulator copies
-  were added, and stays a known failure there. Before them it kept 52% of
-  its port's read-beat slots busy against 90%, held back by the accumulator's
-  read-after-write stall on the one slot that a lone bag uses. The pool RTL
-  is shared by both variants, and `mrb_infer` now reaches 100%.
-- `sched_change` on `mrb_train` timed out at the former 900 s wall-clock
-  limit in one full run, before its shares were judged, and has not run
-  under the present limit of 1800 s. On `mrb_infer` it passed at seed 1 in
-  1,084 s before the per-level wait and in 1,228 s after it, both on a loaded
-  machine, with every share within 6.4% of its weight share in the first
-  run. `sched_weights` passes with every share within 1.2%
-  (`make test TEST=sched_change`, `TEST=sched_weights`).
-- `reset_apb` fails at seed 1 on `mrb_infer` (a known failure). The
-  assertion `mrb_pool_head_row` of the port 1 pool fails at about cycle
-  9,495, after the third of three resets in mid-traffic, while the four jobs
-  posted after that reset run. The writes held across the resets had no
-  effect and PREADY stayed low. Seeds 2 to 9 pass, as does `reset_mid` at
-  seeds 1 to 5, and the cause is not known.
+- `sched_change` and `sched_weights` simulate about 350,000 to 500,000
+  cycles and take 10 to 20 minutes each. In the last full run `sched_change`
+  passed in 813 s on `mrb_infer` and `sched_weights` in 620 s, under the
+  1800 s wall-clock limit of each test.
+- `reset_apb` failed at seed 1 on `mrb_infer` before the accumulator copies
+  were merged. The assertion `mrb_pool_head_row` of the port 1 pool failed
+  at about cycle 9,495, after the third of three resets in mid-traffic,
+  while the four jobs posted after that reset ran. With the copies it passes
+  at seed 1, as do seeds 2 to 9 and `reset_mid` at seeds 1 to 5 before
+  them. The cause was not found, because a traced build did not fit in the
+  memory left on the machine, so a fault of the reset path may still be
+  hidden.
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
@@ -356,15 +346,10 @@ every top-level test.
 - `mrb_rr_arb` moves its pick while a request waits, which callers must
   allow for.
 - `.ci/run` misses the half-hour aim (30 minutes) on 8 cores. In the last
-  full run, measured by `bash .ci/run` with another test run sharing the
-  machine for its first 35 minutes, lint took 188 s, elab 357 s and the
-  proofs 150 s, while the top-level steps of `mrb_infer` (4,395 s) and
-  `mrb_train` (5,303 s) ran side by side with the mutants at low priority.
-  The run took 5,757 s (96 minutes). The critical path
-  is the `mrb_train` testbench, whose build took about 45 minutes at `-Os`,
-  then its port-bound policy and gradient tests. The `-O1` build of the
-  top-level testbenches, the longest-first order and the hand-over of the
-  `mrb_infer` cores to `mrb_train` came after that run, and `.ci/run` has
-  not been run with them. `dv/tests/durations.txt` holds only the tests
-  that passed within 30 s, because no full run has recorded every test's
-  time yet.
+  run with the `-O1` top-level builds and the longest-first order, on a
+  machine shared with nothing else, lint took 172 s, elab 405 s, the proofs
+  137 s and coverage 5 s, the `mrb_infer` step 3,069 s and the `mrb_train`
+  step 3,139 s, with the mutants at low priority beside them. The
+  `mrb_train` testbench built in 744 s (about 45 minutes at `-Os` before).
+  The critical path is now the port-bound policy tests, `sched_change` at
+  813 s and 1,195 s, then the mutants.
