@@ -13,42 +13,46 @@ module mrb_rr_arb #(
 
   logic [Width-1:0] mask_q;
   logic [Width-1:0] masked;
-  logic [Width-1:0] masked_seen;
-  logic [Width-1:0] request_seen;
-  logic [Width-1:0] pick;
-
-  // set from the lowest set bit upwards
-  function automatic logic [Width-1:0] spread(input logic [Width-1:0] bits);
-    logic [Width-1:0] seen;
-    seen = bits;
-    for (int step = 1; step < Width; step = step * 2) seen = seen | (seen << step);
-    return seen;
-  endfunction
+  logic [Width-1:0] masked_grant;
+  logic [Width-1:0] masked_above;
+  logic [Width-1:0] request_grant;
+  logic [Width-1:0] request_above;
+  logic [IndexWidth-1:0] masked_index;
+  logic [IndexWidth-1:0] request_index;
+  logic masked_valid;
 
   assign masked = request & mask_q;
-  assign masked_seen = spread(masked);
-  assign request_seen = spread(request);
 
-  // lowest set bit, from the masked vector first. Both the pick and its index
-  // come from log-depth prefix ORs rather than a carry chain or a priority
-  // chain, to keep them shallow for wide arbiters.
-  always_comb begin
-    pick = masked_seen[Width-1] ? masked & ~(masked_seen << 1) : request & ~(request_seen << 1);
-    grant_index = '0;
-    for (int i = 0; i < Width; i++) begin
-      grant_index = grant_index | (pick[i] ? IndexWidth'(i) : '0);
-    end
-  end
+  // lowest request at or above the mask first, else the lowest request
+  mrb_prio_enc #(
+      .Width(Width)
+  ) u_masked_enc (
+      .request(masked),
+      .grant(masked_grant),
+      .grant_index(masked_index),
+      .grant_valid(masked_valid),
+      .above(masked_above)
+  );
 
-  assign grant = pick;
-  assign grant_valid = request != '0;
+  mrb_prio_enc #(
+      .Width(Width)
+  ) u_request_enc (
+      .request(request),
+      .grant(request_grant),
+      .grant_index(request_index),
+      .grant_valid(grant_valid),
+      .above(request_above)
+  );
+
+  assign grant = masked_valid ? masked_grant : request_grant;
+  assign grant_index = masked_valid ? masked_index : request_index;
 
   // the next mask holds every bit above the pick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && grant_valid) begin
-      mask_q <= masked_seen[Width-1] ? masked_seen << 1 : request_seen << 1;
+      mask_q <= masked_valid ? masked_above : request_above;
     end
   end
 

@@ -8,6 +8,7 @@ rtl/mrb_rst_sync.sv
 rtl/mrb_fifo.sv
 rtl/mrb_ram_sp.sv
 rtl/mrb_ram_1r1w.sv
+rtl/mrb_prio_enc.sv
 rtl/mrb_rr_arb.sv
 rtl/mrb_fp_add.sv
 rtl/mrb_fp_mul.sv
