@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The row lock, row patch, cache fill, invalidation and version protocol is checked with two Murphi models before its RTL is written. Both are in ``formal/murphi/`` and are run by ``make model``, which translates each with rumur (Debian package ``rumur``), compiles the C with ``gcc -O2 -mcx16`` and runs the verifier in ``build/model/``. The target is not part of CI.
+The row lock, row patch, cache fill, invalidation and version protocol is checked with three Murphi models. The first two were run before the RTL was written, and the lock pipeline model after the lock engine was pipelined. All are in ``formal/murphi/`` and are run by ``make model``, which translates each with rumur (Debian package ``rumur``), compiles the C with ``gcc -O2 -mcx16`` and runs the verifier in ``build/model/``. The target is not part of CI.
 
 Each model carries row contents as a tag of row number and data generation. Generation 0 is the initial row, and every patch or optimizer update writes the next one. A gather checks every beat it receives against this tag. Idle records are undefined when they are freed, and both models restart from reset once all their work has finished, so a state in which work is pending and no rule can make progress is reported as a deadlock.
 
@@ -86,6 +86,50 @@ The hazard handling in the model is set by constants, and each can be set to 0 t
      - the lock is freed only when the tag-write buffer is empty
 
 In the row protocol model ``HOLD_FIX`` set to 0 gives a hold queue of one entry that stalls the request path when full, and no issue restriction.
+
+Lock pipeline model
+-------------------
+
+``mrb_lock_pipe.m`` is a cycle-level model of the lock table of ``mrb_rowlock`` and the lock check of ``mrb_rowlock_check``, as the microarchitecture describes them (Row locks). One rule is one clock edge. In each edge the check port takes one request, new or re-entering, against the entry states of the cycle before, one read may deliver its last beat, the cache may finish the outstanding invalidation, and one client lock may be placed into the three-stage engine. The host and the optimizer issue locks and releases between edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - size in the model
+   * - lock entries
+     - 3, with shares of 2 for the host and 1 for the optimizer
+   * - clients
+     - the host and the optimizer, one lock at a time each, on either of 2 rows
+   * - reads
+     - 2, each of either row, in flight, held or ready to re-enter
+   * - engine
+     - key read, compare and insert stages, one lock placed per cycle
+   * - invalidation
+     - one outstanding, the next release picked while the cache works
+
+The model keeps entry chains per row with a predecessor per entry, the ghost of a released entry until its parked reads have re-entered, the two epoch counts of reads in flight, and the drain that an acknowledge waits for. Entries that start blocking during a drain are acknowledged after the next one. A share counts an entry until it is freed and a lock in the engine from its placement.
+
+Two constants set the insert stage's hazard handling, and each can be set to 0 to reproduce its counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - value run
+     - effect when 1
+   * - ``TAIL_RECHECK``
+     - 1
+     - the insert stage takes the tail that the compare saw only if it is still live, holds the same row and is not freed in the insert cycle
+   * - ``INSERT_BYPASS``
+     - 1
+     - the insert stage takes the lock inserted in the cycle before as the predecessor when the rows match
+
+With ``TAIL_RECHECK`` at 0 the model fails "one blocking entry per row". The optimizer's ghost of row 0 is seen by the compare of a host lock of row 0 and freed before the insert, and the freed entry is allocated to another lock in the next cycle, so the host lock chains behind an entry of another lock and starts blocking while that lock blocks. With ``INSERT_BYPASS`` at 0 it fails the same invariant, because two locks of one row placed in consecutive cycles both find no entry of the row in the compare and both start blocking.
+
+The model checks that at most one entry of a row blocks, that the host and the optimizer never hold one row together, that no read of a row is in flight while a client holds its lock, that a re-entering read is never parked again, and, as rumur liveness properties, that from every state a state is reachable in which every placed lock has been acknowledged and every held read has resumed.
+
+Not covered by this model: the host relock at the host share (``HostProbe``) and the relock acknowledged at once, the hold queue's layout and its re-entry order (any waiting read may take the check port), two pipes and their skids, ``direct`` reads, optimizer tickets beyond one, and the cache itself, whose invalidation is a single step that may end in any cycle.
 
 Checked properties
 ------------------
@@ -212,7 +256,7 @@ The following rules were left open by the architecture. The models use them, and
 
 * The lock entry is freed in the same step as its held requests. Held requests then re-enter the lock check in any order against new requests, keep their hold queue entry until they pass, and are parked again without a new entry if a new lock on the row was inserted meanwhile.
 * Dedup followers and merged requests that are replayed do not pass the lock check again. They stay counted in the epoch in which they passed.
-* A lock insert flips the epoch. With one lock entry the epoch flipped into is always empty, which the model asserts. With 128 entries a lock inserted while an older epoch is still draining must not flip, and is acknowledged after the next flip has drained. This case is not modelled.
+* A lock insert flips the epoch. With one lock entry the epoch flipped into is always empty, which the model asserts. With 128 entries a lock inserted while an older epoch is still draining must not flip, and is acknowledged after the next flip has drained. The row protocol model does not reach this case, and the lock pipeline model covers it.
 * The dedup check is taken in the same step as the lock check, and the optimizer reads its row in one step, because it reads on its own path under the lock.
 * A row patch writes one row in memory that both live versions of the table read. This is the worst case, and it is why the release invalidates every live version.
 * The tag-write buffer writes into the tag array only in a cycle in which the lookup stage is empty. When the buffer is full it writes ahead of the lookup, which holds in the lookup stage and reads the tags again. The last beat of a fill waits for buffer space, because it writes the valid tag.
@@ -224,7 +268,7 @@ Not covered
 
 * Rows of more than one line, more than one set and more than one way. A row is a hit only if every line hits, and that rule is not modelled.
 * Two pipes, the second port and cache reads or replays of lines filled by the other pipe.
-* More than one lock entry, so overlapping epoch drains. The patch and the optimizer take turns, so neither waits for the other at the lock table, and each locks once per run. Letting them overlap took 318 s.
+* In the row protocol model, more than one lock entry, so overlapping epoch drains, which the lock pipeline model covers without the cache and the data. The patch and the optimizer take turns, so neither waits for the other at the lock table, and each locks once per run. Letting them overlap took 318 s.
 * The recent-miss filter itself, which is replaced by a free choice at every miss.
 * Read errors (SLVERR, DECERR) on a fill and poisoned bags.
 * Reorder window, accumulators and pipe input arbitration. Delivery of a beat is a single step.
