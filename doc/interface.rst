@@ -476,7 +476,7 @@ When no eligible queue of the level holds credit, the level is refilled. The
 refill waits only for a queue that is enabled, not paused, below its cap, has
 work left and holds credit. Such a queue has its next bag late, and the level
 waits for it for at most 64 cycles and is then refilled without it. The wait
-is counted for each level separately. When a grant to a lower level has not
+is counted in cycles for each level separately, also while no slot is free. When a grant to a lower level has not
 been taken by the end of the wait, the refill comes at the next decision. A paused
 queue, a queue at its cap and a queue without work never delay the refill,
 whatever their credit. A refill sets the credit of every enabled and unpaused

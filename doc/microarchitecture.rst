@@ -96,7 +96,11 @@ Otherwise it is stalled (``level_stalled``), is not ready, and its own
 refilled at the next decision. Levels below a stalled level are served
 meanwhile. The count is cleared when the level stops stalling or is refilled.
 It runs in cycles rather than decisions, because a lower-level grant held by
-``grant_ready`` low would otherwise stretch the wait.
+``grant_ready`` low would otherwise stretch the wait. The stall is decided on
+``waiting``, which is ``eligible`` without the free-slot test, so the count
+also runs while every slot is in use. Otherwise the levels below, served
+during the wait, would take each freed slot, the level would be eligible for
+single cycles only, and the count would restart at each of them.
 
 A refill writes the smaller of credit plus ``weight * 32`` and the limit,
 which is twice the quantum for a queue with work left and one quantum for a

@@ -34,7 +34,8 @@ Unit tests
    * - ``tb_mrb_qsched_wait``
      - ``mrb_qsched``
      - a lower level is served while a level waits for a queue in credit
-       between two offers
+       between two offers, and the wait ends within 64 cycles while every
+       slot is in use and the lower level takes each freed slot
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,

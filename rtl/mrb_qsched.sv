@@ -66,6 +66,7 @@ module mrb_qsched
   // queue status
   logic            [MaxQueues-1:0]                active;
   logic            [MaxQueues-1:0]                eligible;
+  logic            [MaxQueues-1:0]                waiting;
   logic            [MaxQueues-1:0]                credit;
   logic            [MaxQueues-1:0]                backlog;
   logic            [MaxQueues-1:0]                blocking;
@@ -83,6 +84,8 @@ module mrb_qsched
   logic                                           withdrawn;
   logic            [NumLevels-1:0]                level_eligible;
   logic            [NumLevels-1:0]                level_credit;
+  logic            [NumLevels-1:0]                level_waiting;
+  logic            [NumLevels-1:0]                level_waiting_credit;
   logic            [NumLevels-1:0]                level_blocked;
   logic            [NumLevels-1:0]                level_stalled;
   logic            [NumLevels-1:0]                level_ready;
@@ -201,6 +204,7 @@ module mrb_qsched
 
   always_comb begin
     active = '0;
+    waiting = '0;
     eligible = '0;
     credit = '0;
     level_member = '0;
@@ -215,8 +219,8 @@ module mrb_qsched
 
       cap[q] = queue_cfg[q].slot_cap == '0 ? FullCap : inflight_t'(queue_cfg[q].slot_cap);
       active[q] = queue_cfg[q].enable && !queue_cfg[q].pause;
-      eligible[q] = active[q] && offer_valid[q] && inflight_q[q] < cap[q] && slot_available &&
-          !granted_queue[q];
+      waiting[q] = active[q] && offer_valid[q] && inflight_q[q] < cap[q] && !granted_queue[q];
+      eligible[q] = waiting[q] && slot_available;
       credit[q] = deficit_q[q] > 0;
       level_member[queue_cfg[q].priority_level][q] = active[q];
 
@@ -246,13 +250,16 @@ module mrb_qsched
 
   // A level is ready when a queue of it holds credit or when it can be refilled now. A level
   // that waits for a late queue in credit is skipped, so the levels below it are served during
-  // the wait.
+  // the wait. The wait leaves out the slot test, because with every slot in use the levels
+  // below take each freed slot, and a count that restarted then would never run out.
   always_comb begin
     for (int l = 0; l < NumLevels; l++) begin
       level_eligible[l] = (eligible & level_member[l]) != '0;
       level_credit[l] = (eligible & credit & level_member[l]) != '0;
+      level_waiting[l] = (waiting & level_member[l]) != '0;
+      level_waiting_credit[l] = (waiting & credit & level_member[l]) != '0;
       level_blocked[l] = (blocking & level_member[l]) != '0;
-      level_stalled[l] = level_eligible[l] && !level_credit[l] && level_blocked[l];
+      level_stalled[l] = level_waiting[l] && !level_waiting_credit[l] && level_blocked[l];
       level_ready[l] = level_credit[l] ||
           (level_eligible[l] && (!level_blocked[l] || wait_q[l] == WaitWidth'(WaitLimit)));
     end

@@ -33,25 +33,25 @@ module tb_mrb_qsched #(
   mrb_qsched #(
       .Cfg(Cfg)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .queue_cfg      (queue_cfg),
-      .queue_producer (queue_producer),
-      .queue_consumer (queue_consumer),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .queue_cfg        (queue_cfg),
+      .queue_producer   (queue_producer),
+      .queue_consumer   (queue_consumer),
       .queue_intake_hold(queue_intake_hold),
-      .job_pending    (job_pending),
-      .job_take_valid (job_take_valid),
-      .job_take_queue (job_take_queue),
-      .offer_valid    (offer_valid),
-      .offer          (offer),
-      .grant_valid    (grant_valid),
-      .grant          (grant),
-      .grant_ready    (grant_ready),
-      .slot_free_valid(slot_free_valid),
-      .slot_free      (slot_free),
-      .aux_req_valid  (aux_req_valid),
-      .aux_req        (aux_req),
-      .queue_busy     (queue_busy)
+      .job_pending      (job_pending),
+      .job_take_valid   (job_take_valid),
+      .job_take_queue   (job_take_queue),
+      .offer_valid      (offer_valid),
+      .offer            (offer),
+      .grant_valid      (grant_valid),
+      .grant            (grant),
+      .grant_ready      (grant_ready),
+      .slot_free_valid  (slot_free_valid),
+      .slot_free        (slot_free),
+      .aux_req_valid    (aux_req_valid),
+      .aux_req          (aux_req),
+      .queue_busy       (queue_busy)
   );
 
   always #5 clk = ~clk;
@@ -121,6 +121,7 @@ module tb_mrb_qsched #(
   bit s_valid;
   bit s_decide;
   logic [MaxQueues-1:0] s_eligible;
+  logic [MaxQueues-1:0] s_waiting;
   int s_top;
   bit s_top_credit;
   int s_free_count[NumPorts];
@@ -286,25 +287,28 @@ module tb_mrb_qsched #(
       for (int q = 0; q < NumQ; q++) begin
         s_cap[q] = cap_of(q);
         s_inflight[q] = m_inflight[q] + int'(hidden && int'(stim_withdraw_grant.queue_id) == q);
-        if (offer_valid[q] && queue_cfg[q].enable && !queue_cfg[q].pause &&
-            m_inflight[q] < s_cap[q] && any_free &&
-            !(grant_valid && int'(grant.queue_id) == q)) begin
-          s_eligible[q] = 1'b1;
-        end
+        s_waiting[q] = offer_valid[q] && queue_cfg[q].enable && !queue_cfg[q].pause &&
+            m_inflight[q] < s_cap[q] && !(grant_valid && int'(grant.queue_id) == q);
+        s_eligible[q] = s_waiting[q] && any_free;
       end
 
       // Levels in priority order. A level is served when an eligible queue of it holds credit,
       // or refilled when none does and no queue of it in credit with work left is waited for,
-      // or the wait has lasted 64 cycles. A waiting level is passed over.
+      // or the wait has lasted 64 cycles. A waiting level is passed over. The wait is counted in
+      // cycles, also while every slot is in use, so a queue counts for it without a free slot.
       begin
         bit level_eligible[4];
         bit level_credit[4];
         bit level_blocked[4];
+        bit level_waiting[4];
+        bit level_waiting_credit[4];
         bit load;
         foreach (level_eligible[l]) begin
           level_eligible[l] = 1'b0;
           level_credit[l] = 1'b0;
           level_blocked[l] = 1'b0;
+          level_waiting[l] = 1'b0;
+          level_waiting_credit[l] = 1'b0;
         end
         for (int q = 0; q < NumQ; q++) begin
           int l;
@@ -314,6 +318,10 @@ module tb_mrb_qsched #(
           if (s_eligible[q]) begin
             level_eligible[l] = 1'b1;
             if (in_credit) level_credit[l] = 1'b1;
+          end
+          if (s_waiting[q]) begin
+            level_waiting[l] = 1'b1;
+            if (in_credit) level_waiting_credit[l] = 1'b1;
           end
           if (queue_cfg[q].enable && !queue_cfg[q].pause && in_credit && s_inflight[q] < s_cap[q] &&
               (offer_valid[q] || pending_now[q] || s_inflight[q] != 0)) begin
@@ -329,7 +337,7 @@ module tb_mrb_qsched #(
         end
         load = !grant_valid || grant_ready;
         for (int l = 0; l < 4; l++) begin
-          if (!(level_eligible[l] && !level_credit[l] && level_blocked[l]) ||
+          if (!(level_waiting[l] && !level_waiting_credit[l] && level_blocked[l]) ||
               load && s_top == l && !s_top_credit) begin
             m_wait[l] = 0;
           end else if (m_wait[l] < 64) begin
@@ -348,7 +356,8 @@ module tb_mrb_qsched #(
       for (int p = 0; p < NumPorts; p++) begin
         aux_tag_t tag;
         tag = aux_tag_t'(aux_req[p].tag);
-        if (aux_req_valid[p] && tag.kind == TagDesc) m_desc_open[tag.payload[QueueWidth-1:0]] = 1'b1;
+        if (aux_req_valid[p] && tag.kind == TagDesc)
+          m_desc_open[tag.payload[QueueWidth-1:0]] = 1'b1;
       end
       if (job_take_valid) begin
         if (!m_desc_open[job_take_queue]) fail("take without a descriptor read");
@@ -455,8 +464,11 @@ module tb_mrb_qsched #(
       // a job that stops withdraws its offer, granted or not
       for (int q = 0; q < MaxQueues; q++) begin
         if (offers[q] && withdraw_pct[q] != 0 &&
-            (grant_valid && int'(grant.queue_id) == q ? rnd_range(99) < withdraw_pct[q] :
-                                                         rnd_range(999) < withdraw_pct[q])) begin
+            (grant_valid && int'(grant.queue_id) == q ? rnd_range(
+                99
+            ) < withdraw_pct[q] : rnd_range(
+                999
+            ) < withdraw_pct[q])) begin
           offers[q] = 1'b0;
           if (grant_valid && int'(grant.queue_id) == q) begin
             stim_withdraw = 1'b1;
@@ -510,7 +522,7 @@ module tb_mrb_qsched #(
       for (int q = 0; q < NumQ; q++) begin
         if (desc_state[q] == DescChosen) begin
           desc_state[q] = DescOnPort;
-          desc_time[q] = cycle + rnd_range(3);
+          desc_time[q]  = cycle + rnd_range(3);
         end else if (desc_state[q] == DescInFlight && cycle >= desc_time[q]) begin
           desc_state[q] = DescReturned;
         end
@@ -533,15 +545,20 @@ module tb_mrb_qsched #(
       end
       for (int q = 0; q < NumQ; q++) begin
         if (desc_state[q] == DescNone && job_pending[q] && port_owner[q%NumPorts] < 0 &&
-            take_now != q && rnd_range(99) < take_pct) begin
+            take_now != q && rnd_range(
+                99
+            ) < take_pct) begin
           desc_state[q] = DescChosen;
           port_owner[q%NumPorts] = q;
         end
       end
       for (int p = 0; p < NumPorts; p++) begin
         aux_req_valid[p] <= port_owner[p] >= 0 && desc_state[port_owner[p]] == DescOnPort;
-        aux_req[p].tag <= port_owner[p] >= 0 ? job_tag(TagDesc, 1'b0, queue_t'(port_owner[p])) :
-            job_tag(TagOffset, 1'b0, '0);
+        aux_req[p].tag <= port_owner[p] >= 0 ? job_tag(
+            TagDesc, 1'b0, queue_t'(port_owner[p])
+        ) : job_tag(
+            TagOffset, 1'b0, '0
+        );
         aux_req[p].addr <= AddrWidth'(rnd());
         aux_req[p].beats <= 3'd2;
       end
@@ -1024,6 +1041,44 @@ module tb_mrb_qsched #(
     bump_pct = 5;
   endtask
 
+  task automatic level_wait_full_case();
+    // the same wait while every slot is in use, so the level below takes each freed slot
+    directed_traffic();
+    set_queue(0, 1'b1, 1'b0, 3, 255, 0);
+    set_queue(1, 1'b1, 1'b0, 3, 1, 0);
+    for (int q = 2; q < 6; q++) set_queue(q, 1'b1, 1'b0, 2, 1, 0);
+    traffic(32'h3f, 1, 1, 0);
+    offer_gap[0] = 500;
+    free_base = 400;
+    queue_producer[0] = queue_consumer[0] + 16'd4;
+    run(3000);
+    begin
+      int errors_before;
+      longint total;
+      errors_before = errors;
+      idle_bound = 2;
+      clear_stats();
+      run(20000);
+      total = 0;
+      for (int q = 0; q < 6; q++) total += bags_granted[q];
+      $display("level wait, slots in use: bags q0:%0d q1:%0d level 2:%0d, errors %0d",
+               bags_granted[0], bags_granted[1], total - bags_granted[0] - bags_granted[1],
+               errors - errors_before);
+
+      // A round of queue 1 is 32 one-row bags. Since a queue takes at most every second
+      // decision, the level below gets as many in the round, and it also takes the slots freed
+      // in the wait of at most 64 cycles, about 0.3 a cycle. So queue 1 keeps over 30% of the
+      // slots. Were the wait restarted at each freed slot, it would get none after one round.
+      if (bags_granted[1] * 10 < total * 3) fail("level 3 queue out of credit was starved");
+    end
+    offer_gap[0] = 0;
+    free_base = 10;
+    idle_bound = 70;
+    hold_pct = 10;
+    take_pct = 20;
+    bump_pct = 5;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     rng_state = 32'(seed) * 32'h9e37_79b9 + 32'h1234_5679;
@@ -1050,8 +1105,12 @@ module tb_mrb_qsched #(
     rst_n <= 1'b1;
     traffic_on = 1'b1;
 
-    if (LevelWait) level_wait_case();
-    else main_cases();
+    if (LevelWait) begin
+      level_wait_case();
+      level_wait_full_case();
+    end else begin
+      main_cases();
+    end
 
     $display("grants %0d, refill decisions %0d", n_grants, n_idle_decisions);
     if (errors != 0) begin
