@@ -24,6 +24,16 @@ never lowers ``valid`` or changes the payload before the transfer, and
 ``ready`` is a pulse that the sink must always accept. Channels that carry one
 lane per pipe are packed arrays indexed by pipe. Pipe ``p`` owns port ``p``.
 
+Round-robin choices use ``mrb_rr_arb``, which grants the lowest request at or
+above its mask and otherwise the lowest request. Its grant is stable until
+``advance``. A cycle without ``advance`` moves the mask up to the granted
+request, so a request that arrives later never takes the grant while the
+granted request stays high, and a granted request that falls passes the grant
+to the next request in round-robin order. An ``advance`` moves the mask above
+the grant. Assertion ``mrb_rr_arb_grant_stable`` checks the hold, and the
+``mrb_rr_arb`` proof shows it with a bound on the grants that a held request
+can wait for. Lowest-set-bit picks use ``mrb_prio_enc``.
+
 Reset is the synchronized ``rst_n`` of the top level. Every control register
 is reset. Storage arrays are not, and nothing reads them before a write.
 

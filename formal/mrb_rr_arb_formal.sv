@@ -61,6 +61,20 @@ module mrb_rr_arb_formal (
     end
   end
 
+  // the grant of the last cycle, when it was not taken
+  logic hold_q;
+  logic [Width-1:0] grant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q  <= 1'b0;
+      grant_q <= '0;
+    end else begin
+      hold_q  <= grant_valid && !advance;
+      grant_q <= grant;
+    end
+  end
+
   // properties
   grant_onehot :
   assert property (@(posedge clk) !rst_n || (grant & (grant - 1'b1)) == '0);
@@ -68,6 +82,8 @@ module mrb_rr_arb_formal (
   assert property (@(posedge clk) !rst_n || (grant & ~request) == '0);
   grant_index_match :
   assert property (@(posedge clk) !rst_n || !grant_valid || grant[grant_index]);
+  grant_stable :
+  assert property (@(posedge clk) !rst_n || !hold_q || grant == grant_q);
   wait_bound :
   assert property (@(posedge clk) !rst_n || wait_q[0] < Width && wait_q[1] < Width &&
     wait_q[2] < Width && wait_q[3] < Width);

@@ -20,6 +20,7 @@ module mrb_rr_arb #(
   logic [IndexWidth-1:0] masked_index;
   logic [IndexWidth-1:0] request_index;
   logic masked_valid;
+  logic [Width-1:0] pick_above;
 
   assign masked = request & mask_q;
 
@@ -47,16 +48,36 @@ module mrb_rr_arb #(
   assign grant = masked_valid ? masked_grant : request_grant;
   assign grant_index = masked_valid ? masked_index : request_index;
 
-  // the next mask holds every bit above the pick
+  // An advance moves the mask above the pick. Without one the mask moves up to the pick
+  // itself, so a request that arrives between the old mask and the pick does not take the
+  // grant from it.
+  assign pick_above = masked_valid ? masked_above : request_above;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
-    end else if (advance && grant_valid) begin
-      mask_q <= masked_valid ? masked_above : request_above;
+    end else if (grant_valid) begin
+      mask_q <= advance ? pick_above : pick_above | grant;
     end
   end
 
 `ifndef SYNTHESIS
+  logic grant_hold_q;
+  logic [Width-1:0] grant_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_hold_q <= 1'b0;
+      grant_held_q <= '0;
+    end else begin
+      grant_hold_q <= grant_valid && !advance;
+      grant_held_q <= grant;
+    end
+  end
+
+  mrb_rr_arb_grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_hold_q && (request & grant_held_q) != '0 |-> grant == grant_held_q);
   mrb_rr_arb_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
   mrb_rr_arb_grant_requested :
