@@ -95,8 +95,15 @@ module mrb_qsched
   logic            [MaxQueues-1:0]                candidates;
   logic            [MaxQueues-1:0]                masked_candidates;
   logic            [MaxQueues-1:0]                top_mask;
-  logic            [MaxQueues-1:0]                pick_request;
+  logic            [MaxQueues-1:0]                masked_pick;
+  logic            [MaxQueues-1:0]                masked_above;
+  queue_t                                         masked_queue;
+  logic                                           masked_valid;
+  logic            [MaxQueues-1:0]                candidate_pick;
+  logic            [MaxQueues-1:0]                candidate_above;
+  queue_t                                         candidate_queue;
   logic            [MaxQueues-1:0]                pick;
+  logic            [MaxQueues-1:0]                pick_above;
   queue_t                                         pick_queue;
   logic            [MaxQueues-1:0]                granted_queue;
   logic                                           decide;
@@ -113,21 +120,6 @@ module mrb_qsched
 
   // descriptor reads
   logic            [MaxQueues-1:0]                desc_seen;
-
-  // every bit at or above a set bit, as a prefix OR of log depth
-  function automatic logic [MaxQueues-1:0] spread_queues(input logic [MaxQueues-1:0] request);
-    logic [MaxQueues-1:0] seen;
-    seen = request;
-    for (int step = 1; step < MaxQueues; step = step * 2) seen = seen | (seen << step);
-    return seen;
-  endfunction
-
-  function automatic slot_map_t spread_slots(input slot_map_t request);
-    slot_map_t seen;
-    seen = request;
-    for (int step = 1; step < MaxSlotsPerPipe; step = step * 2) seen = seen | (seen << step);
-    return seen;
-  endfunction
 
   // ring consumers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,15 +278,29 @@ module mrb_qsched
   assign masked_candidates = candidates & top_mask;
 
   // round robin among queues in credit, lowest first above the last pick
-  assign pick_request = masked_candidates != '0 ? masked_candidates : candidates;
-  assign pick = pick_request & ~(spread_queues(pick_request) << 1);
+  mrb_prio_enc #(
+      .Width(MaxQueues)
+  ) u_masked_enc (
+      .request    (masked_candidates),
+      .grant      (masked_pick),
+      .grant_index(masked_queue),
+      .grant_valid(masked_valid),
+      .above      (masked_above)
+  );
 
-  always_comb begin
-    pick_queue = '0;
-    for (int q = 0; q < MaxQueues; q++) begin
-      pick_queue = pick_queue | (pick[q] ? queue_t'(q) : '0);
-    end
-  end
+  mrb_prio_enc #(
+      .Width(MaxQueues)
+  ) u_candidate_enc (
+      .request    (candidates),
+      .grant      (candidate_pick),
+      .grant_index(candidate_queue),
+      .grant_valid(),
+      .above      (candidate_above)
+  );
+
+  assign pick = masked_valid ? masked_pick : candidate_pick;
+  assign pick_queue = masked_valid ? masked_queue : candidate_queue;
+  assign pick_above = masked_valid ? masked_above : candidate_above;
 
   // Refill a level only when no queue of it with work left holds credit. A queue in credit
   // that is between two offers, or whose grant is being taken, is waited for. Refilling as
@@ -336,15 +342,17 @@ module mrb_qsched
   assign pick_pipe = free_count_q[1] > free_count_q[0] ||
       (free_count_q[1] == free_count_q[0] && !last_pipe_q);
 
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      slot_map_t lowest;
-      lowest = free_map_q[p] & ~(spread_slots(free_map_q[p]) << 1);
-      first_free[p] = '0;
-      for (int s = 0; s < MaxSlotsPerPipe; s++) begin
-        first_free[p] = first_free[p] | (lowest[s] ? slot_t'(s) : '0);
-      end
-    end
+  // lowest free slot of each pipe
+  for (genvar p = 0; p < NumPorts; p++) begin : g_free_enc
+    mrb_prio_enc #(
+        .Width(MaxSlotsPerPipe)
+    ) u_free_enc (
+        .request    (free_map_q[p]),
+        .grant      (),
+        .grant_index(first_free[p]),
+        .grant_valid(),
+        .above      ()
+    );
   end
 
   assign pick_slot = first_free[pick_pipe];
@@ -365,7 +373,7 @@ module mrb_qsched
         end
       end
       for (int l = 0; l < NumLevels; l++) begin
-        if (issue && top_level[l]) rr_mask_q[l] <= spread_queues(pick) << 1;
+        if (issue && top_level[l]) rr_mask_q[l] <= pick_above;
       end
     end
   end

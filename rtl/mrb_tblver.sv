@@ -53,15 +53,6 @@ module mrb_tblver
     return count > bag_total_t'(ReleaseLanes) ? tail_low_t'(ReleaseLanes + 1) : tail_low_t'(count);
   endfunction
 
-  function automatic entry_t first_entry(input entry_mask_t mask);
-    entry_t entry;
-    entry = '0;
-    for (int e = NumEntries - 1; e >= 0; e--) begin
-      if (mask[e]) entry = entry_t'(e);
-    end
-    return entry;
-  endfunction
-
   typedef logic [NumTables-1:0] table_mask_t;
 
   function automatic table_mask_t table_bit(input table_t table_id);
@@ -131,6 +122,8 @@ module mrb_tblver
 
   // unlinking, one dead entry per cycle
   entry_mask_t unlink_candidates;
+  entry_t unlink_pick;
+  logic unlink_any;
   logic unlink_valid_q;
   entry_t unlink_idx_q;
   table_t unlink_table;
@@ -302,12 +295,40 @@ module mrb_tblver
 
   // Both searches run on registered state and the allocation picks one at the
   // end, so the commit decision never feeds the 192-entry search.
-  assign alloc_rest = free_q & ~entry_bit(alloc_idx_q);
-  assign alloc_keep_idx = first_entry(free_q);
-  assign alloc_next_idx = first_entry(alloc_rest);
+  assign alloc_rest   = free_q & ~entry_bit(alloc_idx_q);
+
+  mrb_prio_enc #(
+      .Width(NumEntries)
+  ) u_keep_enc (
+      .request    (free_q),
+      .grant      (),
+      .grant_index(alloc_keep_idx),
+      .grant_valid(),
+      .above      ()
+  );
+
+  mrb_prio_enc #(
+      .Width(NumEntries)
+  ) u_next_enc (
+      .request    (alloc_rest),
+      .grant      (),
+      .grant_index(alloc_next_idx),
+      .grant_valid(),
+      .above      ()
+  );
 
   // unlink the lowest dead entry, leaving out the one unlinked in this cycle
   assign unlink_candidates = dead_q & ~(unlink_valid_q ? entry_bit(unlink_idx_q) : '0);
+
+  mrb_prio_enc #(
+      .Width(NumEntries)
+  ) u_unlink_enc (
+      .request    (unlink_candidates),
+      .grant      (),
+      .grant_index(unlink_pick),
+      .grant_valid(unlink_any),
+      .above      ()
+  );
 
   assign unlink_table = owner_q[unlink_idx_q];
   assign unlink_head = head_q[unlink_table] == unlink_idx_q;
@@ -437,8 +458,8 @@ module mrb_tblver
 
       // a dead entry returns to the pool once its neighbours are linked
       dead_q <= (dead_q | dies) & ~(unlink_valid_q ? entry_bit(unlink_idx_q) : '0);
-      unlink_valid_q <= unlink_candidates != '0;
-      unlink_idx_q <= first_entry(unlink_candidates);
+      unlink_valid_q <= unlink_any;
+      unlink_idx_q <= unlink_pick;
 
       if (unlink_valid_q) begin
         free_q[unlink_idx_q] <= 1'b1;
