@@ -48,9 +48,12 @@ module mrb_qsched_formal
   logic pending;
   assign pending = u_dut.grant_valid_q;
 
-  // descriptor reads seen at the fetch ports
+  // descriptor reads counted from request to job take
+  logic [MaxQueues-1:0][1:0] desc_requests;
   logic [MaxQueues-1:0] desc_seen;
-  logic [MaxQueues-1:0] desc_open_q;
+  logic [MaxQueues-1:0][1:0] desc_reads_q;
+  logic [MaxQueues-1:0][1:0] desc_reads_next;
+  logic [MaxQueues-1:0] desc_open;
   logic [MaxQueues-1:0] job_pending_last_q;
 
   // shadow of slot ownership and bags in flight
@@ -121,33 +124,41 @@ module mrb_qsched_formal
       assume (slot_free[0].pipe != slot_free[1].pipe || slot_free[0].slot != slot_free[1].slot);
     end
 
-    // a descriptor read follows a pending job by a cycle, and a take needs an open read
-    assume ((desc_seen & ~job_pending_last_q & ~desc_open_q) == '0);
-    if (job_take_valid) assume (desc_open_q[job_take_queue]);
+    // A descriptor is requested a cycle after its queue shows a pending job, and a queue has one
+    // read at a time, so a new request needs the last one taken, at the latest in the same cycle.
+    // A take needs a read requested in an earlier cycle.
+    for (int q = 0; q < NumQueues; q++) begin
+      if (desc_seen[q]) assume (job_pending_last_q[q] || desc_open[q]);
+      assume (desc_requests[q] <= 2'd1);
+      assume (desc_reads_next[q] <= 2'd1);
+    end
+    if (job_take_valid) assume (desc_open[job_take_queue]);
   end
 
   always_comb begin
-    desc_seen = '0;
+    desc_requests = '0;
     for (int p = 0; p < NumPorts; p++) begin
       aux_tag_t tag;
       tag = aux_tag_t'(aux_req[p].tag);
-      if (aux_req_valid[p] && tag.kind == TagDesc) desc_seen[tag.payload[QueueWidth-1:0]] = 1'b1;
+      if (aux_req_valid[p] && tag.kind == TagDesc) begin
+        desc_requests[tag.payload[QueueWidth-1:0]] = desc_requests[tag.payload[QueueWidth-1:0]] + 1'b1;
+      end
+    end
+    for (int q = 0; q < MaxQueues; q++) begin
+      desc_seen[q] = desc_requests[q] != '0;
+      desc_open[q] = desc_reads_q[q] != '0;
+      desc_reads_next[q] = desc_reads_q[q] + desc_requests[q] -
+          2'(job_take_valid && job_take_queue == queue_t'(q));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_open_q <= '0;
+      desc_reads_q <= '0;
       job_pending_last_q <= '0;
     end else begin
       job_pending_last_q <= job_pending;
-      for (int q = 0; q < MaxQueues; q++) begin
-        if (desc_seen[q]) begin
-          desc_open_q[q] <= 1'b1;
-        end else if (job_take_valid && job_take_queue == queue_t'(q)) begin
-          desc_open_q[q] <= 1'b0;
-        end
-      end
+      desc_reads_q <= desc_reads_next;
     end
   end
 
@@ -312,7 +323,7 @@ module mrb_qsched_formal
   assert property (@(posedge clk) !rst_n || !fresh || !higher_refillable);
   desc_open_match :
   assert property (@(posedge clk)
-    !rst_n || desc_open_q[NumQueues-1:0] == u_dut.desc_open_q[NumQueues-1:0]);
+    !rst_n || desc_open[NumQueues-1:0] == u_dut.desc_open_q[NumQueues-1:0]);
   pending_last_match :
   assert property (@(posedge clk)
     !rst_n || (job_pending_last_q[NumQueues-1:0] & ~u_dut.pending_last_q[NumQueues-1:0]) == '0);
@@ -320,6 +331,6 @@ module mrb_qsched_formal
   assert property (@(posedge clk)
     !rst_n || (desc_seen[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
   idle_nothing_open :
-  assert property (@(posedge clk) !rst_n || (desc_open_q[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
+  assert property (@(posedge clk) !rst_n || (desc_open[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
 
 endmodule
