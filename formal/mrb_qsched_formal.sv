@@ -48,11 +48,12 @@ module mrb_qsched_formal
   logic pending;
   assign pending = u_dut.grant_valid_q;
 
-  // descriptor reads counted from request to job take
-  logic [MaxQueues-1:0][1:0] desc_requests;
+  // A descriptor read is open from the first cycle its request shows at the port until its job is
+  // taken. The request stays on the port until the port takes it.
   logic [MaxQueues-1:0] desc_seen;
+  logic [MaxQueues-1:0] desc_seen_last_q;
+  logic [MaxQueues-1:0] desc_new;
   logic [MaxQueues-1:0][1:0] desc_reads_q;
-  logic [MaxQueues-1:0][1:0] desc_reads_next;
   logic [MaxQueues-1:0] desc_open;
   logic [MaxQueues-1:0] job_pending_last_q;
 
@@ -124,41 +125,37 @@ module mrb_qsched_formal
       assume (slot_free[0].pipe != slot_free[1].pipe || slot_free[0].slot != slot_free[1].slot);
     end
 
-    // A descriptor is requested a cycle after its queue shows a pending job, and a queue has one
-    // read at a time, so a new request needs the last one taken, at the latest in the same cycle.
-    // A take needs a read requested in an earlier cycle.
+    // A new descriptor request follows a pending job by a cycle and needs the queue's last read
+    // taken. A take needs an open read whose request has left the port.
     for (int q = 0; q < NumQueues; q++) begin
-      if (desc_seen[q]) assume (job_pending_last_q[q] || desc_open[q]);
-      assume (desc_requests[q] <= 2'd1);
-      assume (desc_reads_next[q] <= 2'd1);
+      if (desc_new[q]) assume (job_pending_last_q[q] && !desc_open[q]);
     end
-    if (job_take_valid) assume (desc_open[job_take_queue]);
+    if (job_take_valid) assume (desc_open[job_take_queue] && !desc_seen[job_take_queue]);
   end
 
   always_comb begin
-    desc_requests = '0;
+    desc_seen = '0;
     for (int p = 0; p < NumPorts; p++) begin
       aux_tag_t tag;
       tag = aux_tag_t'(aux_req[p].tag);
-      if (aux_req_valid[p] && tag.kind == TagDesc) begin
-        desc_requests[tag.payload[QueueWidth-1:0]] = desc_requests[tag.payload[QueueWidth-1:0]] + 1'b1;
-      end
+      if (aux_req_valid[p] && tag.kind == TagDesc) desc_seen[tag.payload[QueueWidth-1:0]] = 1'b1;
     end
-    for (int q = 0; q < MaxQueues; q++) begin
-      desc_seen[q] = desc_requests[q] != '0;
-      desc_open[q] = desc_reads_q[q] != '0;
-      desc_reads_next[q] = desc_reads_q[q] + desc_requests[q] -
-          2'(job_take_valid && job_take_queue == queue_t'(q));
-    end
+    desc_new = desc_seen & ~desc_seen_last_q;
+    for (int q = 0; q < MaxQueues; q++) desc_open[q] = desc_reads_q[q] != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_reads_q <= '0;
+      desc_seen_last_q <= '0;
       job_pending_last_q <= '0;
     end else begin
       job_pending_last_q <= job_pending;
-      desc_reads_q <= desc_reads_next;
+      desc_seen_last_q <= desc_seen;
+      for (int q = 0; q < MaxQueues; q++) begin
+        desc_reads_q[q] <= desc_reads_q[q] + 2'(desc_new[q]) -
+            2'(job_take_valid && job_take_queue == queue_t'(q));
+      end
     end
   end
 
@@ -321,6 +318,9 @@ module mrb_qsched_formal
   assert property (@(posedge clk) !rst_n || !fresh || !higher_in_credit);
   refill_first :
   assert property (@(posedge clk) !rst_n || !fresh || !higher_refillable);
+  one_read :
+  assert property (@(posedge clk) !rst_n || desc_reads_q[0] <= 2'd1 && desc_reads_q[1] <= 2'd1 &&
+    desc_reads_q[2] <= 2'd1);
   desc_open_match :
   assert property (@(posedge clk)
     !rst_n || desc_open[NumQueues-1:0] == u_dut.desc_open_q[NumQueues-1:0]);

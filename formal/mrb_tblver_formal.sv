@@ -31,6 +31,7 @@ module mrb_tblver_formal
   localparam int unsigned NumTables = Cfg.num_tables;
   localparam int unsigned Bags = NumPorts * Cfg.slots_per_pipe;
   localparam int unsigned CommitWait = 5;
+  localparam int unsigned CommitsPerBag = 2;
 
   logic rst_n;
   logic reset_done_q = 1'b0;
@@ -53,15 +54,35 @@ module mrb_tblver_formal
   table_t [Bags-1:0] bag_table_q;
   version_t [Bags-1:0] bag_version_q;
   logic take_bag;
+  logic [Bags-1:0][1:0] bag_commits_q;
   logic commit_held_q;
   logic [2:0] commit_wait_q;
   table_t commit_table_q;
+  logic commit_fire;
+  logic [NumTables-1:0] commit_blocked;
+
+  // each table's committed version and descriptor as the commit port hands them out
+  version_t [NumTables-1:0] model_version_q;
+  tbl_desc_t [NumTables-1:0] model_desc_q;
+  tbl_desc_t [NumTables-1:0] staged_desc_q;
 
   // reset in the first cycle only
   always_ff @(posedge clk) reset_done_q <= 1'b1;
   assign rst_n = reset_done_q;
 
   assign take_bag = bag_valid_q[0];
+  assign commit_fire = commit_valid && commit_ready;
+
+  // A bag sees at most two commits of its table, so that versions compared modulo 2^32 stay
+  // ordered. A commit of a table whose bag has seen two does not start.
+  always_comb begin
+    commit_blocked = '0;
+    for (int bag = 0; bag < Bags; bag++) begin
+      if (bag_valid_q[bag] && bag_commits_q[bag] == 2'(CommitsPerBag)) begin
+        commit_blocked[bag_table_q[bag][0]] = 1'b1;
+      end
+    end
+  end
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
     assign count_release_idx[lane] = bag_idx_q[release_bag[lane]];
   end
@@ -108,6 +129,7 @@ module mrb_tblver_formal
       if (release_valid[lane]) assume (bag_valid_q[release_bag[lane]]);
     end
     if (&release_valid) assume (release_bag[0] != release_bag[1]);
+    if (commit_valid && !commit_held_q) assume (!commit_blocked[commit_table[0]]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,6 +138,10 @@ module mrb_tblver_formal
       bag_idx_q <= '0;
       bag_table_q <= '0;
       bag_version_q <= '0;
+      bag_commits_q <= '0;
+      model_version_q <= '0;
+      model_desc_q <= '0;
+      staged_desc_q <= '0;
       commit_held_q <= 1'b0;
       commit_wait_q <= '0;
       commit_table_q <= '0;
@@ -123,11 +149,27 @@ module mrb_tblver_formal
       for (int lane = 0; lane < ReleaseLanes; lane++) begin
         if (release_valid[lane]) bag_valid_q[release_bag[lane]] <= 1'b0;
       end
+      for (int bag = 0; bag < Bags; bag++) begin
+        if (commit_fire && commit_table == bag_table_q[bag]) begin
+          bag_commits_q[bag] <= bag_commits_q[bag] + 1'b1;
+        end
+      end
       if (snap_take) begin
         bag_valid_q[take_bag] <= 1'b1;
         bag_idx_q[take_bag] <= snap.count_idx;
         bag_table_q[take_bag] <= snap_table;
         bag_version_q[take_bag] <= snap.version;
+        bag_commits_q[take_bag] <= 2'(commit_fire && commit_table == snap_table);
+      end
+
+      // a stage in the cycle of the commit is part of it
+      for (int t = 0; t < NumTables; t++) begin
+        if (stage_valid && stage_table == table_t'(t)) staged_desc_q[t] <= stage_desc;
+        if (commit_fire && commit_table == table_t'(t)) begin
+          model_version_q[t] <= model_version_q[t] + 1'b1;
+          model_desc_q[t] <= stage_valid && stage_table == table_t'(t) ? stage_desc :
+              staged_desc_q[t];
+        end
       end
       commit_held_q <= commit_valid && !commit_ready;
       if (!commit_valid || commit_ready) begin
@@ -186,6 +228,17 @@ module mrb_tblver_formal
     assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
       bag_idx_q[bag] != count_idx_t'(u_dut.current_q[bag_table_q[bag][0]]) ||
       bag_version_q[bag] == u_dut.version_q[bag_table_q[bag][0]]);
+    bag_commits_match :
+    assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
+      bag_commits_q[bag] <= 2'(CommitsPerBag) &&
+      model_version_q[bag_table_q[bag][0]] - bag_version_q[bag] == 32'(bag_commits_q[bag]) &&
+      (bag_idx_q[bag] == count_idx_t'(u_dut.current_q[bag_table_q[bag][0]])) ==
+      (bag_commits_q[bag] == '0));
+  end
+
+  for (genvar t = 0; t < NumTables; t++) begin : g_model_match
+    version_match :
+    assert property (@(posedge clk) !rst_n || u_dut.version_q[t] == model_version_q[t]);
   end
 
   unlink_match :
@@ -212,6 +265,29 @@ module mrb_tblver_formal
     assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
       !u_dut.free_q[bag_idx_q[bag][1:0]] && !u_dut.dead_q[bag_idx_q[bag][1:0]]);
   end
+
+  // a snapshot is the table's last committed version
+  snap_one_version :
+  assert property (@(posedge clk) !rst_n || snap.version == model_version_q[snap_table[0]]);
+
+  // bags of one version count on one entry
+  entry_of_version :
+  assert property (@(posedge clk) !rst_n || !(&bag_valid_q) || bag_table_q[0] != bag_table_q[1] ||
+    bag_version_q[0] != bag_version_q[1] || bag_idx_q[0] == bag_idx_q[1]);
+
+  // The shadow descriptors sit in a RAM that the induction cannot name, so the descriptor of a
+  // snapshot and the watermark are checked by the bounded run only.
+`ifdef TBLVER_BOUNDED
+  snap_one_desc :
+  assert property (@(posedge clk) !rst_n || snap.desc == model_desc_q[snap_table[0]]);
+
+  // the watermark never passes the version of a bag in flight
+  for (genvar bag = 0; bag < Bags; bag++) begin : g_retire
+    retire_zero :
+    assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] || info_table != bag_table_q[bag] ||
+      32'(bag_version_q[bag] - info_retired) < 32'h8000_0000);
+  end
+`endif
 
   commit_progress :
   assert property (@(posedge clk) !rst_n || commit_wait_q < CommitWait);
