@@ -101,10 +101,9 @@ module mrb_dedup_formal
       accept[p] = req_valid[p] && req_ready[p];
       depart[p] = lookup_valid[p] && lookup_ready[p];
       token_accept[p] = accept[p] && req[p].slot == token_slot_q && req[p].seq == token_seq_q;
-      token_depart[p] = depart[p] && lookup[p].slot == token_slot_q &&
-          lookup[p].seq == token_seq_q;
+      token_depart[p] = depart[p] && lookup[p].slot == token_slot_q && lookup[p].seq == token_seq_q;
     end
-    token_key = '{table_id: token_q.table_id, version: token_q.version, row: token_q.row};
+    token_key   = '{table_id: token_q.table_id, version: token_q.version, row: token_q.row};
     leader_live = 1'b0;
     leader_done = 1'b0;
     for (int e = 0; e < Entries; e++) begin
@@ -168,7 +167,7 @@ module mrb_dedup_formal
         leader_done_q <= 1'b0;
       end else if (token_depart[token_pipe_q]) begin
         token_inside_q <= 1'b0;
-        token_left_q <= 1'b1;
+        token_left_q   <= 1'b1;
       end
       if (token_inside_q && leader_done) leader_done_q <= 1'b1;
 

@@ -151,7 +151,7 @@ module mrb_qsched_formal
       job_pending_last_q <= '0;
     end else begin
       job_pending_last_q <= job_pending;
-      desc_seen_last_q <= desc_seen;
+      desc_seen_last_q   <= desc_seen;
       for (int q = 0; q < MaxQueues; q++) begin
         desc_reads_q[q] <= desc_reads_q[q] + 2'(desc_new[q]) -
             2'(job_take_valid && job_take_queue == queue_t'(q));
@@ -170,7 +170,8 @@ module mrb_qsched_formal
         count_t freed;
         freed = '0;
         for (int lane = 0; lane < NumPorts; lane++) begin
-          if (slot_free_valid[lane] && slot_free[lane].queue_id == queue_t'(q)) freed = freed + 1'b1;
+          if (slot_free_valid[lane] && slot_free[lane].queue_id == queue_t'(q))
+            freed = freed + 1'b1;
         end
         inflight_q[q] <= inflight_q[q] - freed +
             count_t'(grant_valid && grant_ready && grant.queue_id == queue_t'(q));
@@ -217,12 +218,12 @@ module mrb_qsched_formal
       logic any_credit;
       logic any_blocking;
       any_eligible = 1'b0;
-      any_credit = 1'b0;
+      any_credit   = 1'b0;
       any_blocking = 1'b0;
       for (int q = 0; q < NumQueues; q++) begin
         if (queue_cfg[q].priority_level == 2'(l)) begin
           any_eligible = any_eligible || eligible[q];
-          any_credit = any_credit || eligible[q] && credit[q];
+          any_credit   = any_credit || eligible[q] && credit[q];
           any_blocking = any_blocking || blocking[q];
         end
       end
@@ -250,7 +251,7 @@ module mrb_qsched_formal
   assign fresh = grant_valid && !grant_held_q;
 
   always_comb begin
-    higher_in_credit = 1'b0;
+    higher_in_credit  = 1'b0;
     higher_refillable = 1'b0;
     for (int q = 0; q < NumQueues; q++) begin
       if (eligible_q[q] && credit_q[q] && level_q[q] > level_q[grant.queue_id[1:0]]) begin

@@ -4,6 +4,10 @@ dv/tb/mrb_axi_mem.sv
 dv/tb/mrb_stream_sink.sv
 dv/tb/mrb_ref_model.sv
 dv/tb/mrb_host.sv
+formal/mrb_qsched_props.sv
+formal/mrb_tblver_props.sv
+formal/mrb_dedup_props.sv
+dv/tb/mrb_binds.sv
 dv/tb/tb_mrb_infer.sv
 dv/tb/mrb_tb_exit.cpp
 dv/tb/mrb_tb_coverage.cpp

@@ -1,0 +1,47 @@
+bind mrb_qsched mrb_qsched_props #(
+    .Cfg(Cfg)
+) u_qsched_props (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_take_valid(job_take_valid),
+    .job_take_queue(job_take_queue),
+    .aux_req_valid (aux_req_valid),
+    .aux_req       (aux_req),
+    .queue_busy    (queue_busy)
+);
+
+bind mrb_tblver mrb_tblver_props #(
+    .Cfg         (Cfg),
+    .ReleaseLanes(ReleaseLanes)
+) u_tblver_props (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .commit_ack         (commit_ack),
+    .commit_ack_table   (commit_ack_table),
+    .commit_version     (commit_version),
+    .info_table         (info_table),
+    .info_retired       (info_retired),
+    .snap_table         (snap_table),
+    .snap               (snap),
+    .snap_take          (snap_take),
+    .count_release_valid(count_release_valid),
+    .count_release_idx  (count_release_idx)
+);
+
+bind mrb_dedup mrb_dedup_props #(
+    .Cfg(Cfg)
+) u_dedup_props (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .req_valid      (req_valid),
+    .req            (req),
+    .req_ready      (req_ready),
+    .lookup_valid   (lookup_valid),
+    .lookup         (lookup),
+    .lookup_replay  (lookup_replay),
+    .lookup_ready   (lookup_ready),
+    .alloc_valid    (alloc_valid),
+    .alloc          (alloc),
+    .fill_done_valid(fill_done_valid),
+    .fill_done      (fill_done)
+);
