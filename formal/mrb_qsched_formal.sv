@@ -48,9 +48,13 @@ module mrb_qsched_formal
   logic pending;
   assign pending = u_dut.grant_valid_q;
 
-  // descriptor reads seen at the fetch ports
+  // A descriptor read is open from the first cycle its request shows at the port until its job is
+  // taken. The request stays on the port until the port takes it.
   logic [MaxQueues-1:0] desc_seen;
-  logic [MaxQueues-1:0] desc_open_q;
+  logic [MaxQueues-1:0] desc_seen_last_q;
+  logic [MaxQueues-1:0] desc_new;
+  logic [MaxQueues-1:0][1:0] desc_reads_q;
+  logic [MaxQueues-1:0] desc_open;
   logic [MaxQueues-1:0] job_pending_last_q;
 
   // shadow of slot ownership and bags in flight
@@ -121,9 +125,12 @@ module mrb_qsched_formal
       assume (slot_free[0].pipe != slot_free[1].pipe || slot_free[0].slot != slot_free[1].slot);
     end
 
-    // a descriptor read follows a pending job by a cycle, and a take needs an open read
-    assume ((desc_seen & ~job_pending_last_q & ~desc_open_q) == '0);
-    if (job_take_valid) assume (desc_open_q[job_take_queue]);
+    // A new descriptor request follows a pending job by a cycle and needs the queue's last read
+    // taken. A take needs an open read whose request has left the port.
+    for (int q = 0; q < NumQueues; q++) begin
+      if (desc_new[q]) assume (job_pending_last_q[q] && !desc_open[q]);
+    end
+    if (job_take_valid) assume (desc_open[job_take_queue] && !desc_seen[job_take_queue]);
   end
 
   always_comb begin
@@ -133,20 +140,21 @@ module mrb_qsched_formal
       tag = aux_tag_t'(aux_req[p].tag);
       if (aux_req_valid[p] && tag.kind == TagDesc) desc_seen[tag.payload[QueueWidth-1:0]] = 1'b1;
     end
+    desc_new = desc_seen & ~desc_seen_last_q;
+    for (int q = 0; q < MaxQueues; q++) desc_open[q] = desc_reads_q[q] != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_open_q <= '0;
+      desc_reads_q <= '0;
+      desc_seen_last_q <= '0;
       job_pending_last_q <= '0;
     end else begin
       job_pending_last_q <= job_pending;
+      desc_seen_last_q   <= desc_seen;
       for (int q = 0; q < MaxQueues; q++) begin
-        if (desc_seen[q]) begin
-          desc_open_q[q] <= 1'b1;
-        end else if (job_take_valid && job_take_queue == queue_t'(q)) begin
-          desc_open_q[q] <= 1'b0;
-        end
+        desc_reads_q[q] <= desc_reads_q[q] + 2'(desc_new[q]) -
+            2'(job_take_valid && job_take_queue == queue_t'(q));
       end
     end
   end
@@ -162,7 +170,8 @@ module mrb_qsched_formal
         count_t freed;
         freed = '0;
         for (int lane = 0; lane < NumPorts; lane++) begin
-          if (slot_free_valid[lane] && slot_free[lane].queue_id == queue_t'(q)) freed = freed + 1'b1;
+          if (slot_free_valid[lane] && slot_free[lane].queue_id == queue_t'(q))
+            freed = freed + 1'b1;
         end
         inflight_q[q] <= inflight_q[q] - freed +
             count_t'(grant_valid && grant_ready && grant.queue_id == queue_t'(q));
@@ -209,12 +218,12 @@ module mrb_qsched_formal
       logic any_credit;
       logic any_blocking;
       any_eligible = 1'b0;
-      any_credit = 1'b0;
+      any_credit   = 1'b0;
       any_blocking = 1'b0;
       for (int q = 0; q < NumQueues; q++) begin
         if (queue_cfg[q].priority_level == 2'(l)) begin
           any_eligible = any_eligible || eligible[q];
-          any_credit = any_credit || eligible[q] && credit[q];
+          any_credit   = any_credit || eligible[q] && credit[q];
           any_blocking = any_blocking || blocking[q];
         end
       end
@@ -242,7 +251,7 @@ module mrb_qsched_formal
   assign fresh = grant_valid && !grant_held_q;
 
   always_comb begin
-    higher_in_credit = 1'b0;
+    higher_in_credit  = 1'b0;
     higher_refillable = 1'b0;
     for (int q = 0; q < NumQueues; q++) begin
       if (eligible_q[q] && credit_q[q] && level_q[q] > level_q[grant.queue_id[1:0]]) begin
@@ -310,9 +319,12 @@ module mrb_qsched_formal
   assert property (@(posedge clk) !rst_n || !fresh || !higher_in_credit);
   refill_first :
   assert property (@(posedge clk) !rst_n || !fresh || !higher_refillable);
+  one_read :
+  assert property (@(posedge clk) !rst_n || desc_reads_q[0] <= 2'd1 && desc_reads_q[1] <= 2'd1 &&
+    desc_reads_q[2] <= 2'd1);
   desc_open_match :
   assert property (@(posedge clk)
-    !rst_n || desc_open_q[NumQueues-1:0] == u_dut.desc_open_q[NumQueues-1:0]);
+    !rst_n || desc_open[NumQueues-1:0] == u_dut.desc_open_q[NumQueues-1:0]);
   pending_last_match :
   assert property (@(posedge clk)
     !rst_n || (job_pending_last_q[NumQueues-1:0] & ~u_dut.pending_last_q[NumQueues-1:0]) == '0);
@@ -320,6 +332,6 @@ module mrb_qsched_formal
   assert property (@(posedge clk)
     !rst_n || (desc_seen[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
   idle_nothing_open :
-  assert property (@(posedge clk) !rst_n || (desc_open_q[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
+  assert property (@(posedge clk) !rst_n || (desc_open[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
 
 endmodule
