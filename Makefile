@@ -90,7 +90,7 @@ formal:
 	@JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/run.sh
 
 FLOW_HOME ?= /opt/orfs/flow
-UNIT ?= $(TOP)
+UNIT ?=
 SYN_CORES ?= 3
 SYN_BUILD := $(BUILD)/syn/$(UNIT)
 SYN_LEVELS ?= 3
@@ -98,7 +98,22 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) FILE_LIST=$(CURDIR)/$(FILELIST) \
 	WORK_HOME=$(CURDIR)/$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
 
+# units of the bottom-up run, each mapped by its own flow run, at most
+# SYN_JOBS at once; the fetch unit goes by its parts to even out the runs
+SYN_JOBS ?= 3
+SYN_UNITS_infer := mrb_regs mrb_qsched mrb_fetch_bags mrb_fetch_job mrb_fetch_slots \
+	mrb_fetch_issue mrb_tblver mrb_rowlock mrb_dedup mrb_cache mrb_axim mrb_pool mrb_dequant mrb_out
+SYN_UNITS_train := $(SYN_UNITS_infer) mrb_optim
+SYN_UNITS ?= $(SYN_UNITS_$(VARIANT))
+
+# with UNIT, one flow run of that module (the variant's top gives the flat
+# run); without it, the whole variant bottom up
 synth:
+ifeq ($(UNIT),)
+	@rm -rf $(BUILD)/syn/$(TOP)_bottom_up
+	@FLOW_HOME=$(FLOW_HOME) FILELIST=$(FILELIST) SYN_CORES=$(SYN_CORES) SYN_JOBS=$(SYN_JOBS) \
+	  SYN_UNITS="$(SYN_UNITS)" bash syn/bottom_up.sh $(TOP) $(CURDIR)/$(BUILD)/syn/$(TOP)_bottom_up
+else
 	@rm -rf $(SYN_BUILD)
 	@mkdir -p $(SYN_BUILD)
 	@echo "synth: $(UNIT) on asap7, log in $(SYN_BUILD)/flow.log"
@@ -107,6 +122,7 @@ synth:
 	  UNIT_REPORT=$(CURDIR)/$(SYN_BUILD)/report.txt UNIT_LEVELS=$(SYN_LEVELS) >> $(SYN_BUILD)/flow.log 2>&1 || \
 	  { tail -20 $(SYN_BUILD)/flow.log; exit 1; }
 	@bash syn/unit_summary.sh $(SYN_BUILD)/report.txt $(UNIT)
+endif
 
 clean:
 	rm -rf $(BUILD)

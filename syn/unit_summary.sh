@@ -22,6 +22,12 @@ fi
 wns=${BASH_REMATCH[1]}
 cells=${BASH_REMATCH[3]}
 echo "$line"
+hold=$(sed -n 's/^hold_wns_ps //p' "$report")
+if ! [[ "$hold" =~ ^$number$ ]]; then
+  echo "synth: $unit hold slack not parsed: '$hold'" >&2
+  exit 1
+fi
+echo "$unit hold_wns_ps=$hold (BC corner)"
 section() { sed -n "/^== $1\$/,/^== /p" "$report" | sed '1d;$d'; }
 # rows end in the slack, and a pin can carry its cell name in parentheses
 paths=$(section "worst start and end points" | awk 'NF >= 3 && $NF ~ /^-?[0-9]+(\.[0-9]+)?$/')
@@ -62,5 +68,9 @@ if awk -v slack="$wns" -v period="$period" 'BEGIN { exit !(slack >= period) }'; 
 fi
 if awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }'; then
   echo "synth: $unit has negative setup slack at the slow corner, see $report" >&2
+  exit 1
+fi
+if awk -v slack="$hold" 'BEGIN { exit !(slack < 0) }'; then
+  echo "synth: $unit has negative hold slack at the fast corner, see $report" >&2
   exit 1
 fi

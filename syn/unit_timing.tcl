@@ -14,6 +14,7 @@ proc heading {file title} {
 # figures at the slow corner
 set wns [worst_slack -max -corner $corner]
 set tns [total_negative_slack -max -corner $corner]
+set hold_wns [worst_slack -min -corner BC]
 set cells [llength [get_cells *]]
 set area [expr {[rsz::design_area] * 1e12}]
 set clock [lindex [all_clocks] 0]
@@ -31,6 +32,7 @@ puts $channel "== summary"
 puts $channel [format "unit %s corner %s period_ps %.1f" $unit $corner $period]
 puts $channel [format "%s wns_ps=%.1f cells=%d area_um2=%.1f" $unit $wns $cells $area]
 puts $channel [format "tns_ps %.1f" $tns]
+puts $channel [format "hold_wns_ps %.1f" $hold_wns]
 if {$internal_wns ne {}} {
   puts $channel [format "internal_wns_ps %.1f" $internal_wns]
 } else {
