@@ -65,12 +65,10 @@ module mrb_out
   localparam int unsigned EntryWidth = $clog2(Entries);
   localparam int unsigned QueueCountWidth = $clog2(Entries + 1);
   localparam int unsigned OrderDepth = 6;
-  localparam int unsigned PendingWidth = 12;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [SeqWidth:0] rows_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
-  typedef logic [PendingWidth-1:0] pending_t;
 
   // one packet chosen for the stream: a vector or a completion record
   typedef struct packed {
@@ -91,79 +89,79 @@ module mrb_out
   } packet_t;
 
   // bag context per pipe and slot
-  bag_idx_t                   entry_bag_q      [Entries];
-  pool_mode_e                 entry_mode_q     [Entries];
-  out_fmt_e                   entry_fmt_q      [Entries];
-  dim_t                       entry_dim_q      [Entries];
-  count_idx_t                 entry_count_q    [Entries];
-  entry_t                     entry_next_q     [Entries];
-  rows_t                      entry_rows_q     [Entries];
-  fp32_t                      entry_scale_q    [Entries];
-  logic         [Entries-1:0] entry_done_q;
-  logic         [Entries-1:0] entry_error_q;
-  logic         [Entries-1:0] entry_scaled_q;
-  logic         [Entries-1:0] entry_grad_q;
-  logic         [Entries-1:0] entry_job_q;
+  bag_idx_t                      entry_bag_q       [Entries];
+  pool_mode_e                    entry_mode_q      [Entries];
+  out_fmt_e                      entry_fmt_q       [Entries];
+  dim_t                          entry_dim_q       [Entries];
+  count_idx_t                    entry_count_q     [Entries];
+  entry_t                        entry_next_q      [Entries];
+  rows_t                         entry_rows_q      [Entries];
+  fp32_t                         entry_scale_q     [Entries];
+  logic         [   Entries-1:0] entry_done_q;
+  logic         [   Entries-1:0] entry_error_q;
+  logic         [   Entries-1:0] entry_scaled_q;
+  logic         [   Entries-1:0] entry_grad_q;
+  logic         [   Entries-1:0] entry_job_q;
 
   // per-queue lists in dispatch order, and the job being output
-  entry_t                     head_q           [ Queues];
-  entry_t                     tail_q           [ Queues];
-  queue_count_t               length_q         [ Queues];
-  logic         [ Queues-1:0] job_end_held_q;
-  job_end_t                   job_end_q        [ Queues];
-  bag_count_t                 job_sent_q       [ Queues];
-  logic         [ Queues-1:0] job_error_q;
-  logic         [       31:0] job_first_bad_q  [ Queues];
-  logic         [ Queues-1:0] record_stream;
+  entry_t                        head_q            [ Queues];
+  entry_t                        tail_q            [ Queues];
+  queue_count_t                  length_q          [ Queues];
+  logic         [    Queues-1:0] job_end_held_q;
+  job_end_t                      job_end_q         [ Queues];
+  bag_count_t                    job_sent_q        [ Queues];
+  logic         [    Queues-1:0] job_error_q;
+  logic         [          31:0] job_first_bad_q   [ Queues];
+  logic         [    Queues-1:0] record_stream;
 
   // selection
-  logic         [ Queues-1:0] record_ready;
-  logic         [ Queues-1:0] vector_ready;
-  logic         [ Queues-1:0] queue_request;
-  queue_t                     select_queue;
-  logic                       select_valid;
-  logic                       select;
-  entry_t                     select_entry;
-  packet_t                    select_packet;
-  logic                       packet_ready;
-  logic                       packet_valid;
-  packet_t                    packet;
-  logic                       packet_pop;
-  logic                       order_push;
-  logic                       order_ready;
-  logic                       order_valid;
-  packet_t                    order;
-  logic                       order_pop;
-  entry_t                     bag_entry;
-  logic         [ Queues-1:0] list_push;
-  logic         [ Queues-1:0] list_pop;
+  logic         [    Queues-1:0] record_ready;
+  logic         [    Queues-1:0] vector_ready;
+  logic         [    Queues-1:0] queue_request;
+  queue_t                        select_queue;
+  logic                          select_valid;
+  logic                          select;
+  entry_t                        select_entry;
+  packet_t                       select_packet;
+  logic                          packet_ready;
+  logic                          packet_valid;
+  packet_t                       packet;
+  logic                          packet_pop;
+  logic                          order_push;
+  logic                          order_ready;
+  logic                          order_valid;
+  packet_t                       order;
+  logic                          order_pop;
+  entry_t                        bag_entry;
+  logic         [    Queues-1:0] list_push;
+  logic         [    Queues-1:0] list_pop;
 
   // memory writes of the training variant
   logic                          stream_done_valid;
   job_done_t                     stream_done;
   addr_t                         target_addr;
-  logic         [   Queues-1:0] record_start;
-  logic         [   Queues-1:0] record_due;
-  logic         [   Queues-1:0] record_finish;
+  logic         [    Queues-1:0] record_start;
+  logic         [    Queues-1:0] record_due;
+  logic         [    Queues-1:0] record_finish;
   // verilator lint_off UNUSEDSIGNAL
   // the inference variant leaves the write side of the packer open
   logic                          target_read;
   logic         [EntryWidth-1:0] target_entry;
-  logic         [ NumPorts-1:0] written_valid;
-  queue_t       [ NumPorts-1:0] written_queue;
-  logic         [ NumPorts-1:0] written_job;
-  bag_idx_t     [ NumPorts-1:0] written_bag;
-  logic         [ NumPorts-1:0] written_error;
+  logic         [  NumPorts-1:0] written_valid;
+  queue_t       [  NumPorts-1:0] written_queue;
+  logic         [  NumPorts-1:0] written_job;
+  bag_idx_t     [  NumPorts-1:0] written_bag;
+  logic         [  NumPorts-1:0] written_error;
   // verilator lint_on UNUSEDSIGNAL
 
   // reciprocal for MEAN
-  logic         [Entries-1:0] entry_asked_q;
-  logic         [Entries-1:0] recip_want;
-  logic                       recip_start;
-  entry_t                     recip_pick;
-  logic                       recip_done;
-  entry_t                     recip_entry;
-  fp32_t                      recip_value;
+  logic         [   Entries-1:0] entry_asked_q;
+  logic         [   Entries-1:0] recip_want;
+  logic                          recip_start;
+  entry_t                        recip_pick;
+  logic                          recip_done;
+  entry_t                        recip_entry;
+  fp32_t                         recip_value;
 
   assign bag_entry = {bag.pipe, bag.slot};
 
@@ -384,7 +382,7 @@ module mrb_out
 
   mrb_out_pack #(
       .Train       (Train),
-      .packet_t(packet_t),
+      .packet_t    (packet_t),
       .stream_req_t(stream_req_t),
       .stream_rsp_t(stream_rsp_t)
   ) u_pack (
@@ -430,238 +428,52 @@ module mrb_out
   );
 
   if (Train) begin : g_write
-    // records use port 0 only, and their tags are queue numbers
     // verilator lint_off UNUSEDSIGNAL
-    logic unused_record;
-    assign unused_record = ^{rec_run_ready[1], rec_beat_ready[1], rec_done_valid[1], rec_done[1],
-        rec_done[0].tag, stream_done_valid, stream_done};
+    logic unused_stream_done;
+    assign unused_stream_done = ^{stream_done_valid, stream_done};
     // verilator lint_on UNUSEDSIGNAL
 
-  logic         [ Queues-1:0] record_want;
-  logic         [ Queues-1:0] record_due_q;
-  logic         [ Queues-1:0] record_busy_q;
-  err_code_e                  record_code_q    [ Queues];
-  logic         [       31:0] record_bad_q     [ Queues];
-  pending_t     [        1:0] pending_q        [ Queues];
-  logic         [        1:0] write_error_q    [ Queues];
-  logic         [        1:0][31:0] write_bad_q [ Queues];
-  logic         [        1:0] optim_error_q    [ Queues];
-  logic         [        1:0][31:0] optim_bad_q [ Queues];
-  queue_t                     record_pick;
-  logic                       record_any;
-  logic                       record_issue;
-  cpl_record_t                record_out;
-  addr_t                      record_addr;
-  logic                       record_stage_q;
-  logic                       record_sent_q;
-  write_run_t                 record_run_q;
-  data_t                      record_data_q;
-
-    // target addresses by pipe and slot
-    mrb_ram_1r1w #(
-        .Width(AddrWidth),
-        .Depth(Entries)
-    ) u_target_ram (
-        .clk         (clk),
-        .read_enable (target_read),
-        .read_addr   (target_entry),
-        .rdata       (target_addr),
-        .write_enable(bag_valid),
-        .write_addr  (bag_entry),
-        .wdata       (bag.target_addr)
+    mrb_out_record #(
+        .Cfg(Cfg)
+    ) u_record (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .queue_cfg      (queue_cfg),
+        .bag_valid      (bag_valid),
+        .bag_entry      (bag_entry),
+        .bag_target_addr(bag.target_addr),
+        .target_read    (target_read),
+        .target_entry   (target_entry),
+        .target_addr    (target_addr),
+        .select         (select),
+        .select_record  (select_packet.record),
+        .select_job     (select_packet.job),
+        .select_queue   (select_queue),
+        .written_valid  (written_valid),
+        .written_queue  (written_queue),
+        .written_job    (written_job),
+        .written_bag    (written_bag),
+        .written_error  (written_error),
+        .grad_done_valid(grad_done_valid),
+        .grad_done      (grad_done),
+        .job_end        (job_end_q),
+        .job_error      (job_error_q),
+        .job_first_bad  (job_first_bad_q),
+        .record_ready   (record_ready),
+        .record_start   (record_start),
+        .record_due     (record_due),
+        .record_finish  (record_finish),
+        .rec_run_valid  (rec_run_valid),
+        .rec_run        (rec_run),
+        .rec_run_ready  (rec_run_ready),
+        .rec_beat_valid (rec_beat_valid),
+        .rec_beat       (rec_beat),
+        .rec_beat_ready (rec_beat_ready),
+        .rec_done_valid (rec_done_valid),
+        .rec_done       (rec_done),
+        .job_done_valid (job_done_valid),
+        .job_done       (job_done)
     );
-
-    // writes and gradient rows still owed by each job, by queue and job[0]
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int queue = 0; queue < Queues; queue++) begin
-          for (int parity = 0; parity < 2; parity++) begin
-            pending_q[queue][parity]     <= '0;
-            write_error_q[queue][parity] <= 1'b0;
-            write_bad_q[queue][parity]   <= NoBadBag;
-            optim_error_q[queue][parity] <= 1'b0;
-            optim_bad_q[queue][parity]   <= NoBadBag;
-          end
-        end
-      end else begin
-        for (int queue = 0; queue < Queues; queue++) begin
-          for (int parity = 0; parity < 2; parity++) begin
-            pending_t   count;
-            logic [31:0] write_bad;
-            logic [31:0] optim_bad;
-            count = pending_q[queue][parity];
-            write_bad = write_bad_q[queue][parity];
-            optim_bad = optim_bad_q[queue][parity];
-            if (select && !select_packet.record && select_queue == queue_t'(queue) &&
-                select_packet.job == 1'(parity)) begin
-              count = count + 1'b1;
-            end
-            for (int port = 0; port < NumPorts; port++) begin
-              if (written_valid[port] && written_queue[port] == queue_t'(queue) &&
-                  written_job[port] == 1'(parity)) begin
-                count = count - 1'b1;
-                if (written_error[port]) begin
-                  write_error_q[queue][parity] <= 1'b1;
-                  if (32'(written_bag[port]) < write_bad) write_bad = 32'(written_bag[port]);
-                end
-              end
-            end
-            if (grad_done_valid && grad_done.queue_id == queue_t'(queue) &&
-                grad_done.job[0] == 1'(parity)) begin
-              count = count - 1'b1;
-              if (grad_done.error) begin
-                optim_error_q[queue][parity] <= 1'b1;
-                if (32'(grad_done.bag) < optim_bad) optim_bad = 32'(grad_done.bag);
-              end
-            end
-            pending_q[queue][parity]   <= count;
-            write_bad_q[queue][parity] <= write_bad;
-            optim_bad_q[queue][parity] <= optim_bad;
-            if (record_issue && record_pick == queue_t'(queue) &&
-                job_end_q[queue].job[0] == 1'(parity)) begin
-              write_error_q[queue][parity] <= 1'b0;
-              write_bad_q[queue][parity]   <= NoBadBag;
-              optim_error_q[queue][parity] <= 1'b0;
-              optim_bad_q[queue][parity]   <= NoBadBag;
-            end
-          end
-        end
-      end
-    end
-
-    // a record is due once every bag is out, and written once nothing is owed
-    always_comb begin
-      for (int queue = 0; queue < Queues; queue++) begin
-        record_start[queue] = record_ready[queue];
-        record_want[queue] = record_due_q[queue] && !record_busy_q[queue] &&
-            pending_q[queue][job_end_q[queue].job[0]] == '0;
-        record_finish[queue] = rec_done_valid[0] && queue_t'(rec_done[0].tag) == queue_t'(queue);
-      end
-    end
-
-    mrb_rr_arb #(
-        .Width(Queues)
-    ) u_record_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (record_want),
-        .advance    (record_issue),
-        .grant      (),
-        .grant_index(record_pick),
-        .grant_valid(record_any)
-    );
-
-    assign record_issue = record_any && !record_stage_q;
-    assign record_due = record_due_q;
-
-    // the fetch addresses of a job end are not part of its record
-    // verilator lint_off UNUSEDSIGNAL
-    job_end_t ending_record;
-    // verilator lint_on UNUSEDSIGNAL
-
-    always_comb begin
-      ring_idx_t   ring_offset;
-      logic [31:0] bad;
-      logic        parity;
-      ending_record = job_end_q[record_pick];
-      parity = ending_record.job[0];
-      ring_offset = ending_record.ring_index &
-          ((ring_idx_t'(1) << queue_cfg[record_pick].ring_log2) - ring_idx_t'(1));
-      bad = record_bad_q[record_pick];
-      if (write_bad_q[record_pick][parity] < bad) bad = write_bad_q[record_pick][parity];
-      if (optim_bad_q[record_pick][parity] < bad) bad = optim_bad_q[record_pick][parity];
-      record_out = '0;
-      record_out.tag = ending_record.tag;
-      record_out.error = record_code_q[record_pick] != ErrNone ? record_code_q[record_pick] :
-          optim_error_q[record_pick][parity] ? ErrOptimMem :
-          write_error_q[record_pick][parity] ? ErrOutWrite : ErrNone;
-      record_out.queue_id = record_pick;
-      record_out.op = ending_record.op;
-      record_out.ring_index = 32'(ending_record.ring_index);
-      record_out.first_bad_bag = bad;
-      record_out.bags_done = 32'(ending_record.bags);
-      record_out.version = ending_record.version;
-      record_addr = queue_cfg[record_pick].cpl_base + addr_t'({ring_offset, 6'b000000});
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        record_due_q   <= '0;
-        record_busy_q  <= '0;
-        record_stage_q <= 1'b0;
-        record_sent_q  <= 1'b0;
-      end else begin
-        for (int queue = 0; queue < Queues; queue++) begin
-          if (record_start[queue]) record_due_q[queue] <= 1'b1;
-          if (record_finish[queue]) begin
-            record_due_q[queue]  <= 1'b0;
-            record_busy_q[queue] <= 1'b0;
-          end
-        end
-        if (record_issue) begin
-          record_busy_q[record_pick] <= 1'b1;
-          record_stage_q <= 1'b1;
-        end else if (rec_beat_valid[0] && rec_beat_ready[0]) begin
-          record_stage_q <= 1'b0;
-          record_sent_q  <= 1'b0;
-        end else if (rec_run_valid[0] && rec_run_ready[0]) begin
-          record_sent_q <= 1'b1;
-        end
-      end
-    end
-
-    // the record's code and bad bag, first as held at the due point, then as written
-    always_ff @(posedge clk) begin
-      for (int queue = 0; queue < Queues; queue++) begin
-        if (record_start[queue]) begin
-          record_code_q[queue] <= job_end_q[queue].error != ErrNone ? job_end_q[queue].error :
-              job_error_q[queue] ? ErrRowRead : ErrNone;
-          record_bad_q[queue] <= job_end_q[queue].first_bad_bag < job_first_bad_q[queue] ?
-              job_end_q[queue].first_bad_bag : job_first_bad_q[queue];
-        end
-      end
-      if (record_issue) begin
-        record_code_q[record_pick] <= record_out.error;
-        record_bad_q[record_pick]  <= record_out.first_bad_bag;
-        record_run_q.addr          <= record_addr;
-        record_run_q.beats         <= beat_count_t'(1);
-        record_run_q.tag           <= write_tag_t'(record_pick);
-        record_data_q              <= cpl_record_encode(record_out);
-      end
-    end
-
-    always_comb begin
-      rec_run_valid     = '0;
-      rec_run           = '0;
-      rec_beat_valid    = '0;
-      rec_beat          = '0;
-      rec_run_valid[0]  = record_stage_q && !record_sent_q;
-      rec_run[0]        = record_run_q;
-      rec_beat_valid[0] = record_stage_q && record_sent_q;
-      rec_beat[0].data  = record_data_q;
-      rec_beat[0].strb  = '1;
-      rec_beat[0].last  = 1'b1;
-    end
-
-    // a failed record write is reported against no bag, unless the job had its own error
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        job_done_valid <= 1'b0;
-        job_done       <= '0;
-      end else begin
-        job_done_valid <= rec_done_valid[0];
-        if (rec_done_valid[0]) begin
-          job_done.queue_id      <= queue_t'(rec_done[0].tag);
-          job_done.tag           <= job_end_q[queue_t'(rec_done[0].tag)].tag;
-          job_done.error         <= record_code_q[queue_t'(rec_done[0].tag)];
-          job_done.first_bad_bag <= record_bad_q[queue_t'(rec_done[0].tag)];
-          if (rec_done[0].error && record_code_q[queue_t'(rec_done[0].tag)] == ErrNone) begin
-            job_done.error         <= ErrOutWrite;
-            job_done.first_bad_bag <= NoBadBag;
-          end
-        end
-      end
-    end
   end else begin : g_stream
     // verilator lint_off UNUSEDSIGNAL
     logic unused_write;
@@ -669,16 +481,16 @@ module mrb_out
         grad_done_valid, grad_done};
     // verilator lint_on UNUSEDSIGNAL
 
-    assign target_addr    = '0;
-    assign record_start   = '0;
-    assign record_due     = '0;
-    assign record_finish  = '0;
-    assign rec_run_valid  = '0;
-    assign rec_run        = '0;
+    assign target_addr = '0;
+    assign record_start = '0;
+    assign record_due = '0;
+    assign record_finish = '0;
+    assign rec_run_valid = '0;
+    assign rec_run = '0;
     assign rec_beat_valid = '0;
-    assign rec_beat       = '0;
+    assign rec_beat = '0;
     assign job_done_valid = stream_done_valid;
-    assign job_done       = stream_done;
+    assign job_done = stream_done;
   end
 
   // reciprocals for MEAN bags, one started a cycle into the pipelined divider
@@ -687,15 +499,17 @@ module mrb_out
       recip_want[entry] = entry_done_q[entry] && !entry_asked_q[entry] &&
           entry_mode_q[entry] == PoolMean && !entry_grad_q[entry];
     end
-    recip_start = 1'b0;
-    recip_pick = '0;
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (recip_want[entry]) begin
-        recip_start = 1'b1;
-        recip_pick = entry_t'(entry);
-      end
-    end
   end
+
+  mrb_prio_enc #(
+      .Width(Entries)
+  ) u_recip_pick (
+      .request    (recip_want),
+      .grant      (),
+      .grant_index(recip_pick),
+      .grant_valid(recip_start),
+      .above      ()
+  );
 
   mrb_fp_recip #(
       .TagWidth(EntryWidth)
@@ -729,11 +543,7 @@ module mrb_out
       job_end_valid && !job_end_ready |=> job_end_valid && $stable(
       job_end
   ));
-  if (Train) begin : g_write_checks
-    mrb_out_record_done_due :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rec_done_valid[0] |-> record_due[queue_t'(rec_done[0].tag)]);
-  end else begin : g_stream_checks
+  if (!Train) begin : g_stream_checks
     mrb_out_no_grad :
     assert property (@(posedge clk) disable iff (!rst_n) bag_valid |-> !bag.grad);
   end

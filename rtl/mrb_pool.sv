@@ -45,102 +45,107 @@ module mrb_pool
   localparam int unsigned HeadPorts = 2;
   localparam int unsigned RowEndPort = 0;
   localparam int unsigned RetirePort = 1;
+  localparam int unsigned SlotIndexWidth = Slots > 1 ? $clog2(Slots) : 1;
 
   typedef logic [SeqWidth:0] rows_t;
 
   // slot context, written when a bag opens
-  pool_mode_e                  mode_q                 [Slots];
-  row_fmt_e                    fmt_q                  [Slots];
-  dim_t                        dim_q                  [Slots];
-  entry_count_t                expected_q             [Slots];
-  beat_count_t                 row_beats_q            [Slots];
-  copy_log2_t                  copies_log2_q          [Slots];
-  logic        [    Slots-1:0] ordered_q;
+  pool_mode_e                        mode_q                 [Slots];
+  row_fmt_e                          fmt_q                  [Slots];
+  dim_t                              dim_q                  [Slots];
+  entry_count_t                      expected_q             [Slots];
+  beat_count_t                       row_beats_q            [Slots];
+  copy_log2_t                        copies_log2_q          [Slots];
+  logic         [         Slots-1:0] ordered_q;
 
   // deterministic order: next position per bag and one retired run waiting for it
-  seq_t                        head_q                 [Slots];
-  logic        [    Slots-1:0] head_window_q;
-  logic        [    Slots-1:0] run_valid_q;
-  seq_t                        run_start_q            [Slots];
-  seq_t                        run_end_q              [Slots];
-  logic        [HeadPorts-1:0] moved_q;
-  slot_t       [HeadPorts-1:0] moved_slot_q;
-  seq_t        [HeadPorts-1:0] moved_seq_q;
-  logic        [HeadPorts-1:0] moved_found;
-  logic                        row_end;
-  logic        [    Slots-1:0] run_ready;
-  logic                        run_fire;
-  slot_t                       run_slot;
-  logic                        window_release_valid_q;
-  beat_count_t                 window_release_beats_q;
-  logic        [    Slots-1:0] head_pending_q;
-  logic                        head_send;
-  slot_t                       head_send_slot;
-  logic                        head_valid_q;
-  head_update_t                head_q_out;
+  seq_t                              head_q                 [Slots];
+  logic         [         Slots-1:0] head_window_q;
+  logic         [         Slots-1:0] run_valid_q;
+  seq_t                              run_start_q            [Slots];
+  seq_t                              run_end_q              [Slots];
+  logic         [     HeadPorts-1:0] moved_q;
+  slot_t        [     HeadPorts-1:0] moved_slot_q;
+  seq_t         [     HeadPorts-1:0] moved_seq_q;
+  logic         [     HeadPorts-1:0] moved_found;
+  logic                              row_end;
+  logic         [         Slots-1:0] run_ready;
+  logic                              run_fire;
+  slot_t                             run_slot;
+  logic         [SlotIndexWidth-1:0] run_index;
+  logic                              window_release_valid_q;
+  beat_count_t                       window_release_beats_q;
+  logic         [         Slots-1:0] head_pending_q;
+  logic                              head_send;
+  slot_t                             head_send_slot;
+  logic         [SlotIndexWidth-1:0] head_send_index;
+  logic                              head_valid_q;
+  head_update_t                      head_q_out;
 
   // row accounting
-  entry_count_t                accounted_q            [Slots];
+  entry_count_t                      accounted_q            [Slots];
   // only MEAN reads the summed count, and lookup bags stay within 65,535 rows, so the count
   // is kept at the output width and may wrap on a long gradient segment
-  rows_t                       counted_q              [Slots];
-  logic        [    Slots-1:0] error_q;
-  logic        [    Slots-1:0] zero_q;
-  logic        [    Slots-1:0] done_pending_q;
+  rows_t                             counted_q              [Slots];
+  logic         [         Slots-1:0] error_q;
+  logic         [         Slots-1:0] zero_q;
+  logic         [         Slots-1:0] done_pending_q;
 
   // input, closed until the first cycle after reset
-  logic                        active_q;
-  logic                        port_push_ready;
-  pipe_beat_t                  fifo_beat;
-  logic                        fifo_valid;
-  logic                        fifo_ready;
-  logic        [          1:0] source_request;
-  logic        [          1:0] source_grant;
-  logic                        source_index;
-  logic                        source_valid;
-  logic                        source_take;
-  pipe_beat_t                  source_beat;
+  logic                              active_q;
+  logic                              port_push_ready;
+  pipe_beat_t                        fifo_beat;
+  logic                              fifo_valid;
+  logic                              fifo_ready;
+  logic         [               1:0] source_request;
+  logic         [               1:0] source_grant;
+  logic                              source_index;
+  logic                              source_valid;
+  logic                              source_take;
+  pipe_beat_t                        source_beat;
 
   // sorting stage: straight to the pipe or into the window
-  logic                        stage_valid_q;
-  pipe_beat_t                  stage_q;
-  logic                        stage_ordered;
-  logic                        stage_hold;
-  logic                        stage_direct;
-  logic                        stage_leave;
-  logic                        window_write;
-  logic                        window_write_ready;
-  logic                        window_valid;
-  pipe_beat_t                  window_beat;
+  logic                              stage_valid_q;
+  pipe_beat_t                        stage_q;
+  logic                              stage_ordered;
+  logic                              stage_hold;
+  logic                              stage_direct;
+  logic                              stage_leave;
+  logic                              window_write;
+  logic                              window_write_ready;
+  logic                              window_valid;
+  pipe_beat_t                        window_beat;
 
   // pipe input: direct beats and window drains
-  logic        [          1:0] pipe_request;
-  logic        [          1:0] pipe_grant;
-  logic                        pipe_index;
-  logic                        pipe_valid;
-  logic                        take;
+  logic         [               1:0] pipe_request;
+  logic         [               1:0] pipe_grant;
+  logic                              pipe_index;
+  logic                              pipe_valid;
+  logic                              take;
   // whether a beat came from the cache does not change how it is summed
   // verilator lint_off UNUSEDSIGNAL
-  pipe_beat_t                  taken;
+  pipe_beat_t                        taken;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        deq_in_valid_q;
-  deq_in_t                     deq_in_q;
-  logic                        delivered_valid_q;
-  logic                        delivered_epoch_q;
+  logic                              deq_in_valid_q;
+  deq_in_t                           deq_in_q;
+  logic                              delivered_valid_q;
+  logic                              delivered_epoch_q;
 
-  logic                        retire_fire;
+  logic                              retire_fire;
 
   // accumulator side
-  logic                        row_done_valid;
-  slot_t                       row_done_slot;
-  logic                        drain_take;
-  logic                        acc_drain_ready;
+  logic                              row_done_valid;
+  slot_t                             row_done_slot;
+  logic                              drain_take;
+  logic                              acc_drain_ready;
 
   // done output
-  logic                        done_valid_q;
-  bag_done_t                   done_q;
-  logic                        done_pick_valid;
-  slot_t                       done_pick;
+  logic                              done_valid_q;
+  bag_done_t                         done_q;
+  logic                              done_pick_valid;
+  slot_t                             done_pick;
+  logic         [         Slots-1:0] done_ready;
+  logic         [SlotIndexWidth-1:0] done_index;
 
   mrb_pool_in_fifo #(
       .T    (pipe_beat_t),
@@ -301,16 +306,17 @@ module mrb_pool
   // update never moves the fetch side's head backwards. A bag's done waits
   // until its head has settled and been sent, so no update reaches a slot
   // after it is reused.
-  always_comb begin
-    head_send = 1'b0;
-    head_send_slot = '0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (head_pending_q[slot]) begin
-        head_send = 1'b1;
-        head_send_slot = slot_t'(slot);
-      end
-    end
-  end
+  mrb_prio_enc #(
+      .Width(Slots)
+  ) u_head_pick (
+      .request    (head_pending_q),
+      .grant      (),
+      .grant_index(head_send_index),
+      .grant_valid(head_send),
+      .above      ()
+  );
+
+  assign head_send_slot = slot_t'(head_send_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,7 +327,7 @@ module mrb_pool
       head_valid_q <= head_send;
       if (head_send) begin
         head_q_out.slot <= head_send_slot;
-        head_q_out.seq  <= head_q[head_send_slot];
+        head_q_out.seq <= head_q[head_send_slot];
         head_pending_q[head_send_slot] <= 1'b0;
       end
       for (int port = 0; port < HeadPorts; port++) begin
@@ -361,16 +367,22 @@ module mrb_pool
   assign row_end = take && ordered_q[taken.slot] && taken.last;
 
   always_comb begin
-    run_fire = 1'b0;
-    run_slot = '0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
+    for (int slot = 0; slot < Slots; slot++) begin
       run_ready[slot] = run_valid_q[slot] && run_start_q[slot] == head_q[slot];
-      if (run_ready[slot]) begin
-        run_fire = 1'b1;
-        run_slot = slot_t'(slot);
-      end
     end
   end
+
+  mrb_prio_enc #(
+      .Width(Slots)
+  ) u_run_pick (
+      .request    (run_ready),
+      .grant      (),
+      .grant_index(run_index),
+      .grant_valid(run_fire),
+      .above      ()
+  );
+
+  assign run_slot = slot_t'(run_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,17 +499,24 @@ module mrb_pool
 
   // one done pulse a cycle, lowest slot first
   always_comb begin
-    done_pick_valid = 1'b0;
-    done_pick = '0;
-    for (int slot = Slots - 1; slot >= 0; slot--) begin
-      if (done_pending_q[slot] && !head_pending_q[slot] && !run_valid_q[slot] &&
+    for (int slot = 0; slot < Slots; slot++) begin
+      done_ready[slot] = done_pending_q[slot] && !head_pending_q[slot] && !run_valid_q[slot] &&
           !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == slot_t'(slot)) &&
-          !(moved_q[RetirePort] && moved_slot_q[RetirePort] == slot_t'(slot))) begin
-        done_pick_valid = 1'b1;
-        done_pick = slot_t'(slot);
-      end
+          !(moved_q[RetirePort] && moved_slot_q[RetirePort] == slot_t'(slot));
     end
   end
+
+  mrb_prio_enc #(
+      .Width(Slots)
+  ) u_done_pick (
+      .request    (done_ready),
+      .grant      (),
+      .grant_index(done_index),
+      .grant_valid(done_pick_valid),
+      .above      ()
+  );
+
+  assign done_pick = slot_t'(done_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,7 +603,9 @@ module mrb_pool
       !(row_end && run_fire && run_slot == taken.slot));
   mrb_pool_run_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_fire && ordered_q[retire.slot] |-> !seq_behind(retire.seq, head_q[retire.slot]));
+      retire_fire && ordered_q[retire.slot] |-> !seq_behind(
+      retire.seq, head_q[retire.slot]
+  ));
   mrb_pool_open_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       bag_valid |-> !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == bag.slot) &&

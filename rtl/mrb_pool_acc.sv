@@ -73,17 +73,6 @@ module mrb_pool_acc
     copy_log2_t copies_log2;
   } drain_cmd_t;
 
-  // one drain read on its way through the fold
-  typedef struct packed {
-    logic       valid;
-    logic       written;
-    logic       word_end;
-    logic       last;
-    logic       zero;
-    pool_mode_e mode;
-    logic [4:0] lanes;
-  } fold_t;
-
   // verilator lint_off UNUSEDSIGNAL
   // mode and row end do not take part in the compare
   function automatic logic same_word(input op_t a, input op_t b);
@@ -172,7 +161,6 @@ module mrb_pool_acc
   logic d1_word_end_q;
   dim_t drain_left;
   drain_count_t drain_count;
-  logic drain_push_ready;
 
   // partial sums: copies of the drained word and the fold
   copy_log2_t drain_copies_log2_q;
@@ -183,13 +171,7 @@ module mrb_pool_acc
   copy_t drain_next_copy;
   group_t drain_read_group;
   drain_count_t fold_words_q;
-  fold_t fold_in[FoldLevels+1];
-  word_t fold_value[FoldLevels+1];
-  fold_t fold_first_q;
-  word_t fold_first_value_q;
-  fold_t fold_out;
-  word_t fold_out_value;
-  word_t drain_value;
+  logic fold_word_valid;
 
   // lane rotation into bank order
   op_t in_op;
@@ -524,139 +506,30 @@ module mrb_pool_acc
         d1_lanes_q    <= drain_left >= dim_t'(BankLanes) ? 5'(BankLanes) : 5'(drain_left);
       end
       fold_words_q <= fold_words_q + drain_count_t'(drain_read && drain_word_end) -
-          drain_count_t'(fold_out.valid);
+          drain_count_t'(fold_word_valid);
     end
   end
 
-  // fold input: the word read, registered off the banks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fold_first_q <= '0;
-    end else begin
-      fold_first_q <= '{
-          valid: d1_valid_q,
-          written: d1_written_q,
-          word_end: d1_word_end_q,
-          last: d1_last_q,
-          zero: d1_zero_q,
-          mode: d1_mode_q,
-          lanes: d1_lanes_q
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fold_first_value_q <= read_data[d1_bank_q];
-  end
-
-  assign fold_in[0] = fold_first_q;
-  assign fold_value[0] = fold_first_value_q;
-
-  // Each level adds the copies of a word in pairs. A copy that opens a pair
-  // waits in the held register, and one that ends its word alone passes
-  // through the adder with -0.0 as the other operand, which leaves it unchanged.
-  for (genvar level = 0; level < FoldLevels; level++) begin : g_fold
-    logic held_valid_q;
-    logic held_written_q;
-    word_t held_value_q;
-    fold_t stage_q[FpAddStages];
-    fold_t next;
-    word_t pair_a;
-    word_t pair_b;
-    logic pair;
-
-    assign pair = held_valid_q && fold_in[level].valid;
-
-    always_comb begin
-      next = fold_in[level];
-      next.valid = fold_in[level].valid && (held_valid_q || fold_in[level].word_end);
-      next.written = fold_in[level].written || (pair && held_written_q);
-      for (int lane = 0; lane < BankLanes; lane++) begin
-        pair_b[lane] = NegZero;
-        if (pair && held_written_q && fold_in[level].written) begin
-          if (fold_in[level].mode == PoolMax) begin
-            pair_a[lane] = mrb_fp_pkg::fp32_max(held_value_q[lane], fold_value[level][lane]);
-          end else begin
-            pair_a[lane] = held_value_q[lane];
-            pair_b[lane] = fold_value[level][lane];
-          end
-        end else if (pair && held_written_q) begin
-          pair_a[lane] = held_value_q[lane];
-        end else begin
-          pair_a[lane] = fold_value[level][lane];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_valid_q   <= 1'b0;
-        held_written_q <= 1'b0;
-        for (int stage = 0; stage < FpAddStages; stage++) stage_q[stage] <= '0;
-      end else begin
-        if (pair) begin
-          held_valid_q <= 1'b0;
-        end else if (fold_in[level].valid && !fold_in[level].word_end) begin
-          held_valid_q   <= 1'b1;
-          held_written_q <= fold_in[level].written;
-        end
-        stage_q[0] <= next;
-        for (int stage = 1; stage < FpAddStages; stage++) stage_q[stage] <= stage_q[stage-1];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!held_valid_q) held_value_q <= fold_value[level];
-    end
-
-    for (genvar lane = 0; lane < BankLanes; lane++) begin : g_lane
-      mrb_fp_add u_add (
-          .clk   (clk),
-          .enable(1'b1),
-          .a     (pair_a[lane]),
-          .b     (pair_b[lane]),
-          .sum   (fold_value[level+1][lane])
-      );
-    end
-
-    assign fold_in[level+1] = stage_q[FpAddStages-1];
-  end
-
-  assign fold_out = fold_in[FoldLevels];
-  assign fold_out_value = fold_value[FoldLevels];
-
-  // words no row wrote read as +0.0, and a zero row is applied here once
-  always_comb begin
-    for (int lane = 0; lane < BankLanes; lane++) begin
-      fp32_t value;
-      value = fold_out_value[lane];
-      if (fold_out.zero) begin
-        if (fold_out.mode == PoolMax) begin
-          value = mrb_fp_pkg::fp32_max(value, '0);
-        end else if (value == NegZero) begin
-          value = '0;
-        end else if (value[30:23] == 8'hff && value[22:0] != '0) begin
-          value = mrb_fp_pkg::CanonicalNan;
-        end
-      end
-      drain_value[lane] = fold_out.written && 5'(lane) < fold_out.lanes ? value : '0;
-    end
-  end
-
-  // the reader holds back while the words in the fold and the FIFO could fill it
-  mrb_pool_in_fifo #(
-      .T    (acc_beat_t),
-      .Depth(DrainFifoDepth)
-  ) u_drain_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data ('{data: drain_value, last: fold_out.last}),
-      .push_valid(fold_out.valid),
-      .push_ready(drain_push_ready),
-      .pop_data  (acc),
-      .pop_valid (acc_valid),
-      .pop_ready (acc_ready),
-      .count     (drain_count)
+  // partial sums of the copies, then zero rows and the output FIFO
+  mrb_pool_fold #(
+      .Levels   (FoldLevels),
+      .FifoDepth(DrainFifoDepth)
+  ) u_fold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (d1_valid_q),
+      .in_written (d1_written_q),
+      .in_word_end(d1_word_end_q),
+      .in_last    (d1_last_q),
+      .in_zero    (d1_zero_q),
+      .in_mode    (d1_mode_q),
+      .in_lanes   (d1_lanes_q),
+      .in_value   (read_data[d1_bank_q]),
+      .word_valid (fold_word_valid),
+      .count      (drain_count),
+      .acc_valid  (acc_valid),
+      .acc        (acc),
+      .acc_ready  (acc_ready)
   );
 
 `ifndef SYNTHESIS
@@ -676,8 +549,6 @@ module mrb_pool_acc
   ));
   mrb_pool_acc_front_length :
   assert property (@(posedge clk) disable iff (!rst_n) FrontStages >= HazardDistance);
-  mrb_pool_acc_drain_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fold_out.valid |-> drain_push_ready);
   mrb_pool_acc_copy_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       front_take |-> 32'(in_copy) < (1 << in_copies_log2));
@@ -694,8 +565,6 @@ module mrb_pool_acc
   mrb_pool_acc_fold_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(fold_words_q) + 32'(drain_count) <= DrainFifoDepth);
-  mrb_pool_acc_fold_held_word :
-  assert property (@(posedge clk) disable iff (!rst_n) fold_out.valid |-> fold_out.word_end);
   mrb_pool_acc_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_read && issue |-> !issue_op.banks[drain_bank]);

@@ -40,10 +40,12 @@ rtl/mrb_axim_write.sv
 rtl/mrb_axim.sv
 rtl/mrb_dequant.sv
 rtl/mrb_pool_in_fifo.sv
+rtl/mrb_pool_fold.sv
 rtl/mrb_pool_acc.sv
 rtl/mrb_pool_window.sv
 rtl/mrb_pool.sv
 rtl/mrb_out_pack.sv
+rtl/mrb_out_record.sv
 rtl/mrb_out.sv
 rtl/mrb_optim_scale.sv
 rtl/mrb_optim_elem.sv
