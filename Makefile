@@ -2,6 +2,7 @@ VARIANT ?= infer
 SEED ?= 1
 TEST ?=
 UNITS ?= 1
+TOPS ?= 1
 COVERAGE ?= 1
 JOBS ?= $(shell nproc)
 
@@ -58,13 +59,16 @@ elab:
 	exit $$status
 
 test:
-	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) UNITS=$(UNITS) COVERAGE=$(COVERAGE) \
-	  bash dv/run_tests.sh
+	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) UNITS=$(UNITS) TOPS=$(TOPS) \
+	  COVERAGE=$(COVERAGE) bash dv/run_tests.sh
 
-# merges the data of both variants' test runs, as .ci/run places them
+# merges the data of the unit tests and both variants' top-level tests, as .ci/run places them
+UNITS_BUILD ?= $(BUILD)
+TRAIN_BUILD ?= $(BUILD)/train
+
 coverage:
-	@python3 dv/coverage/report.py --seed $(SEED) --units dv/tests/units.list $(BUILD)/coverage \
-	  --tests dv/tests/infer.list $(BUILD)/coverage --tests dv/tests/train.list $(BUILD)/train/coverage \
+	@python3 dv/coverage/report.py --seed $(SEED) --units dv/tests/units.list $(UNITS_BUILD)/coverage \
+	  --tests dv/tests/infer.list $(BUILD)/coverage --tests dv/tests/train.list $(TRAIN_BUILD)/coverage \
 	  --exclusions dv/coverage/exclusions.txt --known dv/tests/known_failures.list --work $(BUILD)/coverage_report
 
 perf:
@@ -74,7 +78,7 @@ perf:
 	done
 
 mutants:
-	@JOBS=$(JOBS) MUTANTS="$(MUTANTS)" SHARE_PID="$(SHARE_PID)" SHARE_JOBS="$(SHARE_JOBS)" bash dv/mutants/run.sh
+	@JOBS=$(JOBS) MUTANTS="$(MUTANTS)" COVERAGE=$(COVERAGE) bash dv/mutants/run.sh
 
 model:
 	@mkdir -p $(BUILD)/model

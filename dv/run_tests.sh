@@ -11,12 +11,13 @@ only=${TEST:-}
 jobs=${JOBS:-4}
 build=${BUILD:-build}
 units=${UNITS:-1}
+tops_on=${TOPS:-1}
 coverage=${COVERAGE:-0}
 durations=dv/tests/durations.txt
-
-# while the process SHARE_PID runs, tests take only SHARE_JOBS slots
-share_pid=${SHARE_PID:-}
-share_jobs=${SHARE_JOBS:-$jobs}
+build_jobs=${BUILD_JOBS:-$jobs}
+poll=0.2
+# shellcheck source=dv/slots.sh
+source dv/slots.sh
 top=mrb_${variant}
 case "$variant" in
   infer) tb_sources=dv/tb/sources.f ;;
@@ -33,15 +34,15 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x
   rtl/lint.vlt -f "rtl/$top.f")
 [ "$coverage" = 1 ] && vflags+=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
-# the top-level testbenches compile their generated code at -O1 instead of Verilator's -Os, which
-# cuts the mrb_train C++ build to about a third with no measurable loss of simulation speed
-top_flags=(-MAKEFLAGS OPT_FAST=-O1)
+# every testbench compiles its generated code at -O1 instead of Verilator's -Os, which cuts the
+# mrb_train C++ build to about a third with no measurable loss of simulation speed
+opt_flags=(-MAKEFLAGS OPT_FAST=-O1)
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
   mkdir -p "$dir"
-  verilator "${vflags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
+  verilator "${vflags[@]}" "${opt_flags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }
 
 run_one() {
@@ -70,23 +71,17 @@ run_one() {
 
 selected() { [ -z "$only" ] || [ "$only" = "$1" ]; }
 
-slots() {
-  if [ -n "$share_pid" ] && kill -0 "$share_pid" 2>/dev/null; then
-    echo "$share_jobs"
-  else
-    echo "$jobs"
-  fi
-}
-
-wait_slot() {
-  while [ "$(jobs -rp | wc -l)" -ge "$(slots)" ]; do sleep 0.2; done
-}
+# a job without a recorded time takes this priority, and a testbench build one above every job
+untimed=100000000
+build_priority=$((1000000000 + ${BUILD_PRIORITY:-0}))
 
 # top-level testbench, built once per variant alongside the unit tests
 tops=$(grep -vE '^\s*(#|$)' "dv/tests/$variant.list" 2>/dev/null || true)
 tb=tb_$top
 top_build=
-if [ ! -f "rtl/$top.f" ]; then
+if [ "$tops_on" != 1 ]; then
+  :
+elif [ ! -f "rtl/$top.f" ]; then
   echo "FAIL $top: no file list rtl/$top.f" >"$results/$top"
 elif [ -z "$tops" ] || [ ! -f "$tb_sources" ]; then
   # a variant without top-level tests fails instead of passing on its unit tests alone
@@ -96,10 +91,12 @@ elif [ -z "$tops" ] || [ ! -f "$tb_sources" ]; then
   fi
 elif [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
   mkdir -p "$build/unit/$tb"
+  take_slot "$build_priority" "$build_jobs"
   # shellcheck disable=SC2046
-  verilator "${vflags[@]}" "${top_flags[@]}" -j "$(slots)" $(cat "$tb_sources") --top-module "$tb" \
+  verilator "${vflags[@]}" "${opt_flags[@]}" -j "$build_jobs" $(cat "$tb_sources") --top-module "$tb" \
     -Mdir "$build/unit/$tb/obj" >"$logs/build_$tb.log" 2>&1 &
   top_build=$!
+  release_slots
 fi
 
 # unit tests: name and extra sources per line
@@ -107,9 +104,10 @@ while read -r name sources; do
   case "$name" in ''|\#*) continue ;; esac
   [ "$units" = 1 ] || continue
   selected "$name" || continue
+  take_slot "$untimed" 2
   # shellcheck disable=SC2086
   (build_unit "$name" $sources; run_one "$name" "$build/unit/$name/obj/V$name" "$seed") &
-  wait_slot
+  release_slots
 done < dv/tests/units.list
 
 # top-level tests: name and seed per line, started longest first by the times of a recorded run
@@ -125,18 +123,19 @@ ordered() {
       else if (!(key in own)) seconds[key] = $4
       next
     }
-    { key = $1 " " $2; print (key in seconds ? seconds[key] : "inf"), FNR, $0 }
-  ' "$record" - <<<"$tops" | sort -s -k1,1gr -k2,2n | cut -d' ' -f3-
+    { key = $1 " " $2; print (key in seconds ? seconds[key] : untimed), FNR, $0 }
+  ' untimed="$untimed" "$record" - <<<"$tops" | sort -s -k1,1gr -k2,2n | cut -d' ' -f1,3-
 }
 
 if [ -n "$top_build" ]; then
   wait "$top_build"
-  while read -r name test_seed args; do
+  while read -r priority name test_seed args; do
     selected "$name" || continue
     [ -n "$only" ] && test_seed=$seed
+    take_slot "$priority"
     # shellcheck disable=SC2086
     run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" +DUMP="$build/dv/${name}_$test_seed.txt" $args &
-    wait_slot
+    release_slots
   done < <(ordered)
 fi
 wait

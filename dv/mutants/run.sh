@@ -10,11 +10,13 @@ work=$root/build/mutants
 mkdir -p "$work"
 rm -f "$work"/*.result
 
-# while the process SHARE_PID runs, mutants take only SHARE_JOBS slots
-share_pid=${SHARE_PID:-}
-share_jobs=${SHARE_JOBS:-$jobs}
+coverage=${COVERAGE:-1}
+poll=0.5
+# shellcheck source=dv/slots.sh
+source dv/slots.sh
 
-# mutants of one test differ in one generated C++ file, so ccache serves the rest of each build
+# mutants of one test differ in one generated C++ file, so ccache serves the rest of each build, and
+# with the coverage setting of make test also the files of the unit build that filled the same cache
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
@@ -31,7 +33,8 @@ run_mutant() {
     echo -e "$id\tline gone" >"$work/$id.result"
     return
   fi
-  (cd "$copy" && TEST=$test JOBS=1 BUILD=build bash dv/run_tests.sh >"$work/$id.log" 2>&1)
+  (cd "$copy" && SLOT_POOL= TEST=$test JOBS=1 BUILD=build COVERAGE=$coverage bash dv/run_tests.sh \
+    >"$work/$id.log" 2>&1)
   if grep -q "^FAIL $test.*no binary" "$work/$id.log"; then
     echo -e "$id\tbuild error" >"$work/$id.result"
   elif grep -q "^PASS $test" "$work/$id.log"; then
@@ -54,18 +57,6 @@ prove_mutant() {
   fi
 }
 
-slots() {
-  if [ -n "$share_pid" ] && kill -0 "$share_pid" 2>/dev/null; then
-    echo "$share_jobs"
-  else
-    echo "$jobs"
-  fi
-}
-
-wait_slot() {
-  while [ "$(jobs -rp | wc -l)" -ge "$(slots)" ]; do sleep 0.5; done
-}
-
 # first mutant of each test, which fills the cache for the others
 declare -A leader
 followers=()
@@ -74,12 +65,14 @@ while IFS=$'\t' read -r id file line kind old new test; do
   if grep -q "^$id"$'\t' "$waivers"; then
     echo -e "$id\twaived" >"$work/$id.result"
   elif [ -f "dv/mutants/eqy/$id.eqy" ]; then
-    wait_slot
+    take_slot 0 2
     prove_mutant "$id" &
+    release_slots
   elif [ -z "${leader[$test]:-}" ]; then
     leader[$test]=$id
-    wait_slot
+    take_slot
     run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+    release_slots
   else
     followers+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
   fi
@@ -90,8 +83,10 @@ while [ ${#followers[@]} -gt 0 ]; do
   waiting=()
   for row in "${followers[@]}"; do
     IFS=$'\t' read -r id file line old new test <<<"$row"
-    if [ -e "$work/${leader[$test]}.result" ] && [ "$(jobs -rp | wc -l)" -lt "$(slots)" ]; then
+    if [ -e "$work/${leader[$test]}.result" ]; then
+      take_slot
       run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
+      release_slots
     else
       waiting+=("$row")
     fi

@@ -1,0 +1,66 @@
+# job slots of the test and mutant runners, sourced with jobs and poll set
+#
+# A runner starts a job only while it has fewer than $jobs running. When SLOT_POOL names a folder of
+# lock files (slot.1, slot.2, ...), every job also holds one of them while it runs, so runners that
+# share the folder share its cores. Of the runners waiting on a full pool, the one with the highest
+# priority takes the next free lock, with ties to the lowest process id.
+
+held_slots=()
+
+first_in_line() {
+  local priority=$1 marker other pid
+  for marker in "$SLOT_POOL"/wait.*; do
+    [ -e "$marker" ] || continue
+    pid=${marker##*.}
+    [ "$pid" = "$BASHPID" ] && continue
+    if ! kill -0 "$pid" 2>/dev/null; then
+      rm -f "$marker"
+      continue
+    fi
+    other=$(cat "$marker" 2>/dev/null) || continue
+    [ -n "$other" ] || continue
+    if [ "$other" -gt "$priority" ] || { [ "$other" -eq "$priority" ] && [ "$pid" -lt "$BASHPID" ]; }; then
+      return 1
+    fi
+  done
+}
+
+# waits for a slot, or for count locks of the pool, held until release_slots
+take_slot() {
+  local priority=${1:-0} count=${2:-1} locks lock fd
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep "$poll"; done
+  [ -n "${SLOT_POOL:-}" ] || return 0
+  locks=("$SLOT_POOL"/slot.*)
+  [ "$count" -le ${#locks[@]} ] || count=${#locks[@]}
+  echo "$priority" >"$SLOT_POOL/wait.$BASHPID"
+  while [ ${#held_slots[@]} -lt "$count" ]; do
+    if first_in_line "$priority"; then
+      for lock in "${locks[@]}"; do
+        exec {fd}>"$lock"
+        if flock -n "$fd"; then
+          held_slots+=("$fd")
+          [ ${#held_slots[@]} -lt "$count" ] || break
+        else
+          exec {fd}>&-
+        fi
+      done
+    fi
+    [ ${#held_slots[@]} -ge "$count" ] || sleep "$poll"
+  done
+  rm -f "$SLOT_POOL/wait.$BASHPID"
+}
+
+# the job started last keeps the locks, and the runner lets go of its copies
+release_slots() {
+  local fd
+  for fd in "${held_slots[@]}"; do exec {fd}>&-; done
+  held_slots=()
+}
+
+# a pool of one lock file per core
+make_pool() {
+  local folder=$1 count=$2 i
+  rm -rf "$folder"
+  mkdir -p "$folder"
+  for ((i = 1; i <= count; i++)); do : >"$folder/slot.$i"; done
+}
