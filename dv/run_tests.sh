@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Builds and runs the unit and top-level tests listed in dv/tests and prints one result line per test.
-# The unit tests do not depend on the variant, so UNITS=0 leaves them out of a second variant's run.
+# The unit tests do not depend on the variant, so UNITS=0 leaves them out of a second variant's run,
+# and TOPS=0 runs them alone.
 # With COVERAGE=1 every testbench is built with line, branch and cover point coverage, and each run writes
 # its data to $BUILD/coverage for make coverage.
 set -u
