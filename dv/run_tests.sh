@@ -35,15 +35,16 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x
   rtl/lint.vlt -f "rtl/$top.f")
 [ "$coverage" = 1 ] && vflags+=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
-# every testbench compiles its generated code at -O1 instead of Verilator's -Os, which cuts the
-# mrb_train C++ build to about a third with no measurable loss of simulation speed
-opt_flags=(-MAKEFLAGS OPT_FAST=-O1)
+# the top-level testbenches compile their generated code at -O1 instead of Verilator's -Os, which
+# cuts the mrb_train C++ build to about a third with no measurable loss of simulation speed; the unit
+# testbenches keep -Os, because -O1 did not build tb_mrb_cache any faster
+top_flags=(-MAKEFLAGS OPT_FAST=-O1)
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
   mkdir -p "$dir"
-  verilator "${vflags[@]}" "${opt_flags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
+  verilator "${vflags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }
 
 run_one() {
@@ -94,7 +95,7 @@ elif [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
   mkdir -p "$build/unit/$tb"
   take_slot "$build_priority" "$build_jobs"
   # shellcheck disable=SC2046
-  verilator "${vflags[@]}" "${opt_flags[@]}" -j "$build_jobs" $(cat "$tb_sources") --top-module "$tb" \
+  verilator "${vflags[@]}" "${top_flags[@]}" -j "$build_jobs" $(cat "$tb_sources") --top-module "$tb" \
     -Mdir "$build/unit/$tb/obj" >"$logs/build_$tb.log" 2>&1 &
   top_build=$!
   release_slots
