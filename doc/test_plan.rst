@@ -531,11 +531,35 @@ Three harnesses close by k-induction (smtbmc with yices). Each also asserts
 invariants that tie its shadow to the unit's registers by hierarchical name
 (every write ID in exactly one place, count entries equal to the bags on
 them, a pending grant holding its slot), and these are proved along with the
-properties. The arbiter is proved with abc pdr. ``make formal`` runs every
-proof with a limit of 600 s, prints one line per proof (proved, bounded
-depth N or failed) and exits non-zero on anything else, a time-out or an
-undecided induction included. With three jobs the four proofs take about
-65 s.
+properties. The arbiter is proved with abc pdr. Two runs are bounded
+(smtbmc with bitwuzla, from reset): ``mrb_dedup``, whose follower lists are
+not tied to a shadow, and ``mrb_tblver_bounded``, which adds the properties
+that depend on the shadow descriptor RAM and the retire watermark to the
+``mrb_tblver`` harness. ``make formal`` runs every proof with a limit of
+600 s, prints one line per proof (proved, bounded depth N or failed) and
+exits non-zero on anything else, a time-out or an undecided induction
+included. The run times are given below the fault table.
+
+The ``mrb_dedup`` harness follows one request. Its pipe and its slot and
+sequence number are chosen freely in the reset cycle, and the request that
+carries them is the token. The harness records the token's fields when it
+is accepted and keeps the window entries as ``alloc`` and ``fill_done`` show
+them. The token may stay inside while an entry of its key is live. Once no
+entry of its key is live, it must leave within N + 6 cycles in which
+``lookup_ready`` of its pipe is high, where N is the number of requests its
+pipe held at that point.
+
+Every property that is stated at a unit's ports is also written as a
+concurrent assertion in a checker module (``formal/mrb_qsched_props.sv``,
+``formal/mrb_dedup_props.sv``, ``formal/mrb_tblver_props.sv``).
+``dv/tb/mrb_binds.sv`` binds the checkers to every instance of their unit in
+both top-level testbenches and in the unit benches of ``mrb_qsched`` and
+``mrb_tblver``. The checkers track the unit at full size. The ``mrb_dedup``
+checker follows one request per pipe at a time, the next one accepted after
+the last has left, and the ``mrb_tblver`` checker counts bags per count entry
+from the snapshot and release ports. A checker also asserts the contract
+that the proof assumes of the unit's neighbours where the ports show it
+(one descriptor read per queue, a take only of an open read).
 
 .. list-table::
    :header-rows: 1
@@ -568,10 +592,12 @@ undecided induction included. With three jobs the four proofs take about
      - ``mrb_qsched_strict_priority``
    * - ``idle_no_read``, ``idle_nothing_open``
      - ``queue_busy`` is high in every cycle in which a descriptor request
-       of the queue is at the port or its read is open.
+       of the queue is at the port or its read is open. A read is open from
+       the first cycle of its request on ``aux_req`` until its job is taken
+       on ``job_take``.
      - as above
      - k-induction, depth 4, proved
-     - ``mrb_qsched_desc_pending``, ``mrb_qsched_desc_take``
+     - ``mrb_qsched_read_busy``, ``mrb_qsched_open_busy``
    * - ``id_unique``, ``id_in_range``
      - AW never carries an ID whose B response is outstanding.
      - ``mrb_axim_write``, 4 write IDs, bursts of up to 4 beats, tags 0 to 3
@@ -608,6 +634,53 @@ undecided induction included. With three jobs the four proofs take about
      - as above
      - k-induction, depth 8, proved
      - ``mrb_tblver_commit_bound`` (62 cycles)
+   * - ``snap_one_version``
+     - A snapshot carries the version of the table's last commit.
+     - as above
+     - k-induction, depth 8, proved
+     - ``mrb_tblver_snap_acked``
+   * - ``entry_of_version``
+     - Two bags in flight of one table and version count on one entry, so
+       with ``entry_exclusive`` every version has exactly one entry and a
+       release reaches its own version's count.
+     - as above
+     - k-induction, depth 8, proved
+     - ``mrb_tblver_entry_of_version``, ``mrb_tblver_entry_exclusive``,
+       ``mrb_tblver_release_counted``
+   * - ``snap_one_desc``
+     - A snapshot carries the descriptor of the table's last commit,
+       including a stage in the cycle of the commit.
+     - as above
+     - bounded, depth 10
+     - none (the checker sees no staged descriptor)
+   * - ``retire_zero``
+     - ``info_retired`` of a table never passes the version of a bag in
+       flight, so a version is reported retired only when no bag counts on
+       it.
+     - as above
+     - bounded, depth 10
+     - ``mrb_tblver_retire_zero``
+   * - ``leave_once``, ``leave_intact``
+     - The token leaves ``lookup`` once, on its own pipe, with the fields it
+       was accepted with. No request leaves that was not accepted.
+     - ``mrb_dedup``, 2 window entries, 64 followers per pipe, keys of 2
+       tables, 2 versions and 2 rows
+     - bounded, depth 10
+     - ``mrb_dedup_leave_once``, ``mrb_dedup_leave_intact``,
+       ``mrb_dedup_no_phantom``
+   * - ``follower_served``
+     - The token leaves as a replay only after a fill of its key has ended
+       while it was inside.
+     - as above
+     - bounded, depth 10
+     - ``mrb_dedup_follower_served``
+   * - ``leave_bound``
+     - The token leaves within the bound above, so no request is lost, a
+       follower does not outlive its leader's fill, and an ended entry
+       takes no follower.
+     - as above
+     - bounded, depth 10
+     - ``mrb_dedup_leave_bound``
    * - ``wait_bound``, ``grant_onehot``, ``grant_requested``
      - A held request is granted before a fourth grant to another
        requester.
@@ -618,17 +691,25 @@ undecided induction included. With three jobs the four proofs take about
 The assumptions are as follows:
 
 * ``mrb_qsched``: offers only on the three queues, frees only of granted
-  slots with their own queue and on distinct lanes, descriptor requests only
-  a cycle after a pending job or while the queue's read is open, and
-  descriptor takes only of open reads. The queue configuration, offers and
-  ``grant_ready`` are otherwise free in every cycle.
+  slots with their own queue and on distinct lanes, a new descriptor request
+  only a cycle after a pending job and with no read of the queue open, and
+  descriptor takes only of open reads whose request has left the port. The
+  queue configuration, offers and ``grant_ready`` are otherwise free in
+  every cycle.
 * ``mrb_axim_write``: runs and beats are held until taken, a run has 1 to 32
   beats at a 64-byte aligned address and a tag not open for its client, the
   client sends exactly the run's beats with ``last`` on the final one, and B
   names only an ID whose AW was taken. B may arrive before W. The burst
   buffer macro is a black box whose read data is free.
 * ``mrb_tblver``: a commit is held with its table until taken, at most two
-  bags are in flight, and each release names a different bag in flight.
+  bags are in flight, each release names a different bag in flight, and a
+  bag sees at most two commits of its table, so that versions compared
+  modulo 2^32 stay ordered.
+* ``mrb_dedup``: requests carry keys of 2 tables, 2 versions and 2 rows,
+  slots 0 and 1, sequence numbers 0 to 3 and no other payload, and the
+  token's slot and sequence number are accepted once. ``alloc`` names only
+  a free entry and ``fill_done`` only a live one, on distinct entries in one
+  cycle. ``lookup_ready`` is free.
 * ``mrb_rr_arb``: a request is held until it is granted with ``advance``.
 
 A commit can wait up to four cycles for a count entry. When the committing
@@ -668,8 +749,44 @@ an undecided induction.
      - ``commit_progress``
    * - ``mrb_rr_arb`` keeps the granted requester in the mask
      - ``wait_bound``
+   * - ``mrb_qsched`` leaves ``desc_open_q`` out of ``queue_busy``
+     - ``idle_nothing_open`` (bounded run, depth 12)
+   * - ``mrb_dedup`` lets a follower join an entry whose fill ends in the
+       same cycle
+     - not recorded, the bounded run of the copy at depth 16 did not finish
+       within 1,500 s
+   * - ``mrb_tblver`` snapshots the retire watermark as the version
+     - ``snap_one_version`` (bounded run, depth 8, failed at step 4)
+   * - ``mrb_tblver`` snapshots the head entry of the table's list instead of
+       the current one
+     - ``entry_exclusive`` (bounded run, depth 8, failed at step 4)
 
-The retire watermark of ``mrb_tblver`` is not proved. With 32-bit versions
-compared modulo 2^32, a bag held across 2^31 commits breaks the ordering, so
-such a proof needs a bound on commits per bag lifetime. ``mrb_dedup`` and the
-row lock table have no proof yet.
+The retire watermark and the snapshot descriptor of ``mrb_tblver`` and every
+``mrb_dedup`` property are bounded at depth 10 from reset, which covers a
+follower served after its leader's fill and a version retired after its
+last release, but not a long history. The row lock table has no proof yet,
+so one lock per row key, the hold of requests checked after a lock, the
+acknowledge after the older epoch drains and the progress bounds of the
+hold queue and the lock commands are covered by simulation only.
+
+The run times below were measured one proof at a time on a shared machine
+whose load stood between 40 and 78 on 8 cores, so they are upper figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Mode
+     - Wall time
+   * - ``mrb_qsched``
+     - k-induction, depth 4
+     - 3 s
+   * - ``mrb_tblver``
+     - k-induction, depth 8
+     - 20 s
+   * - ``mrb_dedup``
+     - bounded, depth 10
+     - 35 s
+   * - ``mrb_tblver_bounded``
+     - bounded, depth 10
+     - 33 min at a load of 78, 2 min to depth 10 at a load of 43
