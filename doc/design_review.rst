@@ -647,6 +647,104 @@ held for this change.
      - ``tb_mrb_pool`` (deterministic bags bit for bit in random traffic,
        lone deterministic bags of dimensions 8 to 512 under SUM and MAX)
 
+Review of the lock engine and the copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipelined lock engine and the accumulator copies were then reviewed by a
+reader who had no part in either and worked only from the requirements, the
+interface specification and the microarchitecture. The cases worked with no
+fault were: lock and release of one row by the host, the optimizer and the
+host again back to back, a host relock at the host share, a release whose
+invalidation overlaps the next pick, reset in mid-lock, MEAN over four copies
+and a deterministic bag in a slot just left by an arrival-order bag. The
+budgets of the hold queue, the lock shares, the index chunks and the copy
+placement were recomputed and found sufficient. The rows below are the faults
+reported, each checked against the RTL afterwards where the last column says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MAX bag of one row with element 0 at -2.0, alone in copy 0. Read as
+       written, the fold takes the larger of the word and -0.0 at each level
+       and gives -0.0.
+     - high as read, none in the RTL
+     - None needed. ``mrb_pool_fold`` adds -0.0 to a lone word in every mode,
+       which leaves it unchanged, and takes the larger of two words only for
+       a pair under MAX. The microarchitecture's wording is to be made
+       explicit.
+     - ``tb_mrb_pool`` (lone deterministic bags under MAX, bit for bit)
+   * - Deterministic SUM bag of one FP32 row whose element is the NaN
+       0xFFC00000. The model makes no addition, while the fold's adders
+       return the canonical NaN 0x7FC00000.
+     - medium as read
+     - None needed if every stored word is an adder output, as the row on
+       deterministic bags above states. Not yet run as a directed case with a
+       non-canonical NaN row.
+     - not yet tested
+   * - Arrival SUM bag with element 0 at +2^127, -2^127 and +2^127. Two rows
+       in one copy overflow to +inf, although the exact sum is 2^127 and the
+       error interval stays finite. One accumulator in the order +2^127,
+       +2^127, -2^127 overflows the same way.
+     - medium
+     - The specification's infinity exception is to be worded by the sum of
+       absolute values reaching beyond the largest binary32 value. This is a
+       deviation from the requirement's error bound, which no order of
+       floating-point additions can meet at overflow.
+     - not yet tested
+   * - An arrival bag's last row in copy 1 is still in the dequantizer when
+       the pipe input takes its last beat. If ``done`` fired then, the drain
+       would miss the row and its late writes would land in the next bag of
+       the slot.
+     - high as read, none in the RTL
+     - None needed. ``done`` is pulsed only after the last beat of every row
+       is written, as the row on the lone bag above states. The
+       microarchitecture is to say so in the Pipes section.
+     - ``tb_mrb_pool`` (``mrb_pool_acc_drain_settled``)
+   * - MAX bag under the zero policy with indices -1 and 7, row 7 at -3.0.
+       Read as written, a zero run only counts and writes no +0.0, so the
+       result is -3.0 instead of +0.0.
+     - high as read, none in the RTL
+     - None needed. The fold applies a zero row once to every word of a bag
+       that took one (the larger of the word and +0.0 under MAX, and -0.0
+       made +0.0 otherwise). The microarchitecture is to say so.
+     - not yet run as a directed case
+   * - Optimizer rate: the Row locks section estimates 0.06 rows per cycle
+       from 96 entries held for about 1,500 cycles, while the Optimizer
+       section gives a bound near 0.1.
+     - medium
+     - The documents are to give one figure with its derivation, next to the
+       measured ``optim_rate``.
+     - ``optim_rate`` (not yet run)
+   * - A bag's read of locked row L is held, and three further reads of the
+       bag pass the check and reach the port. The interface says the bag
+       issues no further rows.
+     - low
+     - The interface is to say that at most three further rows of the bag
+       are issued after its read is held.
+     - not yet changed
+   * - A read held on host lock L1, with an optimizer lock L2 of the row
+       chained behind it. If the parked count fell when the read left the
+       hold queue, L1's ghost would be freed and L2 would block before the
+       read is checked again, so the read would be parked on L2.
+     - high as read
+     - The count must fall only when the read passes the check again. The
+       lock pipeline model asserts that a re-entered read is never parked.
+       The RTL has not been checked against this reading.
+     - ``mrb_lock_pipe`` model
+   * - A ``LOCK_CMD`` write waits with PREADY low when ``rst_n`` is asserted
+       and the APB master keeps the transfer open. The specification says
+       nothing of an access that spans a reset.
+     - low
+     - The specification is to require the APB master to be reset with the
+       block, as the AXI and stream sides are.
+     - not yet changed
+
 Drain guarantee
 ---------------
 
