@@ -81,6 +81,7 @@ module mrb_fetch_slots
   logic        [ OutCreditWidth-1:0]      out_credit_q;
 
   logic        [          Slots-1:0]      live;
+  logic        [          Slots-1:0]      issuable;
   logic        [          Slots-1:0]      row_request;
   logic        [          Slots-1:0]      first_request;
   logic        [          Slots-1:0]      poison_request;
@@ -184,8 +185,9 @@ module mrb_fetch_slots
       window_ok = !determ_q[s] || is_head[s] ||
           (row_credit_q != '0 && 32'(beats_q[s]) <= 32'(beat_credit_q));
       pending = index_pending[s] || weight_pending[s];
-      row_request[s] = live[s] && !hold_q[s] && !poisoned_q[s] && !skip_q[s] && !parked_q[s] &&
-          have_index && have_weight && window_ok;
+      issuable[s] = live[s] && !hold_q[s] && !poisoned_q[s] && !skip_q[s] && !parked_q[s] &&
+          have_index && have_weight;
+      row_request[s] = issuable[s] && window_ok;
       poison_request[s] = live[s] && !hold_q[s] && poisoned_q[s] && !pending;
       skip_request[s] = live[s] && !hold_q[s] && !poisoned_q[s] && skip_q[s] && !parked_q[s];
       first_request[s] = poison_request[s] || skip_request[s] ||

@@ -5,6 +5,8 @@ dv/tb/mrb_stream_sink.sv
 dv/tb/mrb_ref_model.sv
 dv/tb/mrb_host.sv
 dv/tb/tb_mrb_train.sv
++define+MRB_TB_TOP=tb_mrb_train
+dv/tb/mrb_window_monitor.sv
 dv/tb/mrb_tb_exit.cpp
 dv/tb/mrb_tb_coverage.cpp
 +define+MRB_RAM_MACROS
