@@ -15,7 +15,6 @@ module tb_mrb_fetch_slots;
   localparam int ArraySpan = 1 << 20;
   localparam real MinLoneRate = 0.95;
   localparam int FirstReadBound = 400;
-  localparam int ShareRows = 4;
 
   class bag_c;
     int slot;
@@ -31,12 +30,6 @@ module tb_mrb_fetch_slots;
     bit accounted[];
     int done_rows;
     bit may_poison;
-    bit determ;
-    longint arrive[];
-    bit reserved[];
-    int head;
-    int sent_head;
-    int picks;
     longint start_cycle;
     longint first_read;
     longint end_cycle;
@@ -74,9 +67,6 @@ module tb_mrb_fetch_slots;
   queue_t issued_queue;
   logic header_valid;
   bag_ctx_t header;
-  logic head_valid;
-  head_update_t head;
-  logic window_release_valid;
 
   mrb_fetch_slots #(
       .Cfg       (Cfg),
@@ -92,10 +82,10 @@ module tb_mrb_fetch_slots;
       .park_slot           ('0),
       .unpark_valid        (1'b0),
       .unpark_slot         ('0),
-      .head_valid          (head_valid),
-      .head                (head),
-      .window_release_valid(window_release_valid),
-      .window_release_beats(beat_count_t'(1)),
+      .head_valid          (1'b0),
+      .head                ('0),
+      .window_release_valid(1'b0),
+      .window_release_beats('0),
       .window_return_valid (window_return_valid),
       .window_return_beats (window_return_beats),
       .req_valid           (req_valid),
@@ -182,7 +172,6 @@ module tb_mrb_fetch_slots;
 
   data_t memory[longint];
   bit bad_line[longint];
-  longint delivered_at[longint];
   read_t reads[$];
   logic accept_q;
 
@@ -236,7 +225,6 @@ module tb_mrb_fetch_slots;
       beat_payload <= reads[pick_at].tag[7:0];
       beat_error <= bad_line.exists(key);
       beat_data <= memory.exists(key) ? memory[key] : '0;
-      delivered_at[key] = cycle;
       reads.delete(pick_at);
     end
   end
@@ -281,8 +269,7 @@ module tb_mrb_fetch_slots;
         if (!row_in_range(
                 bag, seq
             ) || issue.row != 32'(bag.index[seq]) || issue.addr != want_addr || issue.weight !=
-                want_weight || issue.beats != 6'd1 || issue.direct || (issue.reserved && !bag.determ
-                ) || (!issue.reserved && bag.determ && seq != bag.sent_head)) begin
+                want_weight || issue.beats != 6'd1 || issue.reserved || issue.direct) begin
           $display(
               "FAIL slot %0d seq %0d: row %0d addr %h weight %h, expected row %0d addr %h weight %h",
               bag.slot, seq, issue.row, issue.addr, issue.weight, bag.index[seq], want_addr,
@@ -300,10 +287,6 @@ module tb_mrb_fetch_slots;
         end
         account(bag, seq, "row");
         issued_rows++;
-        if (bag.determ) begin
-          bag.arrive[seq]   = cycle + Latency + (jitter > 0 ? $urandom_range(jitter) : 0);
-          bag.reserved[seq] = issue.reserved;
-        end
       end
     end
     if (rst_n && retire_valid && retire_ready) begin
@@ -331,147 +314,6 @@ module tb_mrb_fetch_slots;
           end
           account(bag, seq, "retire");
           retired_rows++;
-          if (bag.determ) bag.arrive[seq] = cycle;
-        end
-      end
-    end
-  end
-
-  // Pool of deterministic bags: the head passes rows whose data has arrived, each reserved row
-  // gives its window entry back as the head passes it, and head updates go out one a cycle.
-  int release_owed;
-  int head_turn;
-  int window_held;
-  int window_peak;
-  longint grants[Slots];
-
-  always @(posedge clk) begin
-    head_valid <= 1'b0;
-    window_release_valid <= 1'b0;
-    if (rst_n) begin
-      for (int s = 0; s < Slots; s++) begin
-        automatic bag_c bag = live_bag[s];
-        if (bag != null && bag.determ) begin
-          while (bag.head < bag.rows && bag.arrive[bag.head] >= 0 &&
-                 bag.arrive[bag.head] <= cycle) begin
-            if (bag.reserved[bag.head]) release_owed++;
-            bag.head++;
-          end
-        end
-      end
-      for (int i = 0; i < Slots; i++) begin
-        int s = (head_turn + i) % Slots;
-        automatic bag_c bag = live_bag[s];
-        if (bag != null && bag.determ && bag.sent_head != bag.head) begin
-          head_valid <= 1'b1;
-          head.slot  <= slot_t'(s);
-          head.seq   <= seq_t'(bag.head);
-          bag.sent_head = bag.head;
-          head_turn = s + 1;
-          break;
-        end
-      end
-      if (release_owed > 0) begin
-        window_release_valid <= 1'b1;
-        release_owed--;
-      end
-    end
-  end
-
-  // window entries held, from the picks that reserve and the rows that give them back
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (pick_valid && pick.reserved) begin
-        automatic bag_c bag = live_bag[pick.slot[5:0]];
-        window_held++;
-        grants[pick.slot[5:0]]++;
-        if (bag == null || !bag.determ) begin
-          $display("FAIL slot %0d seq %0d: window entry reserved outside a deterministic bag",
-                   pick.slot, pick.seq);
-          errors++;
-        end
-      end
-      if (window_release_valid) window_held--;
-      if (window_return_valid) window_held--;
-      if (window_held > window_peak) window_peak = window_held;
-      if (window_held > Cfg.window_rows || window_held < 0) begin
-        $display("FAIL %0d window entries held, window of %0d rows", window_held, Cfg.window_rows);
-        errors++;
-        $finish;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && pick_valid) begin
-      automatic bag_c bag = live_bag[pick.slot[5:0]];
-      if (bag != null) bag.picks++;
-    end
-  end
-
-  // A deterministic bag below its share of rows from its head on, whose next index has been
-  // back for a few cycles, waits for an entry. Until it gets one, entries go only to bags below
-  // the share, and none of them gets two.
-  localparam int WaitSettle = 3;
-  int wait_cycles[Slots];
-  longint wait_start[Slots][Slots];
-  longint wait_began[Slots];
-  longint wait_grants[Slots];
-  int worst_wait_grants;
-  longint worst_wait_cycles;
-  longint share_waits;
-
-  function automatic bit share_waiting(int s);
-    bag_c   bag = live_bag[s];
-    longint line;
-    if (bag == null || !bag.determ || bag.picks >= bag.rows || bag.picks == bag.sent_head ||
-        bag.picks - bag.sent_head >= ShareRows) begin
-      return 1'b0;
-    end
-    line = longint'((bag.index_addr + 48'(bag.picks << (bag.idx64 ? 3 : 2))) >> 6);
-    return delivered_at.exists(line) && delivered_at[line] + WaitSettle <= cycle;
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int w = 0; w < Slots; w++) begin
-        if (!share_waiting(w)) begin
-          if (wait_cycles[w] > WaitSettle) begin
-            if (wait_grants[w] > worst_wait_grants) worst_wait_grants = int'(wait_grants[w]);
-            if (cycle - wait_began[w] > worst_wait_cycles)
-              worst_wait_cycles = cycle - wait_began[w];
-          end
-          wait_cycles[w] = 0;
-        end else begin
-          wait_cycles[w]++;
-          if (wait_cycles[w] == WaitSettle) begin
-            foreach (grants[x]) wait_start[w][x] = grants[x];
-            wait_began[w]  = cycle;
-            wait_grants[w] = 0;
-            share_waits++;
-          end
-        end
-      end
-      if (pick_valid && pick.reserved) begin
-        int x = int'(pick.slot[5:0]);
-        automatic bag_c bag = live_bag[x];
-        for (int w = 0; w < Slots; w++) begin
-          if (w != x && wait_cycles[w] >= WaitSettle) begin
-            wait_grants[w]++;
-            if (grants[x] - wait_start[w][x] > 1) begin
-              $display("FAIL slot %0d got a second window entry while slot %0d waited", x, w);
-              errors++;
-            end
-            if (bag != null && int'(pick.seq) - bag.sent_head >= ShareRows) begin
-              $display("FAIL slot %0d got entry %0d rows past its head while slot %0d waited", x,
-                       int'(pick.seq) - bag.sent_head, w);
-              errors++;
-            end
-            if (wait_grants[w] > Slots - 1) begin
-              $display("FAIL slot %0d waited through %0d window grants", w, wait_grants[w]);
-              errors++;
-            end
-          end
         end
       end
     end
@@ -500,13 +342,6 @@ module tb_mrb_fetch_slots;
     bag.accounted = new[rows];
     bag.may_poison = 1'b0;
     bag.first_read = -1;
-    bag.determ = 1'b0;
-    bag.arrive = new[rows];
-    bag.reserved = new[rows];
-    foreach (bag.arrive[i]) bag.arrive[i] = -1;
-    bag.head = 0;
-    bag.sent_head = 0;
-    bag.picks = 0;
     for (int i = 0; i < rows; i++) begin
       logic [47:0] at = bag.index_addr + 48'(i << shift);
       bag.index[i] = (longint'(i) * 40503 + longint'(slot * 977 + generation[slot])) % TableRows;
@@ -549,7 +384,7 @@ module tb_mrb_fetch_slots;
     value.weight_addr = bag.weight_addr;
     value.idx64 = bag.idx64;
     value.wsum = bag.wsum;
-    value.order = bag.determ ? OrderDeterministic : OrderArrival;
+    value.order = OrderArrival;
     value.oor = bag.oor;
     value.version = 32'd1;
     value.table_id = '0;
@@ -614,7 +449,6 @@ module tb_mrb_fetch_slots;
       if (live_bag[s] != null) generation[s]++;
       live_bag[s] = null;
     end
-    delivered_at.delete();
   endtask
 
   // one distinct-row bag alone at the full port rate
@@ -676,81 +510,6 @@ module tb_mrb_fetch_slots;
     end
   endtask
 
-  // the heads of every deterministic bag reach its end and every entry is back
-  task automatic wait_heads(longint limit);
-    longint start = cycle;
-    forever begin
-      bit busy = release_owed != 0;
-      for (int s = 0; s < Slots; s++) begin
-        if (live_bag[s] != null && live_bag[s].determ && live_bag[s].sent_head != live_bag[s].rows)
-          busy = 1'b1;
-      end
-      if (!busy) break;
-      if (cycle - start > limit) begin
-        $display("FAIL heads not at the end after %0d cycles", cycle - start);
-        errors++;
-        $finish;
-      end
-      @(posedge clk);
-    end
-    repeat (4) @(posedge clk);
-    if (window_held != 0) begin
-      $display("FAIL %0d window entries held after every head reached its bag's end", window_held);
-      errors++;
-    end
-  endtask
-
-  // one deterministic bag alone takes the whole window
-  task automatic lone_determ();
-    bag_c bag;
-    issue_bias = 100;
-    take_bias = 100;
-    jitter = 0;
-    window_peak = 0;
-    bag = make_bag(7, 4000, 1'b0, 1'b0, OorAbort, 0, 1'b0);
-    bag.determ = 1'b1;
-    start_bag(bag);
-    wait_idle(400_000);
-    wait_heads(100_000);
-    $display("lone deterministic bag of %0d rows: %0d cycles, at most %0d window entries held",
-             bag.rows, bag.end_cycle - bag.start_cycle, window_peak);
-    if (window_peak != Cfg.window_rows) begin
-      $display("FAIL a lone deterministic bag held at most %0d of %0d window entries", window_peak,
-               Cfg.window_rows);
-      errors++;
-    end
-    check_pools_returned();
-    retire_all();
-  endtask
-
-  // many deterministic bags with their indices ready share a full window
-  task automatic share(int rounds);
-    longint waits = share_waits;
-    issue_bias = 90;
-    take_bias = 90;
-    jitter = 200;
-    window_peak = 0;
-    for (int round = 0; round < rounds; round++) begin
-      for (int s = 0; s < Slots; s++) begin
-        bag_c bag = make_bag(s, $urandom_range(300, 60), 1'($urandom), 1'b0, OorAbort, 0, 1'b0);
-        bag.determ = $urandom_range(7) != 0;
-        start_bag(bag);
-      end
-      wait_idle(800_000);
-      wait_heads(100_000);
-      check_pools_returned();
-      retire_all();
-    end
-    $display(
-        "window sharing: %0d waits, at most %0d grants to other bags and %0d cycles each, %0d entries held at most",
-        share_waits - waits, worst_wait_grants, worst_wait_cycles, window_peak);
-    if (share_waits == waits || window_peak != Cfg.window_rows) begin
-      $display("FAIL the window was not shared while full (%0d waits, %0d entries at most)",
-               share_waits - waits, window_peak);
-      errors++;
-    end
-  endtask
-
   initial begin
     cycle = 0;
     errors = 0;
@@ -771,21 +530,7 @@ module tb_mrb_fetch_slots;
     issue_bias = 100;
     take_bias = 100;
     jitter = 0;
-    release_owed = 0;
-    head_turn = 0;
-    window_held = 0;
-    window_peak = 0;
-    worst_wait_grants = 0;
-    worst_wait_cycles = 0;
-    share_waits = 0;
-    head_valid = 1'b0;
-    head = '0;
-    window_release_valid = 1'b0;
-    for (int s = 0; s < Slots; s++) begin
-      generation[s] = 0;
-      grants[s] = 0;
-      wait_cycles[s] = 0;
-    end
+    for (int s = 0; s < Slots; s++) generation[s] = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -796,8 +541,6 @@ module tb_mrb_fetch_slots;
     crowd(3, 0, 0);
     crowd(3, 20, 0);
     crowd(4, 10, 25);
-    lone_determ();
-    share(3);
     lone_bag(1'b0, 1'b1);
 
     $display("%0d rows issued, %0d retired, %0d poisoned runs, %0d picks behind the head",
