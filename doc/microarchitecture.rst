@@ -219,21 +219,6 @@ and row, the row's byte address, format, dimension, number of data beats and
 weight. In a deterministic bag only the row at the bag's last ``head`` may
 issue without window space, and ``reserved`` is set on every other row.
 
-The deterministic bags of a pipe share its reorder window. A bag's share is
-four rows picked from its last ``head`` on, the head row included. A bag
-below its share may take a free entry at any time. A bag at or past its share
-takes one only while no deterministic bag below its share has its next row
-ready, so a lone bag can still fill the window. The flag that marks a slot
-at its share is registered. It follows the slot's own pick in the next cycle
-and a head update one cycle late, which can hold a slot back for that cycle
-but never lets it past the share. The bags below their share are served by
-the round-robin pick, so while such a bag waits with its next row ready,
-every other bag is granted at most one entry and no entry goes to a bag at
-its share. The waiting bag therefore gets an entry within
-``Cfg.slots_per_pipe - 1`` grants of window entries. This bound holds for
-bags whose rows have the same number of beats, because a row of fewer beats
-can fit the free beat space when the waiting row does not.
-
 ``mrb_rowlock`` passes each request to ``checked`` with ``epoch`` set, or
 parks it in its hold queue when the row is locked. It pulses ``park`` with the
 slot when the first read of a slot is held and ``unpark`` when the last held

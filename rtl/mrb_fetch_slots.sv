@@ -48,7 +48,6 @@ module mrb_fetch_slots
   localparam int unsigned BeatCreditWidth = $clog2(Cfg.window_beats + 1);
   localparam int unsigned OutCreditWidth = $clog2(OutEntries + 1);
   localparam int unsigned SlotIndexWidth = $clog2(Slots);
-  localparam int unsigned ShareRows = 4;
 
   typedef logic [LeftWidth-1:0] left_t;
   typedef logic [ChunkWidth-1:0] chunk_t;
@@ -89,11 +88,6 @@ module mrb_fetch_slots
   logic        [          Slots-1:0]      skip_request;
   logic        [          Slots-1:0]      reserve;
   logic        [          Slots-1:0]      is_head;
-  logic        [          Slots-1:0]      at_share;
-  logic        [          Slots-1:0]      past_share;
-  logic        [          Slots-1:0]      over_share_q;
-  logic        [          Slots-1:0]      share_wait;
-  logic                                   share_wait_q;
   logic        [          Slots-1:0]      run;
   logic        [          Slots-1:0]      last_row;
   logic        [          Slots-1:0][6:0] index_step;
@@ -184,23 +178,15 @@ module mrb_fetch_slots
       logic have_weight;
       logic window_ok;
       logic pending;
-      seq_t ahead;
       live[s] = seq_q[s] != rows_q[s];
       is_head[s] = seq_q[s][SeqWidth-1:0] == head_q[s];
       have_index = index_ready[s];
       have_weight = !wsum_q[s] || weight_ready[s];
-
-      // rows picked from the head on, against the share that each bag may hold while others wait
-      ahead = seq_q[s][SeqWidth-1:0] - head_q[s];
-      at_share[s] = 32'(ahead) >= ShareRows - 1;
-      past_share[s] = 32'(ahead) >= ShareRows;
       window_ok = !determ_q[s] || is_head[s] ||
-          (row_credit_q != '0 && 32'(beats_q[s]) <= 32'(beat_credit_q) &&
-           (!over_share_q[s] || !share_wait_q));
+          (row_credit_q != '0 && 32'(beats_q[s]) <= 32'(beat_credit_q));
       pending = index_pending[s] || weight_pending[s];
       issuable[s] = live[s] && !hold_q[s] && !poisoned_q[s] && !skip_q[s] && !parked_q[s] &&
           have_index && have_weight;
-      share_wait[s] = determ_q[s] && issuable[s] && !is_head[s] && !over_share_q[s];
       row_request[s] = issuable[s] && window_ok;
       poison_request[s] = live[s] && !hold_q[s] && poisoned_q[s] && !pending;
       skip_request[s] = live[s] && !hold_q[s] && !poisoned_q[s] && skip_q[s] && !parked_q[s];
@@ -392,8 +378,6 @@ module mrb_fetch_slots
       index_left_q <= '0;
       weight_left_q <= '0;
       row_credit_q <= RowCreditWidth'(Cfg.window_rows);
-      over_share_q <= '0;
-      share_wait_q <= 1'b0;
       beat_credit_q <= BeatCreditWidth'(Cfg.window_beats);
       out_credit_q <= OutCreditWidth'(OutEntries);
       pick_valid <= 1'b0;
@@ -438,14 +422,6 @@ module mrb_fetch_slots
         pick.weight_error <= wsum_q[s] && weight_error[s];
         pick.wsum <= wsum_q[s];
       end
-
-      // A slot at its share is over it after its own pick. The flag lags a head update by a
-      // cycle, which only holds the slot back for that cycle.
-      for (int s = 0; s < Slots; s++) begin
-        over_share_q[s] <= pick_fire && pick_index == SlotIndexWidth'(s) ? at_share[s] :
-            past_share[s];
-      end
-      share_wait_q <= share_wait != '0;
 
       for (int s = 0; s < Slots; s++) begin
         if (pick_fire && pick_index == SlotIndexWidth'(s)) begin
@@ -498,7 +474,6 @@ module mrb_fetch_slots
         rows_q[init.slot] <= init.rows;
         seq_q[init.slot] <= '0;
         head_q[init.slot] <= '0;
-        over_share_q[init.slot] <= 1'b0;
         idx64_q[init.slot] <= init.idx64;
         wsum_q[init.slot] <= init.wsum;
         determ_q[init.slot] <= init.order == OrderDeterministic;
