@@ -130,19 +130,16 @@ module mrb_window_monitor
         sum_heads += heads;
         sum_plain_heads += plain_heads;
       end else if (measuring_q && cycles != 0) begin
-        $display({"window monitor port%0d: %0d cycles, entries reserved %0.1f of %0d ",
-                  "(full %0.0f%% of cycles), held by %0.1f slots, most by one slot %0.1f, ",
-                  "by the top three %0.1f"}, port, cycles, real'(sum_entries) / cycles, Rows,
-                   100.0 * sum_full / cycles, real'(sum_holders) / cycles,
-                   real'(sum_max_held) / cycles, real'(sum_top3) / cycles);
-        $display({"window monitor port%0d: heads in flight %0.1f (%0.1f without an entry), ",
-                  "rows in flight %0.1f, deterministic bags with rows to issue %0.1f, ",
-                  "with an issuable row %0.1f, of them waiting on the window %0.1f, ",
-                  "head updates onto a reserved row %0d (%0d while measuring)"}, port,
-                   real'(sum_heads) / cycles, real'(sum_plain_heads) / cycles,
-                   real'(sum_held + sum_plain_heads) / cycles, real'(sum_live) / cycles,
-                   real'(sum_issuable) / cycles, real'(sum_blocked) / cycles, early_heads,
-                   early_heads_window);
+        $display(
+            "window monitor port%0d: %0d cycles, entries reserved %0.1f of %0d (full %0.0f%% of cycles), held by %0.1f slots, most by one slot %0.1f, by the top three %0.1f",
+            port, cycles, real'(sum_entries) / cycles, Rows, 100.0 * sum_full / cycles,
+            real'(sum_holders) / cycles, real'(sum_max_held) / cycles, real'(sum_top3) / cycles);
+        $display(
+            "window monitor port%0d: heads in flight %0.1f (%0.1f without an entry), rows in flight %0.1f, deterministic bags with rows to issue %0.1f, with an issuable row %0.1f, of them waiting on the window %0.1f, head updates onto a reserved row %0d (%0d while measuring)",
+            port, real'(sum_heads) / cycles, real'(sum_plain_heads) / cycles,
+            real'(sum_held + sum_plain_heads) / cycles, real'(sum_live) / cycles,
+            real'(sum_issuable) / cycles, real'(sum_blocked) / cycles, early_heads,
+            early_heads_window);
       end
       measuring_q <= measuring;
     end
