@@ -9,6 +9,8 @@ formal/mrb_tblver_props.sv
 formal/mrb_dedup_props.sv
 dv/tb/mrb_binds.sv
 dv/tb/tb_mrb_train.sv
++define+MRB_TB_TOP=tb_mrb_train
+dv/tb/mrb_window_monitor.sv
 dv/tb/mrb_tb_exit.cpp
 dv/tb/mrb_tb_coverage.cpp
 +define+MRB_RAM_MACROS
