@@ -101,24 +101,28 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both variants, and the register header |
-| `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests) |
+| `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests, `TOPS=0` to run them alone) |
 | `make elab` | Yosys reads both variants whole and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make coverage` | merges the coverage data of both variants' test runs and prints line, branch and cover point figures (after `make test` of both variants, as `.ci/run` runs them) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make perf` | the two throughput tests of `VARIANT` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`; not run in CI) |
-| `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit, or of a whole variant with `VARIANT=infer` or `train` (not run in CI) |
+| `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit (not run in CI) |
+| `make synth VARIANT=infer` or `train` | the whole variant bottom up: one flow run per unit with its parameters from the variant, the glue with the units as black boxes, and the stitched netlist timed by OpenSTA at the WC corner for setup and the BC corner for hold (not run in CI) |
 
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
-`make elab`, the unit and top-level tests of `mrb_infer` and the top-level
-tests of `mrb_train` side by side, then `make coverage`. `make formal` starts
-once lint has passed, and `make mutants` starts at once with two of the cores
-and takes them all when the other steps have ended. Each variant's test step
-has three of the eight cores, and the `mrb_train` step takes the `mrb_infer`
-share as well once that step has ended, because its list is the longer one.
-Each step writes its output and wall time to `build/steps/`, and the run ends
-with every step's time and the total. Every testbench that `make test` builds has line and branch
+`make elab`, `make formal`, the unit tests, the top-level tests of both
+variants, `make coverage` and `make mutants`. Every step takes its jobs from
+one pool of a slot per core (`nproc`, or `JOBS`), kept as lock files in
+`build/slots` by `dv/slots.sh`. The `mrb_train` testbench builds first with
+five eighths of the slots and the `mrb_infer` testbench with a quarter. The
+unit tests, lint, elaboration and the proofs come next, and then the
+top-level tests of both variants, longest first. The mutants start once the
+unit tests have built, reuse their objects through ccache, and take only
+slots that no other step waits for. Each step writes its output and wall time
+to `build/steps/`, and the run ends with every step's time and the total.
+Every testbench that `make test` builds has line and branch
 coverage on (`COVERAGE=0` turns it off), and the `mrb_train` top-level
 testbench runs on the simulation models of the ASAP7 macros. The waivers of `make lint` are in
 `rtl/lint.vlt`, each with its reason. The NumPy check uses the PyPI packages
@@ -140,7 +144,8 @@ joining that file from both variants' steps (`build/test/` and
 The top-level testbenches compile Verilator's generated C++ at `-O1` rather
 than Verilator's default `-Os`, which cuts the C++ build of `mrb_train`, the
 first part of the critical path of CI, by about two thirds. The unit
-testbenches keep `-Os`. The figures below come from one Verilation of
+testbenches keep `-Os`, because `-O1` took more compiler time for
+`tb_mrb_cache` in one measurement. The figures below come from one Verilation of
 `tb_mrb_train` with the flags of `dv/run_tests.sh` (coverage on, three output
 groups as at `-j 3`), compiled and run with two jobs at low priority while
 other builds held the machine at a load average of 10 to 25 on 8 cores.
@@ -211,7 +216,18 @@ every top-level test.
   66% and 68% before. A deterministic bag keeps one copy, but its vector
   still passes the fold, which holds the slot about a dozen cycles longer.
   Whether that or other changes since the last measurement account for the
-  drop has not been measured.
+  drop has not been measured. A testbench monitor of the reorder window
+  (`dv/tb/mrb_window_monitor.sv`, printed by `perf_determ_bf16`) showed on
+  `mrb_infer` about 64 of 64 entries held, spread over about 60 slots with
+  at most two each, and about 61 heads in flight, of which only about 7.5
+  held no window entry. Nearly every head in flight had reserved its entry
+  before it became the head, so sharing the entries among bags cannot raise
+  the rows in flight. A head reached before its data arrives must return its
+  entry at once, which needs the pool's head updates to say so. A version
+  that shared the entries (a bag four rows past its head takes an entry only
+  while no bag below that share waits) failed its own case in
+  `tb_mrb_fetch_slots` and was not landed. The monitor's figures were read
+  from an older print format and are approximate.
 - `sched_change` and `sched_weights` simulate about 350,000 to 500,000
   cycles and take 10 to 20 minutes each. In the last full run `sched_change`
   passed in 813 s on `mrb_infer` and `sched_weights` in 620 s, under the
@@ -249,7 +265,9 @@ every top-level test.
 - Optimizer tickets and the gradient ring retire in order, so a row held by a
   long host lock stalls new updates once the ring or the 128 tickets run out.
 - Software may hold at most 32 row locks. A 33rd lock command stalls the APB
-  write until one is freed.
+  write until one is freed, which hangs a driver that must write to free one.
+  `lock_full` checks the refusal with PSLVERR that is wanted instead, and is
+  a known failure.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
@@ -259,17 +277,19 @@ every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- No full-design synthesis has finished. Five attempts at `make synth
-  VARIANT=infer` were stopped: two at 90 minutes on a loaded machine, one in
-  its second coarse pass after 50 minutes, one by the out-of-memory killer
-  after 23 minutes while testbenches were compiling, and the last, with
-  `ABC_AREA=1`, after 100 minutes in ABC at the 33rd of the shared modules
-  (`mrb_pool`), when testbench builds exhausted the machine's memory.
-  Identical module copies are shared before mapping (626 modules become 80),
-  and the long step is ABC on the largest flat modules. `make synth
-  VARIANT=train` stopped first at the flow's memory check on a 7,840-bit
-  array of stage registers in `mrb_fp_sqrt`, which is now a packed array. Its
-  later runs were stopped in their coarse passes to free memory. There is no
+- No full-design synthesis has finished. Five flat attempts at `make synth
+  VARIANT=infer` were stopped before: two at 90 minutes on a loaded machine,
+  one in its second coarse pass after 50 minutes, one by the out-of-memory
+  killer after 23 minutes while testbenches were compiling, and one with
+  `ABC_AREA=1` after 100 minutes in ABC at the 33rd of the shared modules
+  (`mrb_pool`). A sixth flat run (`make synth UNIT=mrb_infer ABC_AREA=1`)
+  was stopped after 27 minutes in its coarse passes to free memory for
+  testbench builds. `make synth VARIANT=infer` now runs bottom up, one flow
+  run per unit with its parameters from the variant, and times the stitched
+  netlist in OpenSTA. Its first run, on a machine loaded to about 70 jobs on
+  8 cores, had three units in ABC and eleven waiting when it was stopped,
+  and `VARIANT=train` has not been run. The stitched-timing script was
+  checked only on a hand-written two-module netlist. There is no
   full-design slack, cell count or area, and no layout.
 - Unit synthesis of `mrb_tblver` misses timing after two attempts, on
   paths from an input to an output only: -55.9 ps on the snapshot
@@ -292,59 +312,66 @@ every top-level test.
   sixteen adders. `mrb_pool_in_fifo` now reads ahead without the pool's take.
   Neither `mrb_pool_acc` nor `mrb_pool_in_fifo` has been synthesized since.
 - The 64 active descriptors of `mrb_tblver` (6,976 bits) are in flops, above
-  the 4,096-bit limit for arrays outside the RAM wrappers. `mrb_fetch` and
+  the 4,096-bit limit for arrays outside the RAM wrappers. A version with two
+  1R1W copies and a registered snapshot failed `tb_mrb_fetch`, whose slot
+  model marks a lookup slot busy only when its bag context arrives, a cycle
+  after the grant, and was not landed. `mrb_fetch` and
   `mrb_regs` read a descriptor in the cycle that they present its table, and
   the 1R1W wrapper answers a cycle later on one read port. Two copies of the
   wrapper and a cycle more at both readers would be needed.
 - Paths not timed yet: the MEAN and head-update pickers in `mrb_pool` and
-  `mrb_out`, the share counters of `mrb_rowlock` and the record address of
-  `mrb_out`.
+  `mrb_out` (now on the shared encoder), the share counters of
+  `mrb_rowlock`, the record address of `mrb_out_record`, the copy pick of
+  `mrb_pool_acc`, the fold of `mrb_pool_fold` and `mrb_pool_in_fifo`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_fetch_job.sv`, `mrb_out.sv` and `mrb_optim.sv` are over the 600-line
-  guideline.
+- `mrb_fetch_job.sv` (about 720 lines of logic), `mrb_rowlock.sv`,
+  `mrb_regs.sv` and `mrb_optim.sv` are over the 600-line guideline.
+  `mrb_core.sv` is over it by count, but nearly all of it is port
+  connections and declarations. The record writer of `mrb_out` and the fold
+  of `mrb_pool_acc` now have files of their own.
 - A test stopped by the wall-clock limit writes no coverage data. A unit
   bench stopped by `$fatal` writes none either (the top-level testbench
   writes its data from an exit callback). `make coverage` fails on missing
   data, except for a known failure, which it names and leaves out.
-- The proofs cover `mrb_qsched`, the write side of `mrb_axim`, `mrb_tblver`
-  (two release lanes) and `mrb_rr_arb`, with reset in the first cycle only.
-  The row lock table, dedup, the retire watermark and weighted fairness are
-  not proved.
-- The queue idle bit (`STATUS.idle`) is checked in the `mrb_qsched` and
-  `mrb_regs` unit benches and by the `mrb_qsched` proof, but no top-level
-  test disables a queue with pending entries and moves its ring.
+- The proofs cover `mrb_qsched` (open descriptor reads now counted from its
+  ports), the write side of `mrb_axim`, `mrb_tblver` (two release lanes, one
+  version per snapshot) and `mrb_rr_arb` (grant held until it advances), by
+  induction, with reset in the first cycle only. `mrb_dedup` (each request
+  leaves once, intact, and within a bound) and the `mrb_tblver` snapshot
+  descriptor and retire-at-zero properties are bounded at depth 10, not
+  proved. No planted fault has yet been shown to fail the `mrb_dedup`
+  properties, `entry_of_version`, `snap_one_desc` or `retire_zero`. The row
+  lock table and weighted fairness have no proof.
 - The hold queue of `mrb_rowlock_check` has 516 entries so that reads of
   unlocked rows never wait on it. Its free-entry pick and its round-robin
   re-entry pick are priority loops over all 516 entries in one cycle, which
   cannot be expected to close at 400 MHz, and they are not timed yet. The
   bound of four held reads per slot rests on the three-read lag of
   `mrb_fetch`, which only the assertion `mrb_rowlock_slot_bound` checks.
-- The per-level wait of `mrb_qsched` is not bounded at 64 cycles when the
-  slots run out, found by reading the RTL and not yet shown by a test. The
-  wait count restarts whenever no queue of the waiting level is eligible,
-  and with every slot in use the lower levels, now served during the wait,
-  take each freed slot, so the level is eligible for one cycle at a time.
-  A queue out of credit on a level whose in-credit queue is late then gets
-  nothing until that queue's credit runs out, against the interface's bound
-  of 64 cycles. `tb_mrb_qsched_wait` returns slots after about 12 cycles and
-  its model restarts the count the same way, so neither sees it. The count
-  should run while the level waits, whether or not a slot is free.
+- `sched_wait_full` holds every accumulator slot with long bags, so its
+  bound on the level wait is checked with few decisions. It passed on
+  `mrb_infer` with the count that runs while every slot is in use, and
+  failed without it.
 - `mrb_rowlock` flips the host's turn in an acknowledge cycle in which the
   host command is held back, so the host loses one placement cycle after
-  each acknowledge while the optimizer offers locks.
-- Lowest-request picks are written several times: `mrb_rr_arb`,
-  `mrb_qsched` (its own round robin and spread functions), and the
-  `first_lock` and `first_hold` loops of the row lock units, which lack the
-  arbiter's prefix-OR depth.
-- The Murphi row protocol model still models one lock at a time. That model
-  took 587 s on a loaded machine, over the 300 s limit of `make model`.
+  each acknowledge while the optimizer offers locks. A fix failed its own
+  new case in `tb_mrb_rowlock` (too few host locks waited through an
+  acknowledge at seed 1) and was not landed.
+- Lowest-set-bit picks use the shared encoder `mrb_prio_enc` in
+  `mrb_rr_arb`, `mrb_qsched`, `mrb_tblver`, `mrb_pool` and `mrb_out`. The
+  `first_lock` and `first_hold` loops of the row lock units and the
+  `first_ticket` functions of the optimizer remain, and lack its prefix-OR
+  depth.
+- The Murphi row protocol model still models one lock at a time, and took
+  587 s on a loaded machine, over the 300 s limit of `make model`. The lock
+  pipeline model covers several locks in flight, the insert bypass, ghosts
+  and overlapped drains at cycle level, but not the host relock at the
+  share, the hold queue's layout or two pipes.
 - `patch_evict` locks the row only while the memory holds a read of another
   row of the same full set, which makes an eviction likely, but the ports
   cannot show which line is the victim.
 - No gate-level reset check yet.
-- `mrb_rr_arb` moves its pick while a request waits, which callers must
-  allow for.
 - `.ci/run` misses the half-hour aim (30 minutes) on 8 cores. In the last
   run with the `-O1` top-level builds and the longest-first order, on a
   machine shared with nothing else, lint took 172 s, elab 405 s, the proofs
