@@ -283,8 +283,8 @@ every top-level test.
   killer after 23 minutes while testbenches were compiling, and one with
   `ABC_AREA=1` after 100 minutes in ABC at the 33rd of the shared modules
   (`mrb_pool`). A sixth flat run (`make synth UNIT=mrb_infer ABC_AREA=1`)
-  was stopped after 27 minutes in its coarse passes to free memory for
-  testbench builds. `make synth VARIANT=infer` now runs bottom up, one flow
+  was stopped after 39 minutes of wall time in its coarse passes, holding
+  4.3 GB, to free memory for testbench builds. `make synth VARIANT=infer` now runs bottom up, one flow
   run per unit with its parameters from the variant, and times the stitched
   netlist in OpenSTA. Its first run, on a machine loaded to about 70 jobs on
   8 cores, had three units in ABC and eleven waiting when it was stopped,
