@@ -167,11 +167,11 @@ simulation speed was not measured, so it was not taken.
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on `mrb_infer`, 99% and 99% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 64.9% and 65.5% on `mrb_infer` with the accumulator copies (66% and 68% before them), 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
+| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on both variants | `make perf` (`perf_arrival_bf16`) |
+| the same in deterministic order | 75% | 86% and 86% on both variants (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 91% | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
-| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.85% for the worst queue on `mrb_infer`, 100.01% on `mrb_train` | `make test TEST=commit_load` |
+| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.84% for the worst queue on `mrb_infer`, 99.31% on `mrb_train` | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
@@ -182,25 +182,37 @@ simulation speed was not measured, so it was not taken.
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
-| unit tests | pass | 21 of 21 pass | `make test` |
-| top-level tests of `mrb_infer` | pass | 45 of 46 pass, 1 known failure (`perf_determ_bf16`), in the last full run | `make test` |
-| top-level tests of `mrb_train` | pass | 62 of 63 pass, 1 known failure (`perf_determ_bf16`), in the last full run | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
+| unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
+| top-level tests of `mrb_infer` | pass | 48 of 49 pass, 1 known failure (`lock_full`), in the last full run | `make test` |
+| top-level tests of `mrb_train` | pass | 65 of 67 pass, 2 known failures (`lock_full`, `optim_rate`), in the last full run | `make test VARIANT=train` |
+| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 157.0 ps (`queue_cfg` to `inflight_q`), 17,309 cells | `make synth UNIT=mrb_qsched` |
 | `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -55.9 ps (`snap_table` to `snap`, input to output), `commit_ready` -22.5 ps, register to register +343.4 ps, 140,430 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
 | `mrb_dequant` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 47.7 ps (`reading_q` to `stored_q`), 308,659 cells | `make synth UNIT=mrb_dequant ABC_AREA=1` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 71.9 ps (`seq_q` to the read address `req`, register to output), register to register +358.7 ps, 248,276 cells (-573.7 ps before the one-hot address select) | `make synth UNIT=mrb_fetch_slots ABC_AREA=1` |
-| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.5% of branches | `make coverage` |
-| cover points of the test plan | all hit | 126 of 126 | `make coverage` |
-| SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
+| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
+| cover points of the test plan | all hit | 128 of 128 | `make coverage` |
+| SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 2 bounded at depth 10 (`mrb_dedup`, `mrb_tblver_bounded`), 65 s in all | `make formal` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 49.0 minutes / 273 CPU minutes (missed) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
+| Murphi lock pipeline model | pass | pass, 69,106 states, 6 s with two threads | `make model` (the same rumur and gcc commands, run by hand) |
 
-The `mrb_fp_add` and `mrb_fp_mul` figures and the two Murphi
-runs were measured before the latest changes to those units and were not
-repeated. The unit synthesis figures take 40% of the clock period as the
+Deterministic order rose from 65% to 86% between two full runs, with no
+change aimed at the reorder window. The changes in between were the
+round-robin arbiter holding its grant until it advances (the row pickers of
+`mrb_fetch` use it), the arbiter and scheduler picks built from the shared
+encoder, the scheduler's level wait and the pool's pickers on the shared
+encoder. Which of them raised the figure was not isolated. The window monitor
+of `perf_determ_bf16` now shows about 60 heads in flight per port, 43 of them
+without a window entry, and 107 rows in flight, where a run before these
+changes showed about 7.5 heads without an entry.
+
+The `mrb_fp_add` and `mrb_fp_mul` figures and the row protocol and cache
+pipeline model runs were measured before the latest changes to those units
+and were not repeated. The unit synthesis figures take 40% of the clock period as the
 delay outside each input and each output, so a path from an input to an
 output has 500 ps inside the unit. Arrival-order vectors are checked against
 the error bound and deterministic vectors and optimizer rows bit for bit in
@@ -208,26 +220,6 @@ every top-level test.
 
 ## Known issues
 
-- Deterministic order misses its target after two attempts: 65% to 67% of
-  read-beat slots per port against 75% on both variants (`perf_determ_bf16`).
-  Head rows bypass the reorder window, but the rows in flight per pipe stay
-  bounded by the 64-row window plus the bags whose head is in flight.
-  With the accumulator copies `mrb_infer` measured 64.9% and 65.5%, against
-  66% and 68% before. A deterministic bag keeps one copy, but its vector
-  still passes the fold, which holds the slot about a dozen cycles longer.
-  Whether that or other changes since the last measurement account for the
-  drop has not been measured. A testbench monitor of the reorder window
-  (`dv/tb/mrb_window_monitor.sv`, printed by `perf_determ_bf16`) showed on
-  `mrb_infer` about 64 of 64 entries held, spread over about 60 slots with
-  at most two each, and about 61 heads in flight, of which only about 7.5
-  held no window entry. Nearly every head in flight had reserved its entry
-  before it became the head, so sharing the entries among bags cannot raise
-  the rows in flight. A head reached before its data arrives must return its
-  entry at once, which needs the pool's head updates to say so. A version
-  that shared the entries (a bag four rows past its head takes an entry only
-  while no bag below that share waits) failed its own case in
-  `tb_mrb_fetch_slots` and was not landed. The monitor's figures were read
-  from an older print format and are approximate.
 - `sched_change` and `sched_weights` simulate about 350,000 to 500,000
   cycles and take 10 to 20 minutes each. In the last full run `sched_change`
   passed in 813 s on `mrb_infer` and `sched_weights` in 620 s, under the
@@ -372,11 +364,15 @@ every top-level test.
   row of the same full set, which makes an eviction likely, but the ports
   cannot show which line is the victim.
 - No gate-level reset check yet.
-- `.ci/run` misses the half-hour aim (30 minutes) on 8 cores. In the last
-  run with the `-O1` top-level builds and the longest-first order, on a
-  machine shared with nothing else, lint took 172 s, elab 405 s, the proofs
-  137 s and coverage 5 s, the `mrb_infer` step 3,069 s and the `mrb_train`
-  step 3,139 s, with the mutants at low priority beside them. The
-  `mrb_train` testbench built in 744 s (about 45 minutes at `-Os` before).
-  The critical path is now the port-bound policy tests, `sched_change` at
-  813 s and 1,195 s, then the mutants.
+- `.ci/run` misses its aims. The last full run, on a clean clone on 8 cores
+  with two other jobs beside it, took 2,939 s of wall time and 15,946 s of
+  user and 425 s of system time (273 CPU minutes, against 180). Its steps
+  took: lint 316 s, elab 158 s, proofs 65 s, unit tests 1,161 s, `mrb_infer`
+  tests 2,168 s, `mrb_train` tests 2,936 s, mutants 1,624 s and coverage
+  3 s, all from one pool of eight slots. On a 2-core machine that CPU time
+  alone is about 137 minutes, over CI's 120-minute limit. `optim_rate` uses
+  its whole 1,800 s wall-clock limit without printing a result, so about 30
+  CPU minutes of every run go to a known failure. Shorter measuring windows
+  for the policy and throughput tests were tried and not landed, because with
+  512-byte rows `sched_change` missed its 10% share tolerance (queue 0 at
+  0.179 of the rows against 0.200).
