@@ -76,7 +76,7 @@ set wns [worst_slack -max -corner $corner]
 set tns [total_negative_slack -max -corner $corner]
 set hold_wns [worst_slack -min -corner BC]
 set period [get_property [lindex [all_clocks] 0] period]
-lassign [totals [top_instance]] cells area
+lassign [totals [sta::top_instance]] cells area
 
 set internal_wns {}
 foreach path [find_timing_paths -from [all_registers] -to [all_registers] \
@@ -128,7 +128,7 @@ close $channel
 
 # the glue is what lies outside every unit
 heading $report "units"
-set rows [unit_rows [top_instance] $top $::env(UNITS)]
+set rows [unit_rows [sta::top_instance] $top $::env(UNITS)]
 set unit_cells 0
 set unit_area 0.0
 set channel [open $report a]
