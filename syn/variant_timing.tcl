@@ -1,7 +1,3 @@
-# Times the stitched netlist of a bottom-up run: setup at the slow corner,
-# hold at the fast corner. The sections match the unit report, so one
-# summary script reads both.
-
 define_corners WC BC
 foreach lib $::env(WC_LIBS) {
   read_liberty -corner WC $lib
@@ -19,11 +15,7 @@ read_sdc $::env(SDC_FILE)
 set report $::env(UNIT_REPORT)
 set corner WC
 
-proc heading {file title} {
-  set channel [open $file a]
-  puts $channel "\n== $title"
-  close $channel
-}
+source [file join [file dirname [info script]] timing_report.tcl]
 
 # leaf cells and area under one instance, summed once per module
 proc totals {inst} {
@@ -72,54 +64,9 @@ proc unit_rows {inst path units} {
   return $rows
 }
 
-set wns [worst_slack -max -corner $corner]
-set tns [total_negative_slack -max -corner $corner]
-set hold_wns [worst_slack -min -corner BC]
 set period [get_property [lindex [all_clocks] 0] period]
 lassign [totals [sta::top_instance]] cells area
-
-set internal_wns {}
-foreach path [find_timing_paths -from [all_registers] -to [all_registers] \
-                -path_delay max -corner $corner] {
-  set internal_wns [get_property $path slack]
-}
-
-set channel [open $report w]
-puts $channel "== summary"
-puts $channel [format "unit %s corner %s period_ps %.1f" $top $corner $period]
-puts $channel [format "%s wns_ps=%.1f cells=%d area_um2=%.1f" $top $wns $cells $area]
-puts $channel [format "tns_ps %.1f" $tns]
-puts $channel [format "hold_wns_ps %.1f" $hold_wns]
-if {$internal_wns ne {}} {
-  puts $channel [format "internal_wns_ps %.1f" $internal_wns]
-} else {
-  puts $channel "internal_wns_ps none"
-}
-close $channel
-
-heading $report "constraint check"
-check_setup -verbose >> $report
-
-heading $report "worst endpoints"
-report_checks -path_delay max -corner $corner -group_path_count 20 \
-  -endpoint_path_count 1 -format end -digits 1 >> $report
-
-heading $report "worst start and end points"
-report_checks -path_delay max -corner $corner -group_path_count 40 \
-  -endpoint_path_count 1 -unique_paths_to_endpoint -format summary -digits 1 >> $report
-
-heading $report "worst paths"
-report_checks -path_delay max -corner $corner -group_path_count 5 \
-  -endpoint_path_count 1 -format full_clock_expanded -fields {fanout cap slew} \
-  -digits 1 >> $report
-
-heading $report "worst internal paths"
-report_checks -path_delay max -corner $corner -from [all_registers] -to [all_registers] \
-  -group_path_count 3 -endpoint_path_count 1 -format full -fields {fanout} \
-  -digits 1 >> $report
-
-heading $report "hold"
-report_checks -path_delay min -corner BC -format end -group_path_count 5 -digits 1 >> $report
+timing_report $report $top $corner $period $cells $area
 
 heading $report "area"
 set channel [open $report a]
