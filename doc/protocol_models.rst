@@ -174,7 +174,7 @@ Checked properties
 Results
 -------
 
-Both models pass as given in ``formal/murphi/``. The figures below were produced by ``make model`` on an 8-thread host, which took 50 s in all including translation and compilation.
+All three models pass as given in ``formal/murphi/``. The figures below were produced by ``make model`` on an 8-thread host, which took 36 s in all including translation and compilation.
 
 .. list-table::
    :header-rows: 1
@@ -187,11 +187,16 @@ Both models pass as given in ``formal/murphi/``. The figures below were produced
    * - ``mrb_row_protocol``
      - 8,015,023
      - 35,402,543
-     - 42 s
+     - 26 s
      - pass
    * - ``mrb_cache_pipe``
      - 45,299
      - 204,741
+     - under 1 s
+     - pass
+   * - ``mrb_lock_pipe``
+     - 69,106
+     - 244,226
      - 1 s
      - pass
 

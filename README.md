@@ -196,9 +196,9 @@ simulation speed was not measured, so it was not taken.
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 2 bounded at depth 10 (`mrb_dedup`, `mrb_tblver_bounded`), 65 s in all | `make formal` |
 | `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 49.0 minutes / 273 CPU minutes (missed) | `bash .ci/run` under `/usr/bin/time -v` |
-| Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
-| Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
-| Murphi lock pipeline model | pass | pass, 69,106 states, 6 s with two threads | `make model` (the same rumur and gcc commands, run by hand) |
+| Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
+| Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
+| Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
 
 Deterministic order rose from 65% to 86% between two full runs, with no
 change aimed at the reorder window. The changes in between were the
@@ -210,9 +210,9 @@ of `perf_determ_bf16` now shows about 60 heads in flight per port, 43 of them
 without a window entry, and 107 rows in flight, where a run before these
 changes showed about 7.5 heads without an entry.
 
-The `mrb_fp_add` and `mrb_fp_mul` figures and the row protocol and cache
-pipeline model runs were measured before the latest changes to those units
-and were not repeated. The unit synthesis figures take 40% of the clock period as the
+The `mrb_fp_add` and `mrb_fp_mul` figures were measured before the latest
+changes to those units and were not repeated. `make model` took 36 s for
+all three models on 8 threads. The unit synthesis figures take 40% of the clock period as the
 delay outside each input and each output, so a path from an input to an
 output has 500 ps inside the unit. Arrival-order vectors are checked against
 the error bound and deterministic vectors and optimizer rows bit for bit in
@@ -355,8 +355,9 @@ every top-level test.
   `first_lock` and `first_hold` loops of the row lock units and the
   `first_ticket` functions of the optimizer remain, and lack its prefix-OR
   depth.
-- The Murphi row protocol model still models one lock at a time, and took
-  587 s on a loaded machine, over the 300 s limit of `make model`. The lock
+- The Murphi row protocol model still models one lock at a time. It took
+  26 s on 8 threads, and 587 s once on a loaded machine, over the 300 s
+  limit of `make model`. The lock
   pipeline model covers several locks in flight, the insert bypass, ghosts
   and overlapped drains at cycle level, but not the host relock at the
   share, the hold queue's layout or two pipes.
