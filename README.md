@@ -244,6 +244,14 @@ every top-level test.
   read and a write latency bound it near 0.1, and at the top level the cache
   walks all 16 lines of a row for each release, about 21 cycles, which caps
   the optimizer near 0.045 rows per cycle.
+  `optim_rate` measures the four update kinds at the top level while lookups
+  run, against floors of the unit bench's figures less 10%. In its only full
+  run it reached the 1,800 s wall-clock limit without a result, so whether
+  the optimizer stalls at the top level under lookups, or the test is only
+  too long, is not known. It is a known failure. A release that invalidates
+  only the lines of its row, one tag read lane per bank (about 6 cycles a
+  row in `tb_mrb_cache`), passed its unit benches but ran no top-level test
+  and was not landed.
 - Gradient bags of one queue are dispatched one at a time, 0.125 bags per
   cycle against 0.25 for lookup bags (`tb_mrb_fetch`). A pipelined version
   failed the unit test and was not landed.
