@@ -220,10 +220,11 @@ every top-level test.
 
 ## Known issues
 
-- `sched_change` and `sched_weights` simulate about 350,000 to 500,000
-  cycles and take 10 to 20 minutes each. In the last full run `sched_change`
-  passed in 813 s on `mrb_infer` and `sched_weights` in 620 s, under the
-  1800 s wall-clock limit of each test.
+- `sched_change` and `sched_weights` simulate about 290,000 to 390,000
+  cycles of their measuring windows and take 7 to 11 minutes each. In the
+  last full run `sched_change` passed in 583 s on `mrb_infer` and 658 s on
+  `mrb_train`, and `sched_weights` in 432 s and 486 s, under the 1,800 s
+  wall-clock limit of each test.
 - `reset_apb` failed at seed 1 on `mrb_infer` before the accumulator copies
   were merged. The assertion `mrb_pool_head_row` of the port 1 pool failed
   at about cycle 9,495, after the third of three resets in mid-traffic,
