@@ -579,6 +579,29 @@ have not had a separate review.
        before its ring can be moved.
      - ``tb_mrb_regs`` (a disabled queue with ``CONSUMER`` ahead of
        ``CPL_COUNT`` reads 0 until its jobs complete)
+   * - Every accumulator slot is in use and held long. Level 3 waits for a
+       late queue in credit, while the lower levels, served during the
+       wait, take each freed slot. The wait count restarted whenever no
+       queue of level 3 was eligible, which without a free slot was almost
+       every cycle, so the out-of-credit queue of level 3 got nothing until
+       the late queue's credit ran out.
+     - medium
+     - The wait is decided on the queues that wait for a slot, without the
+       free-slot test, so the count runs while the level waits, slot or no
+       slot. The bench's model had restarted the count the same way and was
+       corrected from the specification.
+     - ``tb_mrb_qsched_wait`` (slots held about 400 cycles: the queue got
+       0 bags before the fix and 2,507 of 6,030 after), ``sched_wait_full``
+       on both variants (fails on the RTL before the fix)
+   * - A lower request arrives while the round-robin arbiter's grant waits
+       for ``advance``. The pick moved to the new request, so a caller that
+       had started acting on the old pick saw it change.
+     - low
+     - The arbiter holds its grant until ``advance`` while the request
+       stays. ``mrb_rr_arb_grant_stable`` and the formal ``grant_stable``
+       property check it.
+     - formal ``mrb_rr_arb`` (fails on the arbiter before the fix), unit
+       benches of every caller, both variants' top-level tests
 
 Accumulator copies
 ~~~~~~~~~~~~~~~~~~
