@@ -592,7 +592,7 @@ have not had a separate review.
        corrected from the specification.
      - ``tb_mrb_qsched_wait`` (slots held about 400 cycles: the queue got
        0 bags before the fix and 2,507 of 6,030 after), ``sched_wait_full``
-       on both variants (fails on the RTL before the fix)
+       on both variants (failed on ``mrb_infer`` with the RTL before the fix)
    * - A lower request arrives while the round-robin arbiter's grant waits
        for ``advance``. The pick moved to the new request, so a caller that
        had started acting on the old pick saw it change.
