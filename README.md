@@ -263,6 +263,13 @@ every top-level test.
   `tb_mrb_fetch` and were taken out, the second on the 70,000-entry gradient
   segment, whose rows were not all issued. Reading one descriptor ahead only
   would have brought two jobs to about three memory latencies, not one.
+- `mrb_rowlock` picks the next release to invalidate, and the next grant, as
+  the lowest entry that waits. While optimizer releases of lower entries keep
+  arriving faster than the cache takes them (one release occupies the
+  invalidation for about 21 cycles), a host release at a higher entry has no
+  bound on its wait. A unit bench of a reworked lock table showed this
+  starvation with the same lowest-first pick, and a round-robin pick cured it
+  there. The pick in the current RTL has not been changed or tested for it.
 - Optimizer tickets and the gradient ring retire in order, so a row held by a
   long host lock stalls new updates once the ring or the 128 tickets run out.
 - Software may hold at most 32 row locks. A 33rd lock command stalls the APB
