@@ -381,6 +381,16 @@ every top-level test.
   row of the same full set, which makes an eviction likely, but the ports
   cannot show which line is the victim.
 - No gate-level reset check yet.
+- A review of the lock engine and the accumulator copies from the documents
+  alone left six cases open (design review, Review of the lock engine and
+  the copies): a lone deterministic row holding a non-canonical NaN is not
+  yet tested, two copies can overflow where the specification's infinity
+  wording does not allow it, the documents give two optimizer rate bounds,
+  the interface says a parked bag issues no further rows where up to three
+  more do, the RTL's parked count has not been checked against the reading
+  that re-parks a read, and an APB transfer spanning a reset is unspecified.
+- `sched_wait_full` prints a misleading figure after the wait bound when a
+  bag is read before any slot turns over. Its check is not affected.
 - `.ci/run` misses its aims. The last full run, on a clean clone on 8 cores
   with two other jobs beside it, took 2,939 s of wall time and 15,946 s of
   user and 425 s of system time (273 CPU minutes, against 180). Its steps
