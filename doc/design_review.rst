@@ -706,20 +706,25 @@ so.
        0xFFC00000. The model makes no addition, while the fold's adders
        return the canonical NaN 0x7FC00000.
      - medium as read
-     - None needed if every stored word is an adder output, as the row on
-       deterministic bags above states. Not yet run as a directed case with a
-       non-canonical NaN row.
-     - not yet tested
+     - The specification now says that a NaN taken from a lone row leaves as
+       0x7FC00000 too, and the reference model makes every NaN of a result
+       canonical. The fold adds -0.0 to a lone word, so the RTL already gives
+       0x7FC00000.
+     - ``special_values`` (lone rows holding 0xFFC00000, 0x7FC00001 and
+       0x7F800001 under every mode and order)
    * - Arrival SUM bag with element 0 at +2^127, -2^127 and +2^127. Two rows
        in one copy overflow to +inf, although the exact sum is 2^127 and the
        error interval stays finite. One accumulator in the order +2^127,
        +2^127, -2^127 overflows the same way.
      - medium
-     - The specification's infinity exception is to be worded by the sum of
-       absolute values reaching beyond the largest binary32 value. This is a
+     - The specification's infinity exception is now worded by the terms of
+       each sign: +infinity is allowed where the positive terms, grown by the
+       error factor, pass the largest binary32 value, -infinity likewise, and
+       NaN where both do. The reference model checks exactly this. It is a
        deviation from the requirement's error bound, which no order of
        floating-point additions can meet at overflow.
-     - not yet tested
+     - ``special_values`` (+2^127, -2^127, +2^127 and two pairs of opposite
+       signs, in both orders)
    * - An arrival bag's last row in copy 1 is still in the dequantizer when
        the pipe input takes its last beat. If ``done`` fired then, the drain
        would miss the row and its late writes would land in the next bag of
@@ -764,9 +769,10 @@ so.
        and the APB master keeps the transfer open. The specification says
        nothing of an access that spans a reset.
      - low
-     - The specification is to require the APB master to be reset with the
-       block, as the AXI and stream sides are.
-     - not yet changed
+     - The specification now makes ``rst_n`` the PRESETn of the APB port, so
+       the APB master is reset with the block, and an access open at reset
+       ends without a response.
+     - none, a rule on the system
 
 Drain guarantee
 ---------------

@@ -93,9 +93,11 @@ Clocking and reset
 
 There is one clock. ``rst_n`` is asserted asynchronously and released
 synchronously inside the block through a two-stage synchronizer. ``rst_n`` is
-also ARESETn of both AXI ports and of the stream, so the memory system and the
-stream sink must be reset together with the block. Reset discards every job,
-bag, lock and outstanding read.
+also ARESETn of both AXI ports and of the stream and PRESETn of the APB port,
+so the memory system, the stream sink and the APB master must be reset
+together with the block. An APB access that is open when ``rst_n`` is
+asserted ends without a response. Reset discards every job, bag, lock and
+outstanding read.
 
 While ``rst_n`` is low, and for the two cycles after it rises, the block drives
 ARVALID, AWVALID, WVALID, RREADY, BREADY, TVALID and PREADY low and accepts no
@@ -635,7 +637,8 @@ The product is exact, so only the addition rounds.
      - sum of ``weight * row``
 
 All arithmetic is IEEE 754 binary32 with round to nearest even and gradual
-underflow. Every NaN produced is the quiet NaN 0x7FC00000. MAX propagates NaN
+underflow. Every NaN in a result is the quiet NaN 0x7FC00000, also one taken
+from a lone row. MAX propagates NaN
 and takes +0.0 over -0.0. WSUM rounds the product and then adds it. MEAN
 computes the reciprocal of the count rounded to binary32, then the product
 rounded to binary32. Rows of value +0.0 from the zero policy count as rows,
@@ -647,9 +650,11 @@ order, starting from the value of the first row: ``((x0 + x1) + x2) + ...``.
 The result matches the reference model bit for bit. In arrival order the rows
 are combined in the order their data returns, and each element is within
 ``(P + 1) * 2^-24 * sum |x_i|`` of the exact sum, where P is the number of rows
-of the bag. Where that interval reaches beyond the largest binary32 value,
-an element may also be the infinity of that sign, because a partial sum in
-some order can overflow. MAX is exact in either order.
+of the bag. A partial sum in some order can overflow, so an element may also
+be +infinity where its positive terms, each grown by the factor
+``1 + (P + 1) * 2^-24``, add up to more than the largest binary32 value. The
+same holds for the negative terms and -infinity, and where both hold the
+element may also be NaN. MAX is exact in either order.
 
 The output format converts each element with round to nearest even. FP16
 overflows to infinity and keeps subnormals. NaN becomes 0x7FC0 in BF16 and

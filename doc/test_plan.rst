@@ -287,6 +287,16 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
      - deterministic results bit for bit, arrival results within
        ``(P + 1) * 2^-24 * sum |x_i|`` or the infinity that the
        specification allows
+   * - ``special_values``
+     - Lone rows and bags of two to four rows of one FP32 table of dimension
+       16 under SUM, MEAN, MAX and WSUM in both orders, and under SUM with
+       BF16 and FP16 output. The rows hold +2^127, -2^127, +2^127 in one
+       element, two pairs of opposite signs at 2^127 in another, the NaNs
+       0xFFC00000, 0x7FC00001 and 0x7F800001, both infinities, -0.0 and the
+       smallest subnormal.
+     - every vector against the reference model, deterministic results bit
+       for bit, every NaN canonical, overflow only where the specification
+       allows it
    * - ``slverr_commit``
      - SLVERR on the second beat of a row's first four-beat burst and of
        another row's second burst, three times with both orders. The memory
@@ -384,6 +394,9 @@ Every test of this table is in both ``infer.list`` and ``train.list``.
        with +0.0 bit for bit
    * - one row repeated 65,535 times in a bag
      - ``repeat_row``
+   * - a NaN that is not canonical in a lone row, and a sum that overflows in
+       one order only
+     - ``special_values``
    * - SLVERR in the middle of a burst during a commit
      - ``slverr_commit``
    * - INT8_RW rows of dimension 128 with a stride of 192 bytes at the

@@ -850,6 +850,9 @@ package mrb_ref_pkg;
         bit [31:0] rc = f32_recip(r.count);
         foreach (r.acc[i]) r.acc[i] = f32_mul(r.acc[i], rc);
       end
+
+      // a NaN taken unchanged from a lone row leaves in its canonical form too
+      foreach (r.acc[i]) if (r.acc[i][30:23] == 8'hff && r.acc[i][22:0] != 0) r.acc[i] = TbFp32QNaN;
       return r;
     endfunction
 
@@ -869,12 +872,18 @@ package mrb_ref_pkg;
           bit [31:0] hi = r2f_down(r.sum[i] + bound);
           real seen_real = out_to_real(seen, j.out_fmt);
           real largest = f2r(32'h7f7f_ffff);
+          real growth = 1.0 + real'(r.rows + 1) * (2.0 ** -24);
+          real positive = (r.abs_sum[i] + r.sum[i]) / 2.0;
+          real negative = (r.abs_sum[i] - r.sum[i]) / 2.0;
+          bit may_rise = positive * growth > largest;
+          bit may_fall = negative * growth > largest;
           real lo_real;
           real hi_real;
 
-          // a partial sum in some arrival order can overflow when the interval passes the largest binary32
-          if (seen_real > largest && r.sum[i] + bound > largest) continue;
-          if (seen_real < -largest && r.sum[i] - bound < -largest) continue;
+          // a partial sum overflows in some arrival order once the terms of one sign pass the largest binary32
+          if (seen_real > largest && may_rise) continue;
+          if (seen_real < -largest && may_fall) continue;
+          if (seen_real != seen_real && may_rise && may_fall) continue;
 
           if (j.pool == TbPoolMean) begin
             lo = f32_mul(lo, rc);

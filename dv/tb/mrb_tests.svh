@@ -913,6 +913,7 @@
         "commit_mshr": test_commit_mshr();
         "patch_evict": test_patch_evict();
         "repeat_row": test_repeat_row();
+        "special_values": test_special_values();
         "slverr_commit": test_slverr_commit();
         "job_stream": test_job_stream();
         "lone_bag": test_lone_bag();

@@ -102,6 +102,7 @@ module tb_mrb_train;
   class mrb_suite;
 `include "mrb_tests.svh"
 `include "mrb_tests_load.svh"
+`include "mrb_tests_numerics.svh"
 `include "mrb_tests_train.svh"
 `include "mrb_tests_ctrl.svh"
   endclass
