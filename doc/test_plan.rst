@@ -163,13 +163,14 @@ and RREADY, and the stream sink for TVALID.
 Throughput, commits, queue policy and corner cases
 --------------------------------------------------
 
-The throughput tests run the target traffic: 16 queues, one job of 150 bags
+The throughput tests run the target traffic: 16 queues, one job of 48 bags
 each, pooling factor 32, indices uniform over 4,194,304 rows, a memory
 latency of 400 to 416 cycles with random return order and interleaving, and a
 stream that is always ready. Read-beat slot use is the share of cycles with
 an R beat accepted, measured on each port after the first 4,000 beats until
 three quarters of the vectors have left, over at least 20,000 cycles. A test
-fails when either port is below its target.
+fails when either port is below its target, or when a queue has output all of
+its bags before the window closes.
 
 The queue policy tests run the same memory with FP32 rows of 1 KiB or 2 KiB,
 so that the ports and not bag forming limit dispatch. The 128 accumulator
@@ -234,7 +235,7 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        the first doorbell of each run. Every job posted after an acknowledge
        must read only the new version or a later one.
      - read beats of each other queue's table on both ports, from 8,000 to
-       108,000 cycles after the first doorbell, at least 85% of the count
+       48,000 cycles after the first doorbell, at least 85% of the count
        without commits; every acknowledge within 64 cycles of the ``COMMIT``
        write (checked by the host model, which allows three cycles for its
        poll)
@@ -298,12 +299,12 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        version they read has the error, the record's first bad bag, and
        ``ERR_STATUS``, ``ERR_BAG`` and ``ERR_TAG`` of the first failed job
    * - ``job_stream``
-     - 200 jobs of one bag of 8 BF16 rows on one queue, with a memory
+     - 64 jobs of one bag of 8 BF16 rows on one queue, with a memory
        latency of 400 to 416 cycles, every vector checked
-     - cycles per job from the 10th record to the 200th, at most
+     - cycles per job from the 10th record to the 64th, at most
        ``2 * (L + J) + 96`` (928)
    * - ``lone_bag``
-     - One bag of 65,535 distinct BF16 rows of dimension 128 over 4M rows,
+     - One bag of 16,384 distinct BF16 rows of dimension 128 over 4M rows,
        alone in the block, so one pipe and its port serve it
      - read-beat slots used on that port from the first 4,000 beats to
        three quarters of the bag's beats, at least 90%

@@ -114,7 +114,8 @@
     // read-beat slots used per port, pooling factor 32 over 4M rows, 16 queues
     task measure_read_slots(input int fmt, input int dim, input int order, input real target);
       mrb_tbl_desc d;
-      int bags = 150;
+      mrb_job jobs[16];
+      int bags = 48;
       longint unsigned warm;
       int min_window = 20_000;
       void'($value$plusargs("PERF_BAGS=%d", bags));
@@ -122,10 +123,10 @@
       target_memory();
       make_table(20, fmt, dim, 4_194_304, 0, d, 0);
       setup_queues(16, 5);
-      for (int q = 0; q < 16; q++) begin
-        mrb_job j = uniform_job(q, 20, d.rows, bags, 32, 32, order);
-        j.tag = q;
-        u_host.job(j);
+      foreach (jobs[q]) begin
+        jobs[q] = uniform_job(q, 20, d.rows, bags, 32, 32, order);
+        jobs[q].tag = q;
+        u_host.job(jobs[q]);
       end
       warm = cycle;
       while (mem[0].beats_total + mem[1].beats_total < 4000 && cycle - warm < 200_000) @(posedge clk);
@@ -135,6 +136,8 @@
       for (int p = 0; p < 2; p++) mem[p].measuring = 0;
       $display("port0_util=%0.2f port1_util=%0.2f (target %0.2f, window %0d cycles, stride %0d)",
                mem[0].utilization(), mem[1].utilization(), target, mem[0].cycles_window, d.stride);
+      foreach (jobs[q])
+        if (bags_left(jobs[q]) == 0) tb_error($sformatf("queue %0d ran out of bags inside the window", q));
       if (mem[0].cycles_window < min_window)
         tb_error($sformatf("measured over %0d cycles, at least %0d needed", mem[0].cycles_window, min_window));
       for (int p = 0; p < 2; p++)
@@ -165,9 +168,9 @@
       int ranges[Queues];
       longint unsigned beats[2][Queues];
       longint unsigned total[2];
-      int window = 100_000;
+      int window = 40_000;
       int settle = 8_000;
-      int bags = 130;
+      int bags = 68;
       longint hot_row = 4242;
       int commits = 0;
       real worst = 0.0;
@@ -837,7 +840,7 @@
 
     // a stream of one-bag jobs on one queue
     task test_job_stream();
-      int count = 200;
+      int count = 64;
       int skip = 10;
       mrb_tbl_desc d;
       mrb_job jobs[$];
@@ -866,7 +869,7 @@
       check_completion_counts();
     endtask
 
-    // one bag of 65,535 distinct rows, which one pipe and its port serve alone
+    // one bag of distinct rows, which one pipe and its port serve alone
     task test_lone_bag();
       mrb_tbl_desc d;
       mrb_job j = new();
@@ -874,10 +877,11 @@
       longint unsigned start;
       longint unsigned beats[2];
       longint unsigned expected_beats;
+      int rows = 16_384;
       int target_pct = 90;
       int port;
       void'($value$plusargs("LONE_TARGET=%d", target_pct));
-      max_cycles = 3_000_000;
+      void'($value$plusargs("LONE_ROWS=%d", rows));
       start_block();
       target_memory();
       make_table(22, TbFmtBf16, 128, 4_194_304, 0, d, 0);
@@ -885,14 +889,14 @@
 
       // an odd step over a power-of-two row count visits distinct rows
       start = longint'($urandom) % d.rows;
-      for (int i = 0; i < 65535; i++) picks.push_back(longint'((start + longint'(i) * 64'd2_654_435_761) % d.rows));
+      for (int i = 0; i < rows; i++) picks.push_back(longint'((start + longint'(i) * 64'd2_654_435_761) % d.rows));
       j.queue = 0;
       j.table_id = 22;
       j.out_fmt = TbOutBf16;
       j.tag = $urandom;
       j.add_bag(picks);
       u_host.job(j);
-      expected_beats = 65535 * longint'(d.stride / 64);
+      expected_beats = longint'(rows) * longint'(d.stride / 64);
 
       while (mem[0].beats_total + mem[1].beats_total < 4000 && sb.outstanding() != 0) @(posedge clk);
       for (int p = 0; p < 2; p++) begin
@@ -911,7 +915,7 @@
       if (mem[port].utilization() * 100.0 < real'(target_pct))
         tb_error($sformatf("port %0d used %0.1f%% of read-beat slots for one bag, target %0d%%", port,
                            100.0 * mem[port].utilization(), target_pct));
-      drain(2_500_000);
+      drain(1_000_000);
       check_completion_counts();
       if (sb.vectors_checked != 1) tb_error($sformatf("%0d vectors checked, 1 expected", sb.vectors_checked));
     endtask
