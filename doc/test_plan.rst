@@ -163,7 +163,7 @@ and RREADY, and the stream sink for TVALID.
 Throughput, commits, queue policy and corner cases
 --------------------------------------------------
 
-The throughput tests run the target traffic: 16 queues, one job of 48 bags
+The throughput tests run the target traffic: 16 queues, one job of 64 bags
 each, pooling factor 32, indices uniform over 4,194,304 rows, a memory
 latency of 400 to 416 cycles with random return order and interleaving, and a
 stream that is always ready. Read-beat slot use is the share of cycles with

@@ -115,7 +115,7 @@
     task measure_read_slots(input int fmt, input int dim, input int order, input real target);
       mrb_tbl_desc d;
       mrb_job jobs[16];
-      int bags = 48;
+      int bags = 64;
       longint unsigned warm;
       int min_window = 20_000;
       void'($value$plusargs("PERF_BAGS=%d", bags));
@@ -170,7 +170,7 @@
       longint unsigned total[2];
       int window = 40_000;
       int settle = 8_000;
-      int bags = 68;
+      int bags = 72;
       longint hot_row = 4242;
       int commits = 0;
       real worst = 0.0;
