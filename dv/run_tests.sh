@@ -39,12 +39,14 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x
 # cuts the mrb_train C++ build to about a third with no measurable loss of simulation speed; the unit
 # testbenches keep -Os, because -O1 did not build tb_mrb_cache any faster
 top_flags=(-MAKEFLAGS OPT_FAST=-O1)
+unit_flags=()
+[ -n "${UNIT_OPT:-}" ] && unit_flags=(-MAKEFLAGS "OPT_FAST=$UNIT_OPT")
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
   mkdir -p "$dir"
-  verilator "${vflags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
+  verilator "${vflags[@]}" "${unit_flags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }
 
 run_one() {

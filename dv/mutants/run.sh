@@ -11,6 +11,11 @@ mkdir -p "$work"
 rm -f "$work"/*.result
 
 coverage=${COVERAGE:-1}
+
+# A mutant's build recompiles the generated file that holds the changed module, and for the larger
+# unit benches that file takes minutes at the default -Os. Killed mutants stop within seconds, so
+# the benches are compiled without optimization here.
+opt=${MUTANT_OPT:--O0}
 poll=0.5
 # shellcheck source=dv/slots.sh
 source dv/slots.sh
@@ -33,7 +38,7 @@ run_mutant() {
     echo -e "$id\tline gone" >"$work/$id.result"
     return
   fi
-  (cd "$copy" && SLOT_POOL= TEST=$test JOBS=1 BUILD=build COVERAGE=$coverage bash dv/run_tests.sh \
+  (cd "$copy" && SLOT_POOL= TEST=$test JOBS=1 BUILD=build COVERAGE=$coverage UNIT_OPT=$opt bash dv/run_tests.sh \
     >"$work/$id.log" 2>&1)
   if grep -q "^FAIL $test.*no binary" "$work/$id.log"; then
     echo -e "$id\tbuild error" >"$work/$id.result"
