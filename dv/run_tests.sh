@@ -36,17 +36,24 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x
 [ "$coverage" = 1 ] && vflags+=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
 # the top-level testbenches compile their generated code at -O1 instead of Verilator's -Os, which
-# cuts the mrb_train C++ build to about a third with no measurable loss of simulation speed; the unit
-# testbenches keep -Os, because -O1 did not build tb_mrb_cache any faster
+# cuts the mrb_train C++ build to about a third with no measurable loss of simulation speed; -O1 did
+# not build tb_mrb_cache any faster
 top_flags=(-MAKEFLAGS OPT_FAST=-O1)
-unit_flags=()
-[ -n "${UNIT_OPT:-}" ] && unit_flags=(-MAKEFLAGS "OPT_FAST=$UNIT_OPT")
+
+# These unit testbenches spend minutes in g++ at -Os on one large generated function and seconds in
+# simulation, so they are compiled without optimization. UNIT_OPT sets the level of every unit
+# testbench instead.
+unoptimized_units=" tb_mrb_cache tb_mrb_fetch tb_mrb_fetch_slots tb_mrb_rowlock "
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
+  local opt=${UNIT_OPT:-}
+  local flags=()
+  [ -z "$opt" ] && [[ $unoptimized_units == *" $name "* ]] && opt=-O0
+  [ -n "$opt" ] && flags=(-MAKEFLAGS "OPT_FAST=$opt")
   mkdir -p "$dir"
-  verilator "${vflags[@]}" "${unit_flags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
+  verilator "${vflags[@]}" "${flags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }
 
 run_one() {
