@@ -412,6 +412,25 @@ exit callback that Verilator runs before it exits. A run stopped by the
 wall-clock limit of ``dv/run_tests.sh`` or by a crash writes none, and
 ``make coverage`` then fails and names the missing file.
 
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+``dv/run_tests.sh`` compiles the generated C++ of the top-level testbenches
+at ``-O1`` and of most unit testbenches at Verilator's default ``-Os``. The
+unit testbenches of ``mrb_cache``, ``mrb_fetch`` (both benches) and
+``mrb_rowlock`` are compiled at ``-O0``, because their builds take minutes
+at ``-Os`` and their runs take seconds. Mutant builds use ``-O0``
+throughout. The top-level tests start longest first, by the run times in
+``dv/tests/durations.txt``.
+
+The throughput, ``lone_bag``, ``job_stream`` and ``commit_load`` tests size
+their jobs to their measuring windows, with a margin so that no queue runs
+dry inside a window. The queue policy tests keep windows of 36,000 rows and
+of 1,500 rows for each unit of the weight sum, which the credit bound above
+needs, and ``big_bag``, ``repeat_row`` and ``grad_long`` keep the 65,535 rows
+and 70,000 entries that they exist to test. These five are the longest tests
+of the suite.
+
 Training variant
 ----------------
 
