@@ -637,7 +637,8 @@ held for this change.
        of up to 40 rows, and 64 eight-row BF16 vectors of dimension 128
        drained back to back)
    * - The last beat of the last row of a lone bag is accepted in cycle t
-       and reaches write-back in cycle t + 11, where ``row_done`` is pulsed.
+       and reaches write-back in cycle t + 12 at the earliest (one cycle in
+       the input skid), where ``row_done`` is pulsed.
        A drain that started before that write would copy the written bits
        without it and read a stale word.
      - high

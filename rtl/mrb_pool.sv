@@ -70,12 +70,16 @@ module mrb_pool
   logic         [     HeadPorts-1:0] moved_found;
   logic                              row_end;
   logic         [         Slots-1:0] run_ready;
+  logic         [         Slots-1:0] run_grant;
   logic                              run_fire;
+  seq_t                              run_end;
   slot_t                             run_slot;
   logic         [SlotIndexWidth-1:0] run_index;
   logic                              window_release_valid_q;
   beat_count_t                       window_release_beats_q;
   logic         [         Slots-1:0] head_pending_q;
+  logic         [         Slots-1:0] head_send_grant;
+  seq_t                              head_send_seq;
   logic                              head_send;
   slot_t                             head_send_slot;
   logic         [SlotIndexWidth-1:0] head_send_index;
@@ -145,6 +149,9 @@ module mrb_pool
   logic                              done_pick_valid;
   slot_t                             done_pick;
   logic         [         Slots-1:0] done_ready;
+  logic         [         Slots-1:0] done_grant;
+  rows_t                             done_rows;
+  logic                              done_error;
   logic         [SlotIndexWidth-1:0] done_index;
 
   mrb_pool_in_fifo #(
@@ -310,13 +317,21 @@ module mrb_pool
       .Width(Slots)
   ) u_head_pick (
       .request    (head_pending_q),
-      .grant      (),
+      .grant      (head_send_grant),
       .grant_index(head_send_index),
       .grant_valid(head_send),
       .above      ()
   );
 
   assign head_send_slot = slot_t'(head_send_index);
+
+  // the picked slot's state is read through the one-hot grant, not the index
+  always_comb begin
+    head_send_seq = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      head_send_seq = head_send_seq | (head_send_grant[slot] ? head_q[slot] : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,8 +342,10 @@ module mrb_pool
       head_valid_q <= head_send;
       if (head_send) begin
         head_q_out.slot <= head_send_slot;
-        head_q_out.seq <= head_q[head_send_slot];
-        head_pending_q[head_send_slot] <= 1'b0;
+        head_q_out.seq  <= head_send_seq;
+      end
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (head_send_grant[slot]) head_pending_q[slot] <= 1'b0;
       end
       for (int port = 0; port < HeadPorts; port++) begin
         if (moved_q[port]) head_pending_q[moved_slot_q[port]] <= 1'b1;
@@ -376,13 +393,20 @@ module mrb_pool
       .Width(Slots)
   ) u_run_pick (
       .request    (run_ready),
-      .grant      (),
+      .grant      (run_grant),
       .grant_index(run_index),
       .grant_valid(run_fire),
       .above      ()
   );
 
   assign run_slot = slot_t'(run_index);
+
+  always_comb begin
+    run_end = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      run_end = run_end | (run_grant[slot] ? run_end_q[slot] : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,17 +435,21 @@ module mrb_pool
       end
 
       moved_q[RetirePort] <= run_fire;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (run_grant[slot]) begin
+          head_q[slot]      <= run_end_q[slot];
+          run_valid_q[slot] <= 1'b0;
+        end
+      end
       if (run_fire) begin
-        head_q[run_slot] <= run_end_q[run_slot];
-        run_valid_q[run_slot] <= 1'b0;
         moved_slot_q[RetirePort] <= run_slot;
-        moved_seq_q[RetirePort] <= run_end_q[run_slot];
+        moved_seq_q[RetirePort]  <= run_end;
       end
 
       // retired runs of one bag arrive in order, so a run that follows the
       // waiting one is merged into it
       if (retire_fire && ordered_q[retire.slot]) begin
-        if (run_valid_q[retire.slot] && !(run_fire && run_slot == retire.slot)) begin
+        if (run_valid_q[retire.slot] && !run_grant[retire.slot]) begin
           run_end_q[retire.slot] <= retire.seq + seq_t'(retire.count);
         end else begin
           run_valid_q[retire.slot] <= 1'b1;
@@ -493,7 +521,9 @@ module mrb_pool
       if (retire_fire && retire.kind == RetireZero) zero_q[retire.slot] <= 1'b1;
       if (retire_fire && retire.kind == RetirePoison) error_q[retire.slot] <= 1'b1;
 
-      if (done_pick_valid) done_pending_q[done_pick] <= 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (done_grant[slot]) done_pending_q[slot] <= 1'b0;
+      end
     end
   end
 
@@ -510,13 +540,22 @@ module mrb_pool
       .Width(Slots)
   ) u_done_pick (
       .request    (done_ready),
-      .grant      (),
+      .grant      (done_grant),
       .grant_index(done_index),
       .grant_valid(done_pick_valid),
       .above      ()
   );
 
   assign done_pick = slot_t'(done_index);
+
+  always_comb begin
+    done_rows  = '0;
+    done_error = 1'b0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      done_rows  = done_rows | (done_grant[slot] ? counted_q[slot] : '0);
+      done_error = done_error | (done_grant[slot] && error_q[slot]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,8 +565,8 @@ module mrb_pool
       done_valid_q <= done_pick_valid;
       if (done_pick_valid) begin
         done_q.slot  <= done_pick;
-        done_q.rows  <= counted_q[done_pick];
-        done_q.error <= error_q[done_pick];
+        done_q.rows  <= done_rows;
+        done_q.error <= done_error;
       end
     end
   end

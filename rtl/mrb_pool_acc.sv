@@ -73,6 +73,14 @@ module mrb_pool_acc
     copy_log2_t copies_log2;
   } drain_cmd_t;
 
+  // one beat waiting for its copy pick, with the slot context it needs
+  typedef struct packed {
+    op_t               op;
+    copy_log2_t        copies_log2;
+    fp32_t             weight;
+    word_t [Banks-1:0] value;
+  } held_t;
+
   // verilator lint_off UNUSEDSIGNAL
   // mode and row end do not take part in the compare
   function automatic logic same_word(input op_t a, input op_t b);
@@ -105,6 +113,13 @@ module mrb_pool_acc
   op_t in_base;
   logic [MaxCopies-1:0] copy_blocked;
   copy_t in_copy;
+
+  // input skid
+  held_t in_held;
+  logic held_valid;
+  held_t held;
+  op_t held_op;
+  logic held_take;
 
   // read-modify-write pipe
   op_t p1_q;
@@ -195,17 +210,46 @@ module mrb_pool_acc
     end
   end
 
+  // A beat waits in a two-entry skid with its banks and weight worked out, so
+  // the copy pick starts from flops and in_ready is a count compare.
+  assign in_held = '{
+          op: in_base,
+          copies_log2: in_copies_log2,
+          weight: in_mode == PoolWsum ? in.weight : One,
+          value: in_value
+      };
+
+  mrb_fifo #(
+      .T    (held_t),
+      .Depth(2)
+  ) u_in_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (in_held),
+      .push_valid(in_valid),
+      .push_ready(in_ready),
+      .pop_data  (held),
+      .pop_valid (held_valid),
+      .pop_ready (held_take),
+      .count     ()
+  );
+
+  always_comb begin
+    held_op = held.op;
+    held_op.valid = held_valid;
+  end
+
   // The front never stalls, so a beat issues exactly FrontStages cycles after
   // it enters. The beats that will sit in p1, p2 and the first two adder
   // stages at its issue are the ones in the front now. A beat goes to the
-  // lowest copy of its word that none of them holds, and waits at the input
+  // lowest copy of its word that none of them holds, and waits in the skid
   // only when every copy of its slot is taken.
   always_comb begin
     for (int copy = 0; copy < MaxCopies; copy++) begin
       op_t candidate;
-      candidate = in_base;
-      candidate.group = copy_group(in_base.group, copy_t'(copy), in_copies_log2);
-      copy_blocked[copy] = copy >= (1 << in_copies_log2);
+      candidate = held_op;
+      candidate.group = copy_group(held_op.group, copy_t'(copy), held.copies_log2);
+      copy_blocked[copy] = copy >= (1 << held.copies_log2);
       for (int stage = 0; stage < HazardDistance; stage++) begin
         if (same_word(candidate, front_q[stage])) copy_blocked[copy] = 1'b1;
       end
@@ -217,8 +261,8 @@ module mrb_pool_acc
       if (!copy_blocked[copy]) in_copy = copy_t'(copy);
     end
 
-    in_op = in_base;
-    in_op.group = copy_group(in_base.group, in_copy, in_copies_log2);
+    in_op = held_op;
+    in_op.group = copy_group(held_op.group, in_copy, held.copies_log2);
   end
 
   // a drain read that has waited asks for a cycle its bank is free at issue
@@ -229,8 +273,8 @@ module mrb_pool_acc
     end
   end
 
-  assign in_ready   = !hazard && !drain_bubble;
-  assign front_take = in_valid && in_ready;
+  assign held_take  = held_valid && !hazard && !drain_bubble;
+  assign front_take = held_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,8 +290,8 @@ module mrb_pool_acc
   // marks the beats taken, so the hazard check never reaches the 64
   // multipliers.
   always_ff @(posedge clk) begin
-    front_value_q  <= in_value;
-    front_weight_q <= in_mode == PoolWsum ? in.weight : One;
+    front_value_q  <= held.value;
+    front_weight_q <= held.weight;
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_mul_bank
@@ -551,7 +595,7 @@ module mrb_pool_acc
   assert property (@(posedge clk) disable iff (!rst_n) FrontStages >= HazardDistance);
   mrb_pool_acc_copy_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      front_take |-> 32'(in_copy) < (1 << in_copies_log2));
+      front_take |-> 32'(in_copy) < (1 << held.copies_log2));
   mrb_pool_acc_copy_rows_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid |-> 32'(in_base.group) < (Groups >> in_copies_log2));
