@@ -652,7 +652,10 @@ reserved row when its last beat enters the pipe, whichever way it came.
 most one slot per cycle. It always carries the slot's current head, so an
 update that waits behind others is never older than one already sent. A bag's
 ``done`` waits until its head has stopped moving and its last update has been
-sent, so no update reaches a slot after it is reused.
+sent, so no update reaches a slot after it is reused. The head update, the
+retired run that a head has reached and the ``done`` pulse are each picked
+lowest slot first with ``mrb_prio_enc``, and the picked slot's state is read
+through the one-hot grant rather than through the encoded index.
 
 Beats go through ``mrb_dequant``, which returns up to 64 binary32 lanes with
 the index of the first element, and then to the accumulators. The lanes of
@@ -665,12 +668,16 @@ is read into a two-entry skid only when the skid has room for the data with
 keeps ``out_ready`` away from the lanes and the buffer macros, and the unit
 moves one beat per cycle while its output is ready.
 
-The weight multipliers in front of the accumulators and their operand
-registers run without an enable, and a beat issues to the read-modify-write
-pipe exactly four cycles after it is accepted. The accumulator RAM of a pipe
+A beat from ``mrb_dequant`` enters a two-entry skid in ``mrb_pool_acc``
+together with its banks, its weight and the copy count of its bag, which are
+worked out from the slot context on the way in. ``in_ready`` is therefore the
+skid's count alone, and the copy pick below starts from flops. The weight
+multipliers behind the skid and their operand registers run without an
+enable, and a beat issues to the read-modify-write pipe exactly four cycles
+after it leaves the skid. The accumulator RAM of a pipe
 has four banks of sixteen lanes and holds eight groups of four words per
 slot. A row of dimension ``d`` uses the first ``ceil(d / 64)`` groups, and a
-beat must not add into a word that one of the four beats accepted before it
+beat must not add into a word that one of the four beats taken before it
 is still adding into.
 
 In arrival order the groups that a row does not use hold further copies of
@@ -694,14 +701,14 @@ number of copies of the bag, set when the bag opens:
      - 1
 
 A beat goes to the lowest copy of its word that none of the four beats before
-it uses, and it is held at the input only when every copy is in use. The
+it uses, and it is held in the skid only when every copy is in use. The
 beats of one row may land in different copies, because each element of a row
 is in exactly one beat and is added once, whichever copy holds it. A lone bag
 of BF16 rows of dimension 128, whose rows all touch the same four words, is
 therefore taken at one beat per cycle. A deterministic bag keeps one copy, so
 its sum follows the reference model add for add. The write-back merge and the
 forwarding compare the physical group, so they treat copies as separate
-words. A drain read that has waited for its bank holds the input for one
+words. A drain read that has waited for its bank holds the skid for one
 cycle to make a free slot.
 
 ``done`` is pulsed when every row of a bag is accounted for, with the number
@@ -740,8 +747,9 @@ of the RAM enable path.
 
 The MEAN scale of a bag is ``1 / rows`` from ``mrb_fp_recip``, which converts
 the count and divides in ``mrb_fp_div``. A bag starts its division in the
-cycle after its ``done`` at the earliest, one bag per cycle, and its scale
-arrives 21 cycles later. An empty bag divides by infinity and gets a scale of
+cycle after its ``done`` at the earliest, one bag per cycle, lowest entry
+first, with its count read through the one-hot grant. Its scale arrives 21
+cycles later. An empty bag divides by infinity and gets a scale of
 zero. MEAN bags therefore leave at the full output rate.
 
 Output writes
@@ -776,7 +784,10 @@ of the job held in ``job_end`` has been selected, the job's record becomes
 due, with its code and bad bag so far (descriptor checks, then ``ROW_READ``).
 The record is written on client ``WriteRecord`` of port 0 when its counter
 is zero, one record per queue at a time, to
-``cpl_base + (ring_index mod 2^ring_log2) * 64``. The run tag is the queue.
+``cpl_base + (ring_index mod 2^ring_log2) * 64``. The round robin over the
+due queues picks a record in one cycle and the record, with its address and
+bad bag, is built from the picked queue in the next, so the arbiter does not
+reach the address adder. The run tag is the queue.
 The job's ``job_end`` stays held until the record's ``wr_done``, so at most
 two jobs of a queue have bags in flight and ``job[0]`` tells them apart.
 

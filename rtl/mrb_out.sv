@@ -157,8 +157,10 @@ module mrb_out
   // reciprocal for MEAN
   logic         [   Entries-1:0] entry_asked_q;
   logic         [   Entries-1:0] recip_want;
+  logic         [   Entries-1:0] recip_grant;
   logic                          recip_start;
   entry_t                        recip_pick;
+  rows_t                         recip_rows;
   logic                          recip_done;
   entry_t                        recip_entry;
   fp32_t                         recip_value;
@@ -221,7 +223,9 @@ module mrb_out
           entry_error_q[{1'(pipe), done[pipe].slot}] <= done[pipe].error;
         end
       end
-      if (recip_start) entry_asked_q[recip_pick] <= 1'b1;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (recip_grant[entry]) entry_asked_q[entry] <= 1'b1;
+      end
       if (recip_done) entry_scaled_q[recip_entry] <= 1'b1;
       if (job_end_valid && job_end_ready) job_end_held_q[job_end.queue_id] <= 1'b1;
 
@@ -505,11 +509,19 @@ module mrb_out
       .Width(Entries)
   ) u_recip_pick (
       .request    (recip_want),
-      .grant      (),
+      .grant      (recip_grant),
       .grant_index(recip_pick),
       .grant_valid(recip_start),
       .above      ()
   );
+
+  // the count is read through the one-hot grant, not the index
+  always_comb begin
+    recip_rows = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      recip_rows = recip_rows | (recip_grant[entry] ? entry_rows_q[entry] : '0);
+    end
+  end
 
   mrb_fp_recip #(
       .TagWidth(EntryWidth)
@@ -517,7 +529,7 @@ module mrb_out
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (recip_start),
-      .count    (entry_rows_q[recip_pick]),
+      .count    (recip_rows),
       .in_tag   (recip_pick),
       .out_valid(recip_done),
       .result   (recip_value),

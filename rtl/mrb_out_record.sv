@@ -69,6 +69,8 @@ module mrb_out_record
   queue_t                         record_pick;
   logic                           record_any;
   logic                           record_issue;
+  queue_t                         record_pick_q;
+  logic                           record_build_q;
   cpl_record_t                    record_out;
   addr_t                          record_addr;
   logic                           record_stage_q;
@@ -136,7 +138,7 @@ module mrb_out_record
           pending_q[queue][parity]   <= count;
           write_bad_q[queue][parity] <= write_bad;
           optim_bad_q[queue][parity] <= optim_bad;
-          if (record_issue && record_pick == queue_t'(queue) &&
+          if (record_build_q && record_pick_q == queue_t'(queue) &&
               job_end[queue].job[0] == 1'(parity)) begin
             write_error_q[queue][parity] <= 1'b0;
             write_bad_q[queue][parity]   <= NoBadBag;
@@ -178,29 +180,31 @@ module mrb_out_record
   job_end_t ending_record;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The record is built in the cycle after its pick, so the arbiter does not
+  // reach the address adder and the bad bag compares.
   always_comb begin
     ring_idx_t        ring_offset;
     logic      [31:0] bad;
     logic             parity;
-    ending_record = job_end[record_pick];
+    ending_record = job_end[record_pick_q];
     parity = ending_record.job[0];
     ring_offset = ending_record.ring_index &
-        ((ring_idx_t'(1) << queue_cfg[record_pick].ring_log2) - ring_idx_t'(1));
-    bad = record_bad_q[record_pick];
-    if (write_bad_q[record_pick][parity] < bad) bad = write_bad_q[record_pick][parity];
-    if (optim_bad_q[record_pick][parity] < bad) bad = optim_bad_q[record_pick][parity];
+        ((ring_idx_t'(1) << queue_cfg[record_pick_q].ring_log2) - ring_idx_t'(1));
+    bad = record_bad_q[record_pick_q];
+    if (write_bad_q[record_pick_q][parity] < bad) bad = write_bad_q[record_pick_q][parity];
+    if (optim_bad_q[record_pick_q][parity] < bad) bad = optim_bad_q[record_pick_q][parity];
     record_out = '0;
     record_out.tag = ending_record.tag;
-    record_out.error = record_code_q[record_pick] != ErrNone ? record_code_q[record_pick] :
-        optim_error_q[record_pick][parity] ? ErrOptimMem :
-        write_error_q[record_pick][parity] ? ErrOutWrite : ErrNone;
-    record_out.queue_id = record_pick;
+    record_out.error = record_code_q[record_pick_q] != ErrNone ? record_code_q[record_pick_q] :
+        optim_error_q[record_pick_q][parity] ? ErrOptimMem :
+        write_error_q[record_pick_q][parity] ? ErrOutWrite : ErrNone;
+    record_out.queue_id = record_pick_q;
     record_out.op = ending_record.op;
     record_out.ring_index = 32'(ending_record.ring_index);
     record_out.first_bad_bag = bad;
     record_out.bags_done = 32'(ending_record.bags);
     record_out.version = ending_record.version;
-    record_addr = queue_cfg[record_pick].cpl_base + addr_t'({ring_offset, 6'b000000});
+    record_addr = queue_cfg[record_pick_q].cpl_base + addr_t'({ring_offset, 6'b000000});
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,6 +213,8 @@ module mrb_out_record
       record_busy_q  <= '0;
       record_stage_q <= 1'b0;
       record_sent_q  <= 1'b0;
+      record_build_q <= 1'b0;
+      record_pick_q  <= '0;
     end else begin
       for (int queue = 0; queue < Queues; queue++) begin
         if (record_start[queue]) record_due_q[queue] <= 1'b1;
@@ -217,9 +223,11 @@ module mrb_out_record
           record_busy_q[queue] <= 1'b0;
         end
       end
+      record_build_q <= record_issue;
       if (record_issue) begin
         record_busy_q[record_pick] <= 1'b1;
         record_stage_q <= 1'b1;
+        record_pick_q <= record_pick;
       end else if (rec_beat_valid[0] && rec_beat_ready[0]) begin
         record_stage_q <= 1'b0;
         record_sent_q  <= 1'b0;
@@ -239,13 +247,13 @@ module mrb_out_record
             job_end[queue].first_bad_bag : job_first_bad[queue];
       end
     end
-    if (record_issue) begin
-      record_code_q[record_pick] <= record_out.error;
-      record_bad_q[record_pick]  <= record_out.first_bad_bag;
-      record_run_q.addr          <= record_addr;
-      record_run_q.beats         <= beat_count_t'(1);
-      record_run_q.tag           <= write_tag_t'(record_pick);
-      record_data_q              <= cpl_record_encode(record_out);
+    if (record_build_q) begin
+      record_code_q[record_pick_q] <= record_out.error;
+      record_bad_q[record_pick_q]  <= record_out.first_bad_bag;
+      record_run_q.addr            <= record_addr;
+      record_run_q.beats           <= beat_count_t'(1);
+      record_run_q.tag             <= write_tag_t'(record_pick_q);
+      record_data_q                <= cpl_record_encode(record_out);
     end
   end
 
@@ -254,7 +262,7 @@ module mrb_out_record
     rec_run           = '0;
     rec_beat_valid    = '0;
     rec_beat          = '0;
-    rec_run_valid[0]  = record_stage_q && !record_sent_q;
+    rec_run_valid[0]  = record_stage_q && !record_build_q && !record_sent_q;
     rec_run[0]        = record_run_q;
     rec_beat_valid[0] = record_stage_q && record_sent_q;
     rec_beat[0].data  = record_data_q;
