@@ -769,6 +769,72 @@ so.
        block, as the AXI and stream sides are.
      - not yet changed
 
+Pool and output timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The paths of the pool and the output unit that no synthesis had timed were
+read gate level by gate level against the 2,500 ps period, which leaves about
+25 to 30 levels of simple gates after register overheads. The unit
+synthesis of ``mrb_out`` (``make synth UNIT=mrb_out``, mrb_infer parameters,
+before the changes below) met timing with 160.0 ps of setup slack, from the
+``acc`` input to the output multipliers, and 452.3 ps register to register.
+``mrb_pool``, ``mrb_dequant`` and the training build of ``mrb_out`` were not
+synthesized after these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A beat leaves the ``mrb_dequant`` buffer macro and its skid select.
+       Its slot selects the dimension, mode and copy count among 64 slots,
+       the banks follow from a 10-bit add and compare, and the copy pick
+       compares slot, group and banks against four front stages before
+       ``in_ready`` reaches the dequantizer's pop. That is about 24 levels
+       after the macro's clock to output, and in a unit run of ``mrb_pool``
+       it is an input to output path with 500 ps.
+     - medium
+     - A two-entry skid in ``mrb_pool_acc`` takes the beat with its banks,
+       weight and copy count worked out. ``in_ready`` is the skid's count,
+       and the copy pick starts from its flops.
+     - ``tb_mrb_pool`` (every mode and order, lone-bag intake still 1.000
+       beats per cycle); top-level ``smoke``, ``random``, ``quant``,
+       ``big_bag``, ``single_rows``
+   * - The head update, retired run and ``done`` picks of ``mrb_pool`` and
+       the MEAN pick of ``mrb_out`` encode the lowest request to an index
+       and select the picked slot's head, run end, count or row count with
+       it. The retired-run path (16-bit compare, 64-wide prefix OR, index
+       encode, 64-way select, head write) is about 29 levels.
+     - low
+     - The state is read as an OR of the one-hot grant ANDed with each
+       entry, which takes out the encode, about 19 levels for the retired
+       run.
+     - ``tb_mrb_pool``, ``tb_mrb_out``, ``tb_mrb_out_train``
+   * - In the training variant the round robin over due records, the
+       16-way select of the queue's ring size and base, the ring mask and
+       the 48-bit address add, or the two 32-bit bad bag compares, lie in
+       one cycle, about 30 levels.
+     - medium
+     - The record is built from the picked queue in the cycle after the
+       pick. Its error bits are cleared in that cycle, which nothing else
+       writes then, because the job's writes are all done.
+     - ``tb_mrb_out_train``
+   * - ``reset_apb`` at seed 1 on ``mrb_infer``, at the commit before the
+       accumulator copies: after the third of three resets in mid-traffic,
+       ``mrb_pool_head_row`` of the port 1 pool fires at about cycle 9,495
+       while the four jobs posted after the reset run.
+     - unknown
+     - Not found. The copies changed only the accumulate stage, not the
+       head, window or stage logic that the assertion watches, so the
+       passes since may be timing alone. A reading of the head moves, the
+       stage hold, the window's head match and the memory model's reset
+       found no path to a beat taken off its head. The old commit was not
+       run again.
+     - ``reset_apb`` (passes at seeds 1 to 9 since the copies)
+
 Drain guarantee
 ---------------
 
