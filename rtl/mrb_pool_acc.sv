@@ -116,6 +116,12 @@ module mrb_pool_acc
 
   // input skid
   held_t in_held;
+  held_t skid_first_q;
+  held_t skid_second_q;
+  logic [1:0] skid_count_q;
+  logic skid_write_ptr_q;
+  logic skid_read_ptr_q;
+  logic skid_push;
   logic held_valid;
   held_t held;
   op_t held_op;
@@ -211,7 +217,9 @@ module mrb_pool_acc
   end
 
   // A beat waits in a two-entry skid with its banks and weight worked out, so
-  // the copy pick starts from flops and in_ready is a count compare.
+  // the copy pick starts from flops and in_ready is a count compare. The two
+  // entries are separate registers, because as one array they would pass the
+  // size that goes to a RAM macro.
   assign in_held = '{
           op: in_base,
           copies_log2: in_copies_log2,
@@ -219,20 +227,27 @@ module mrb_pool_acc
           value: in_value
       };
 
-  mrb_fifo #(
-      .T    (held_t),
-      .Depth(2)
-  ) u_in_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (in_held),
-      .push_valid(in_valid),
-      .push_ready(in_ready),
-      .pop_data  (held),
-      .pop_valid (held_valid),
-      .pop_ready (held_take),
-      .count     ()
-  );
+  assign in_ready = skid_count_q != 2'd2;
+  assign skid_push = in_valid && in_ready;
+  assign held_valid = skid_count_q != '0;
+  assign held = skid_read_ptr_q ? skid_second_q : skid_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_count_q     <= '0;
+      skid_write_ptr_q <= 1'b0;
+      skid_read_ptr_q  <= 1'b0;
+    end else begin
+      skid_count_q <= skid_count_q + 2'(skid_push) - 2'(held_take);
+      if (skid_push) skid_write_ptr_q <= !skid_write_ptr_q;
+      if (held_take) skid_read_ptr_q <= !skid_read_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_push && !skid_write_ptr_q) skid_first_q <= in_held;
+    if (skid_push && skid_write_ptr_q) skid_second_q <= in_held;
+  end
 
   always_comb begin
     held_op = held.op;
@@ -593,6 +608,8 @@ module mrb_pool_acc
   ));
   mrb_pool_acc_front_length :
   assert property (@(posedge clk) disable iff (!rst_n) FrontStages >= HazardDistance);
+  mrb_pool_acc_skid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_count_q <= 2'd2);
   mrb_pool_acc_copy_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       front_take |-> 32'(in_copy) < (1 << held.copies_log2));
