@@ -135,11 +135,12 @@ enable bit and ``queue_consumer == CPL_COUNT[15:0]``. Assertion
 ``mrb_qsched_desc_pending`` checks the one-cycle spacing at the top level,
 and ``mrb_qsched_desc_take`` checks that every take has an open read.
 
-In the cycle that ``mrb_fetch`` accepts a grant it drives ``snap_table``,
-reads ``snap`` (combinational from ``mrb_tblver``) and pulses ``snap_take``
-(which increments the count entry in ``snap``). For a lookup bag it pulses
-``bag_valid`` with the full bag context in the same cycle. A gradient bag
-follows later, as described under Gradient bags. ``mrb_pool`` of ``bag.pipe``
+In the cycle that ``mrb_fetch`` accepts a grant it drives ``snap_table`` and
+pulses ``snap_take``, which increments the count entry of the table's version.
+``snap`` arrives from the registers of ``mrb_tblver`` in the next cycle, and
+for a lookup bag ``mrb_fetch`` then pulses ``bag_valid`` with the full bag
+context. A gradient bag header that is ready in that cycle waits for the next
+one. A gradient bag follows later, as described under Gradient bags. ``mrb_pool`` of ``bag.pipe``
 and ``mrb_out`` both take the bag, and no row of a bag is issued or retired
 before its ``bag_valid``. ``bag.table_id`` is the job's table. In
 ``mrb_train`` the ``target_addr`` of lookup bag b is ``output + b * S`` with S
@@ -194,10 +195,22 @@ row it held.
 Version snapshots
 -----------------
 
-A commit accepted in cycle ``t`` is visible to ``snap`` from cycle ``t+1``, and
-``commit_ack`` is pulsed in that cycle with the table and new version. A
-snapshot in the same cycle as the commit sees the old version. ``snap_take``
-and a commit on the same table in one cycle increment the old version's entry.
+``snap`` leaves ``mrb_tblver`` from registers. It shows the table that
+``snap_table`` named in the cycle before, with the version, count entry and
+active descriptor as they stand after that cycle's commit. ``snap_take`` in
+that cycle increments the entry that ``snap`` then shows. A take in the cycle
+in which its table's commit fires therefore counts on the new version. The old
+version's entry never sees a take in the firing cycle, so a commit that
+retags an old entry without bags never retires a version that a bag is being
+dispatched on. The RAM returns the old descriptor when it is read in the cycle
+of its write, so the new descriptor of such a snapshot comes from a register
+beside it. ``commit_ack`` is pulsed in the cycle after the commit fires, with
+the table and new version.
+
+``commit_ready`` is a register. It is set in the cycle after a commit is
+presented, once a count entry is free in ``alloc_idx_q`` or the old version
+has no bags left. A commit therefore fires at the earliest one cycle after it
+is presented and is acknowledged a cycle later.
 
 ``count_release`` decrements an entry. A superseded entry at zero is freed.
 ``mark_table``/``mark_version`` give the cache the retire watermark of a table
@@ -207,19 +220,21 @@ A commit whose old version still has bags takes a new count entry from
 ``alloc_idx_q``. The next free entry is searched a cycle ahead, once over the
 free entries and once over the free entries less the one in ``alloc_idx_q``,
 and the commit of the current cycle only selects between the two results. The
-commit decision, which depends on ``snap_take`` and the releases of the same
-cycle, never reaches the search.
+commit decision, which depends on the releases of the same cycle, never
+reaches the search.
 
-The 64 active descriptors (6,976 bits) are held in flops, although they exceed
-the 4,096-bit limit for arrays outside the RAM wrappers. Both readers need the
-descriptor in the cycle that they present its table number. ``mrb_fetch``
-builds the bag context from ``snap`` in the grant cycle, and ``mrb_regs``
-latches ``info_desc`` in the cycle after it loads ``info_table``. The 1R1W
-wrapper has one read port with one cycle of latency, so moving the
-descriptors into it needs two copies (snapshot and register read) and both
-readers taking the descriptor one cycle later. The snapshot, register and
-watermark reads are one-hot AND-OR selects over the tables, which keeps the
-fanout of each table number bit to one decoder.
+The 64 active descriptors (6,976 bits) are kept in two 1R1W RAM copies, one
+read by the snapshot and one by ``mrb_regs``, both written by every commit.
+The wrapper maps each 64 x 109-bit copy onto two ``fakeregfile_64x64``
+macros. A flag per table marks a descriptor written since reset, and a table
+without one reads as zero, because the RAMs are not reset. ``info_desc``
+shows the table that ``info_table`` named in the cycle before, while
+``info_version`` and ``info_retired`` follow ``info_table`` in the same cycle.
+``mrb_regs`` therefore drives ``info_table`` from the address in the setup
+phase of a transfer and from its register after it, so a table read still
+completes with one wait state. The version, count entry and watermark reads
+are one-hot AND-OR selects over the tables, which keeps the fanout of each
+table number bit to one decoder.
 
 Row requests
 ------------

@@ -43,7 +43,8 @@ Unit tests
    * - ``tb_mrb_tblver``
      - ``mrb_tblver``
      - versions, count pool, watermarks, commit every cycle, 128 superseded
-       versions held, three release lanes
+       versions held, three release lanes, registered snapshot and
+       descriptor reads, takes in the cycle their table's commit fires
    * - ``tb_mrb_rowlock``
      - ``mrb_rowlock``
      - no read of a locked row passes, lock acknowledge after the older

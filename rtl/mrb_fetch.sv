@@ -321,9 +321,10 @@ module mrb_fetch
     assign aux_req[p] = aux_req_q[p];
   end
 
-  // one header a cycle, the pipes taking turns; grants wait while one is waiting
+  // One header a cycle, the pipes taking turns, and grants wait while one is waiting. A lookup
+  // bag leaves a cycle after its grant, so a header that shows in that cycle waits for the next.
   assign header_pipe = header_valid[1] && (!header_valid[0] || header_turn_q);
-  assign header_take = header_valid & (NumPorts'(1) << header_pipe);
+  assign header_take = job_bag_valid ? '0 : header_valid & (NumPorts'(1) << header_pipe);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) header_turn_q <= 1'b0;
@@ -354,9 +355,15 @@ module mrb_fetch
         retire[p]
     ));
   end
+  logic grant_fired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_fired_q <= 1'b0;
+    else grant_fired_q <= grant_valid && grant_ready;
+  end
+
   mrb_fetch_bag_on_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_bag_valid |-> grant_valid && grant_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) job_bag_valid |-> grant_fired_q);
   mrb_fetch_one_bag :
   assert property (@(posedge clk) disable iff (!rst_n) !(job_bag_valid && |header_take));
   mrb_fetch_header_pipe :

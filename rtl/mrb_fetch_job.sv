@@ -152,15 +152,15 @@ module mrb_fetch_job
   logic                                             d1_valid_q;
   logic                                             d1_first_q;
   dispatch_grant_t                                  d1_grant_q;
-  tbl_desc_t                                        d1_desc_q;
-  version_t                                         d1_version_q;
+  tbl_desc_t                                        d1_desc;
+  version_t                                         d1_version;
   bag_idx_t                                         d1_bag_q;
   row_count_t                                       d1_rows_q;
   addr_t                                            d1_index_addr_q;
   addr_t                                            d1_weight_addr_q;
   dim_t                                             d1_job_dim_q;
   row_fmt_e                                         d1_job_fmt_q;
-  count_idx_t                                       d1_count_idx_q;
+  count_idx_t                                       d1_count_idx;
   row_t                                             d1_row_q;
   logic                                             d1_row_wide_bad_q;
   addr_t                                            d1_state_addr_q;
@@ -403,41 +403,49 @@ module mrb_fetch_job
   assign grant_grad = op_q[grant_queue] == OpGrad;
   assign snap_table = table_q[grant_queue];
   assign snap_take = grant_fire;
-  assign bag_valid = grant_fire && !grant_grad;
   assign take_valid = grant_fire;
   assign take_queue = grant_queue;
 
+  // The snapshot of the grant's table arrives from registers a cycle after the grant, so a
+  // lookup bag leaves then, with its own grant and offer registered.
+  assign d1_desc = snap.desc;
+  assign d1_version = snap.version;
+  assign d1_count_idx = snap.count_idx;
+  assign bag_valid = d1_valid_q && !d1_grad;
+
   always_comb begin
+    queue_t q;
+    q = d1_grant_q.queue_id;
     bag = '0;
-    bag.queue_id = grant_queue;
-    bag.pipe = grant.pipe;
-    bag.slot = grant.slot;
-    bag.job = job_id_q[grant_queue];
-    bag.bag = offer_bag[grant_queue];
-    bag.rows = offer_rows[grant_queue];
-    bag.pool = pool_q[grant_queue];
-    bag.order = order_q[grant_queue];
-    bag.fmt = snap.desc.fmt;
-    bag.dim = snap.desc.dim;
-    bag.out_fmt = out_fmt_q[grant_queue];
+    bag.queue_id = q;
+    bag.pipe = d1_grant_q.pipe;
+    bag.slot = d1_grant_q.slot;
+    bag.job = job_id_q[q];
+    bag.bag = d1_bag_q;
+    bag.rows = d1_rows_q;
+    bag.pool = pool_q[q];
+    bag.order = order_q[q];
+    bag.fmt = d1_desc.fmt;
+    bag.dim = d1_desc.dim;
+    bag.out_fmt = out_fmt_q[q];
     bag.grad = 1'b0;
-    bag.count_idx = snap.count_idx;
-    bag.version = snap.version;
-    bag.table_id = table_q[grant_queue];
-    if (Train) bag.target_addr = target_q[grant_queue];
+    bag.count_idx = d1_count_idx;
+    bag.version = d1_version;
+    bag.table_id = table_q[q];
+    if (Train) bag.target_addr = target_q[q];
   end
 
   // snapshot check, one cycle after the grant
   assign d1_grad = op_q[d1_grant_q.queue_id] == OpGrad;
-  assign d1_bad_desc = !desc_usable(d1_desc_q.fmt, d1_desc_q.dim, d1_desc_q.stride) ||
-      (d1_grad && d1_first_q && fmt_is_quant(d1_desc_q.fmt));
+  assign d1_bad_desc = !desc_usable(d1_desc.fmt, d1_desc.dim, d1_desc.stride) ||
+      (d1_grad && d1_first_q && fmt_is_quant(d1_desc.fmt));
   assign d1_shape = !d1_first_q &&
-      (d1_desc_q.dim != d1_job_dim_q || (d1_grad && d1_desc_q.fmt != d1_job_fmt_q));
-  assign d1_row_bad = d1_grad && (d1_row_wide_bad_q || d1_row_q >= d1_desc_q.rows);
+      (d1_desc.dim != d1_job_dim_q || (d1_grad && d1_desc.fmt != d1_job_fmt_q));
+  assign d1_row_bad = d1_grad && (d1_row_wide_bad_q || d1_row_q >= d1_desc.rows);
   assign d1_range_stop = d1_row_bad && oor_q[d1_grant_q.queue_id] == OorAbort;
   assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape || d1_range_stop);
   assign d1_units = d1_first_q ?
-      vector_units(d1_grad || out_fmt_q[d1_grant_q.queue_id] == OutFp32, d1_desc_q.dim) :
+      vector_units(d1_grad || out_fmt_q[d1_grant_q.queue_id] == OutFp32, d1_desc.dim) :
       units_q[d1_grant_q.queue_id];
 
   always_comb begin
@@ -457,13 +465,13 @@ module mrb_fetch_job
     init.order = order_q[q];
     init.oor = oor_q[q];
     init.poisoned = d1_bad_desc || d1_shape || d1_range_stop;
-    init.version = d1_version_q;
+    init.version = d1_version;
     init.table_id = table_q[q];
-    init.desc = d1_desc_q;
+    init.desc = d1_desc;
     init.grad = d1_grad;
     init.skip = d1_row_bad;
-    init.row_base = d1_desc_q.base;
-    init.row_stride = d1_desc_q.stride;
+    init.row_base = d1_desc.base;
+    init.row_stride = d1_desc.stride;
     init.header = '0;
 
     // gradient entries read whole binary32 vectors, never the table
@@ -485,13 +493,13 @@ module mrb_fetch_job
     init.header.pool = PoolWsum;
     init.header.order = OrderDeterministic;
     init.header.fmt = FmtFp32;
-    init.header.dim = d1_desc_q.dim;
+    init.header.dim = d1_desc.dim;
     // fmt names the FP32 entries, so the optimizer takes the row format from out_fmt
-    init.header.out_fmt = d1_desc_q.fmt == FmtBf16 ? OutBf16 :
-        d1_desc_q.fmt == FmtFp16 ? OutFp16 : OutFp32;
+    init.header.out_fmt = d1_desc.fmt == FmtBf16 ? OutBf16 :
+        d1_desc.fmt == FmtFp16 ? OutFp16 : OutFp32;
     init.header.grad = 1'b1;
-    init.header.count_idx = d1_count_idx_q;
-    init.header.version = d1_version_q;
+    init.header.count_idx = d1_count_idx;
+    init.header.version = d1_version;
     init.header.table_id = table_q[q];
     init.header.grad_row = d1_row_q;
     init.header.grad_skip = d1_row_bad;
@@ -568,15 +576,12 @@ module mrb_fetch_job
       d1_valid_q <= 1'b0;
       d1_first_q <= 1'b0;
       d1_grant_q <= '0;
-      d1_desc_q <= '0;
-      d1_version_q <= '0;
       d1_bag_q <= '0;
       d1_rows_q <= '0;
       d1_index_addr_q <= '0;
       d1_weight_addr_q <= '0;
       d1_job_dim_q <= '0;
       d1_job_fmt_q <= FmtFp32;
-      d1_count_idx_q <= '0;
       d1_row_q <= '0;
       d1_row_wide_bad_q <= 1'b0;
       d1_state_addr_q <= '0;
@@ -670,24 +675,21 @@ module mrb_fetch_job
       if (grant_fire) begin
         d1_first_q <= dispatched_q[grant_queue] == '0;
         d1_grant_q <= grant;
-        d1_desc_q <= snap.desc;
-        d1_version_q <= snap.version;
         d1_bag_q <= offer_bag[grant_queue];
         d1_rows_q <= offer_rows[grant_queue];
         d1_index_addr_q <= offer_index_addr[grant_queue];
         d1_weight_addr_q <= offer_weight_addr[grant_queue];
         d1_job_dim_q <= dim_q[grant_queue];
         d1_job_fmt_q <= fmt_q[grant_queue];
-        d1_count_idx_q <= snap.count_idx;
         d1_row_q <= offer_row[grant_queue];
         d1_row_wide_bad_q <= offer_row_bad[grant_queue];
         d1_state_addr_q <= offer_state_addr[grant_queue];
         dispatched_q[grant_queue] <= dispatched_q[grant_queue] + 1'b1;
       end
       if (d1_valid_q && d1_first_q) begin
-        dim_q[d1_grant_q.queue_id] <= d1_desc_q.dim;
-        fmt_q[d1_grant_q.queue_id] <= d1_desc_q.fmt;
-        version_q[d1_grant_q.queue_id] <= d1_version_q;
+        dim_q[d1_grant_q.queue_id] <= d1_desc.dim;
+        fmt_q[d1_grant_q.queue_id] <= d1_desc.fmt;
+        version_q[d1_grant_q.queue_id] <= d1_version;
       end
 
       // output vector address of the queue's next lookup bag

@@ -474,7 +474,8 @@ module mrb_regs
   assign commit_table = commit_table_q;
   assign lock_cmd_valid = lock_valid_q;
   assign lock_cmd = lock_cmd_q;
-  assign info_table = info_table_q;
+  // the descriptor is read from a RAM a cycle after its address, so the setup phase addresses it
+  assign info_table = decode ? addr_table : info_table_q;
 
   // event, done and acknowledge status, a set wins over a clear in the same cycle
   always_comb begin

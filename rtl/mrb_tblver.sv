@@ -62,10 +62,11 @@ module mrb_tblver
     return mask;
   endfunction
 
-  typedef logic [$bits(tbl_desc_t)+2*$bits(version_t)-1:0] info_word_t;
+  typedef logic [2*$bits(version_t)-1:0] info_word_t;
+  typedef logic [$bits(version_t)+$bits(count_idx_t)-1:0] snap_word_t;
 
-  // per table
-  tbl_desc_t active_q[NumTables];
+  // per table, the active descriptors are in the RAMs
+  logic [NumTables-1:0] written_q;
   version_t version_q[NumTables];
   version_t retired_q[NumTables];
   entry_t current_q[NumTables];
@@ -96,6 +97,8 @@ module mrb_tblver
   logic take_tail;
   logic [ReleaseLanes-1:0] release_tail;
   logic tail_clear;
+  logic commit_pending_next;
+  logic commit_ready_q;
   logic commit_staged_q;
   logic bypass_valid_q;
   tbl_desc_t bypass_desc_q;
@@ -115,6 +118,8 @@ module mrb_tblver
   version_t commit_version_q;
 
   // takes and releases
+  logic take_new;
+  entry_t commit_entry;
   entry_t take_idx;
   entry_mask_t take_hits;
   entry_t [ReleaseLanes-1:0] release_idx;
@@ -143,10 +148,23 @@ module mrb_tblver
   // table reads
   table_mask_t snap_select;
   table_mask_t info_select;
-  tbl_snapshot_t [NumTables-1:0] snap_words;
+  snap_word_t [NumTables-1:0] snap_words;
+  snap_word_t snap_word;
+  version_t snap_version;
+  entry_t snap_current;
   info_word_t [NumTables-1:0] info_words;
   info_word_t info_word;
   table_mask_t [NumPorts-1:0] mark_select;
+
+  // registered snapshot and descriptor reads
+  tbl_desc_t snap_rdata;
+  tbl_desc_t info_rdata;
+  version_t snap_version_q;
+  count_idx_t snap_idx_q;
+  logic snap_written_q;
+  logic snap_new_q;
+  tbl_desc_t snap_new_desc_q;
+  logic info_written_q;
 
   // The table reads are one-hot AND-OR selects rather than index muxes. Each
   // decoded select then drives one bit slice, where a binary mux tree has its
@@ -158,20 +176,23 @@ module mrb_tblver
 
   always_comb begin
     for (int t = 0; t < NumTables; t++) begin
-      snap_words[t] = {active_q[t], version_q[t], count_idx_t'(current_q[t])};
-      info_words[t] = {active_q[t], version_q[t], retired_q[t]};
+      snap_words[t] = {version_q[t], count_idx_t'(current_q[t])};
+      info_words[t] = {version_q[t], retired_q[t]};
     end
   end
 
-  for (genvar b = 0; b < $bits(tbl_snapshot_t); b++) begin : g_snap_bit
+  for (genvar b = 0; b < $bits(snap_word_t); b++) begin : g_snap_bit
     table_mask_t column;
 
     always_comb begin
       for (int t = 0; t < NumTables; t++) column[t] = snap_words[t][b];
     end
 
-    assign snap[b] = |(column & snap_select);
+    assign snap_word[b] = |(column & snap_select);
   end
+
+  assign snap_version = snap_word[$bits(snap_word_t)-1-:$bits(version_t)];
+  assign snap_current = entry_t'(snap_word[$bits(count_idx_t)-1:0]);
 
   for (genvar b = 0; b < $bits(info_word_t); b++) begin : g_info_bit
     table_mask_t column;
@@ -183,7 +204,7 @@ module mrb_tblver
     assign info_word[b] = |(column & info_select);
   end
 
-  assign {info_desc, info_version, info_retired} = info_word;
+  assign {info_version, info_retired} = info_word;
 
   for (genvar b = 0; b < $bits(version_t); b++) begin : g_mark_bit
     table_mask_t column;
@@ -220,8 +241,69 @@ module mrb_tblver
       .wdata       (stage_desc)
   );
 
+  // A take in the cycle that its table's commit fires counts on the new version, and the
+  // snapshot register takes the new version and descriptor. The old entry then sees no take in
+  // that cycle, so a retag never meets a take of the version it retires.
+  assign take_new = commit_fire && snap_table == commit_table_q;
+  assign commit_entry = commit_alloc ? alloc_idx_q : commit_tail_q;
+  assign take_idx = take_new ? commit_entry : snap_current;
+
+  // active descriptors, one copy for the snapshot and one for register reads
+  mrb_ram_1r1w #(
+      .Width($bits(tbl_desc_t)),
+      .Depth(NumTables)
+  ) u_snap_desc (
+      .clk         (clk),
+      .read_enable (1'b1),
+      .read_addr   (snap_table),
+      .rdata       (snap_rdata),
+      .write_enable(commit_fire),
+      .write_addr  (commit_table_q),
+      .wdata       (commit_desc)
+  );
+
+  mrb_ram_1r1w #(
+      .Width($bits(tbl_desc_t)),
+      .Depth(NumTables)
+  ) u_info_desc (
+      .clk         (clk),
+      .read_enable (1'b1),
+      .read_addr   (info_table),
+      .rdata       (info_rdata),
+      .write_enable(commit_fire),
+      .write_addr  (commit_table_q),
+      .wdata       (commit_desc)
+  );
+
+  // A table never committed since reset reads as zero, because the RAMs are not reset. A
+  // snapshot taken as its table commits gets the new descriptor from a register, because the
+  // RAM returns the old row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_version_q <= '0;
+      snap_idx_q <= '0;
+      snap_written_q <= 1'b0;
+      snap_new_q <= 1'b0;
+      info_written_q <= 1'b0;
+    end else begin
+      snap_version_q <= take_new ? commit_next_version : snap_version;
+      snap_idx_q <= count_idx_t'(take_idx);
+      snap_written_q <= written_q[snap_table];
+      snap_new_q <= take_new;
+      info_written_q <= written_q[info_table];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_new) snap_new_desc_q <= commit_desc;
+  end
+
+  assign snap.desc = snap_new_q ? snap_new_desc_q : snap_written_q ? snap_rdata : '0;
+  assign snap.version = snap_version_q;
+  assign snap.count_idx = snap_idx_q;
+  assign info_desc = info_written_q ? info_rdata : '0;
+
   // count updates, decoded once per port
-  assign take_idx  = entry_t'(snap.count_idx);
   assign take_hits = snap_take ? entry_bit(take_idx) : '0;
 
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
@@ -250,14 +332,15 @@ module mrb_tblver
   // commit handshake, shadow read then copy; a commit that needs an entry
   // waits for one to show in the allocation register
   assign commit_start = commit_valid && !commit_pending_q;
-  assign commit_fire = commit_valid && commit_ready;
+  assign commit_fire = commit_valid && commit_ready_q;
+  assign commit_ready = commit_ready_q;
   assign commit_next_version = version_q[commit_table_q] + 1'b1;
+  assign commit_pending_next = commit_start || (commit_pending_q && !commit_fire);
 
   // While a commit is pending its old entry is still the table's current
   // entry, and no other table's, so a take hits it exactly when the take is
-  // for the committing table. Comparing table numbers keeps the current
-  // entry lookup off the path to commit_ready.
-  assign take_tail = snap_take && snap_table == commit_table_q;
+  // for the committing table and the commit does not fire.
+  assign take_tail = snap_take && snap_table == commit_table_q && !commit_fire;
 
   // the old entry's count after this cycle, from the count held at the start
   always_comb begin
@@ -269,11 +352,9 @@ module mrb_tblver
     end
   end
 
-  // The ready test uses a copy of the held count clipped above the lane
-  // count, so the input to output path is a few narrow gates instead of a
-  // full-width add and zero test.
-  assign tail_clear   = tail_low_q + tail_low_t'(take_tail) == tail_releases;
-  assign commit_ready = commit_pending_q && (alloc_found_q || tail_clear);
+  // The retag test in the firing cycle uses a copy of the held count clipped
+  // above the lane count, so the release inputs pass a few narrow gates.
+  assign tail_clear = tail_low_q == tail_releases;
 
   always_comb begin
     if (stage_valid && stage_table == commit_table_q) begin
@@ -356,7 +437,7 @@ module mrb_tblver
       .read_addr   (unlink_right),
       .rdata       (refresh_version),
       .write_enable(commit_fire),
-      .write_addr  (commit_alloc ? alloc_idx_q : commit_tail_q),
+      .write_addr  (commit_entry),
       .wdata       (commit_next_version)
   );
 
@@ -367,6 +448,7 @@ module mrb_tblver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_pending_q   <= 1'b0;
+      commit_ready_q     <= 1'b0;
       commit_table_q     <= '0;
       commit_tail_q      <= '0;
       tail_count_q       <= '0;
@@ -382,7 +464,11 @@ module mrb_tblver
       alloc_idx_q        <= '0;
       alloc_found_q      <= 1'b0;
     end else begin
-      commit_pending_q <= commit_start || (commit_pending_q && !commit_fire);
+      commit_pending_q <= commit_pending_next;
+
+      // ready once an entry is free or the old version has no bags left
+      commit_ready_q <= commit_pending_next &&
+          (free_q != '0 || (commit_start ? count_d[current_q[commit_table]] : tail_count) == '0);
       if (commit_start) begin
         commit_table_q  <= commit_table;
         commit_tail_q   <= current_q[commit_table];
@@ -414,8 +500,8 @@ module mrb_tblver
   // table state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      written_q <= '0;
       for (int t = 0; t < NumTables; t++) begin
-        active_q[t]  <= '0;
         version_q[t] <= '0;
         retired_q[t] <= '0;
         current_q[t] <= entry_t'(t);
@@ -423,7 +509,7 @@ module mrb_tblver
       end
     end else begin
       if (commit_fire) begin
-        active_q[commit_table_q]  <= commit_desc;
+        written_q[commit_table_q] <= 1'b1;
         version_q[commit_table_q] <= commit_next_version;
       end
       if (commit_alloc) current_q[commit_table_q] <= alloc_idx_q;
@@ -524,7 +610,10 @@ module mrb_tblver
   assert property (@(posedge clk) disable iff (!rst_n) ack_wait_q < AckWaitWidth'(AckBound - 2));
   mrb_tblver_take_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_pending_q |-> take_tail == (snap_take && take_idx == commit_tail_q));
+      commit_pending_q && !commit_fire |-> take_tail == (snap_take && take_idx == commit_tail_q));
+  mrb_tblver_ready_safe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_ready |-> commit_pending_q && (alloc_found_q || tail_count_q == '0));
   mrb_tblver_tail_low :
   assert property (@(posedge clk) disable iff (!rst_n) commit_pending_q |-> tail_low_q == tail_low(
       tail_count_q
@@ -555,7 +644,7 @@ module mrb_tblver
       unlink_valid_q |-> dead_q[unlink_idx_q] && !free_q[unlink_idx_q]);
   mrb_tblver_take_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snap_take |-> !free_q[take_idx] && count_q[take_idx] != '1);
+      snap_take |-> (!free_q[take_idx] || take_new && commit_alloc) && count_q[take_idx] != '1);
   mrb_tblver_alloc_empty :
   assert property (@(posedge clk) disable iff (!rst_n) commit_alloc |-> count_q[alloc_idx_q] == '0);
   for (genvar t = 0; t < NumTables; t++) begin : g_table_check

@@ -257,6 +257,8 @@ module tb_mrb_fetch;
   longint last_end;
   int stream_latency;
   int last_granted;
+  bit lookup_due;
+  dispatch_grant_t lookup_grant;
   int bags_counted;
   longint first_bag_at;
   longint last_bag_at;
@@ -866,28 +868,6 @@ module tb_mrb_fetch;
   task automatic drive();
     int candidates[$];
 
-    // table commits land between cycles, never under a snapshot
-    if (shape_commit) begin
-      if (shape_fmt) begin
-        tables[7].fmt = FmtBf16;
-      end else begin
-        tables[7].dim = tables[7].dim + 8;
-        tables[7].stride = 16'd256;
-      end
-      versions[7]++;
-      shape_commit = 0;
-    end
-    if (shape_restore) begin
-      tables[7] = '{
-          base: 48'h0000_7000_0000,
-          rows: 32'd50,
-          dim: 10'd16,
-          fmt: FmtFp32,
-          stride: 16'd64
-      };
-      versions[7]++;
-      shape_restore = 0;
-    end
     grant_valid = 0;
     grant = '0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -1044,20 +1024,28 @@ module tb_mrb_fetch;
         error_beat.delete(slot_addr[47:6] + 1);
       end
     end
-    // a gradient bag leaves after its segment row address is formed, a lookup bag with its grant
+    // a gradient bag leaves after its segment row address is formed, a lookup bag in the cycle
+    // after its grant
+    if (lookup_due) begin
+      if (!bag_valid || bag.grad || bag.queue_id != lookup_grant.queue_id ||
+          bag.slot != lookup_grant.slot || bag.pipe != lookup_grant.pipe)
+        fail("bag does not match grant");
+    end else if (bag_valid && !bag.grad) begin
+      fail("lookup bag without a grant");
+    end
+    lookup_due = 0;
     last_granted = grant_valid && grant_ready ? int'(grant.queue_id) : -1;
     if (grant_valid && grant_ready) begin
       job_c job = active[grant.queue_id];
       if (!snap_take) fail("grant without snapshot");
       if (job != null && job.grad) begin
-        if (bag_valid && !bag.grad) fail("lookup bag on a gradient grant");
         if (granted[grant.pipe][grant.slot] >= 0) fail("slot granted twice");
         granted[grant.pipe][grant.slot] = int'(grant.queue_id);
         slot_busy[grant.pipe][grant.slot] = 1;
         slot_free_at[grant.pipe][grant.slot] = -1;
-      end else if (!bag_valid || bag.grad || bag.queue_id != grant.queue_id ||
-                   bag.slot != grant.slot || bag.pipe != grant.pipe) begin
-        fail("bag does not match grant");
+      end else begin
+        lookup_due = 1;
+        lookup_grant = grant;
       end
     end
     if (bag_valid) begin
@@ -1082,6 +1070,30 @@ module tb_mrb_fetch;
         active[job_end.queue_id].job_id = job_end.job;
       check_end(job_end);
       last_progress = cycle;
+    end
+
+    // Table commits land between cycles, never under a snapshot. They follow the bag checks,
+    // because a bag shows the snapshot of the cycle before.
+    if (shape_commit) begin
+      if (shape_fmt) begin
+        tables[7].fmt = FmtBf16;
+      end else begin
+        tables[7].dim = tables[7].dim + 8;
+        tables[7].stride = 16'd256;
+      end
+      versions[7]++;
+      shape_commit = 0;
+    end
+    if (shape_restore) begin
+      tables[7] = '{
+          base: 48'h0000_7000_0000,
+          rows: 32'd50,
+          dim: 10'd16,
+          fmt: FmtFp32,
+          stride: 16'd64
+      };
+      versions[7]++;
+      shape_restore = 0;
     end
   endtask
 
@@ -1116,6 +1128,7 @@ module tb_mrb_fetch;
   endtask
 
   task automatic reset_models();
+    lookup_due = 0;
     aux_pending[0].delete();
     aux_pending[1].delete();
     for (int p = 0; p < NumPorts; p++) begin
@@ -1224,6 +1237,8 @@ module tb_mrb_fetch;
     steady = 0;
     stream_latency = StreamLatency;
     last_granted = -1;
+    lookup_due = 0;
+    lookup_grant = '0;
     first_bag_at = -1;
     first_end = -1;
     last_end = 0;
@@ -1518,13 +1533,13 @@ module tb_mrb_fetch;
     $finish;
   end
 
-  // snapshot from the testbench tables
-  always_comb begin
-    snap = '0;
+  // snapshot from the testbench tables, registered as the unit's
+  always @(posedge clk) begin
+    snap <= '0;
     if (int'(snap_table) < TbCfg.num_tables) begin
-      snap.desc = tables[snap_table];
-      snap.version = versions[snap_table];
-      snap.count_idx = count_idx_t'(snap_table * 3);
+      snap.desc <= tables[snap_table];
+      snap.version <= versions[snap_table];
+      snap.count_idx <= count_idx_t'(snap_table * 3);
     end
   end
 

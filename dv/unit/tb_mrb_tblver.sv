@@ -113,6 +113,14 @@ module tb_mrb_tblver;
   int recent_deaths;
   int dead_this_cycle;
 
+  // The snapshot and the descriptor read leave the unit from registers. The snapshot shows the
+  // table of the cycle before, after that cycle's commit, and a take of that cycle gets its entry
+  // from it. The descriptor read shows the table of the cycle before, as it stood in that cycle.
+  version_t expect_snap_version;
+  tbl_desc_t expect_snap_desc;
+  tbl_desc_t expect_info_desc;
+  int take_landing;
+
   // stimulus state
   int seed;
   int cycle;
@@ -170,6 +178,20 @@ module tb_mrb_tblver;
     deaths = '{default: 0};
     recent_deaths = 0;
     dead_this_cycle = 0;
+    expect_snap_version = '0;
+    expect_snap_desc = '0;
+    expect_info_desc = '0;
+    take_landing = -1;
+  endtask
+
+  // the entry of the last cycle's take, from the registered snapshot
+  task automatic land_take();
+    longint key;
+    if (take_landing < 0) return;
+    key = key_of(table_t'(bags[take_landing].table_id), bags[take_landing].version);
+    check_entry(key, snap.count_idx);
+    bags[take_landing].idx = snap.count_idx;
+    take_landing = -1;
   endtask
 
   task automatic drive_idle();
@@ -252,13 +274,14 @@ module tb_mrb_tblver;
       end
     end
 
-    if (snap.version != current[snap_table]) fail("snapshot version");
-    if (snap.desc != active[snap_table]) fail("snapshot descriptor");
+    if (snap.version != expect_snap_version) fail("snapshot version");
+    if (snap.desc != expect_snap_desc) fail("snapshot descriptor");
     if (info_version != current[info_table]) fail("info version");
-    if (info_desc != active[info_table]) fail("info descriptor");
+    if (info_desc != expect_info_desc) fail("info descriptor");
+    expect_info_desc = active[info_table];
 
     tables[0] = info_table;
-    seen[0]   = info_retired;
+    seen[0] = info_retired;
     for (int p = 0; p < NumPorts; p++) begin
       tables[p+1] = mark_table[p];
       seen[p+1]   = mark_version[p];
@@ -292,18 +315,6 @@ module tb_mrb_tblver;
       if (second >= 0) release_bag(second);
     end
 
-    if (snap_take) begin
-      longint key;
-      bag_t   bag;
-      key = key_of(snap_table, current[snap_table]);
-      check_entry(key, snap.count_idx);
-      bag.idx = snap.count_idx;
-      bag.table_id = int'(snap_table);
-      bag.version = current[snap_table];
-      bag_count[key] = bag_count.exists(key) ? bag_count[key] + 1 : 1;
-      bags.push_back(bag);
-    end
-
     expect_ack   = 1'b0;
     commit_fired = commit_valid && commit_ready;
     if (commit_fired) begin
@@ -321,6 +332,21 @@ module tb_mrb_tblver;
       expect_ack_version = current[commit_table];
     end
 
+    // a take in the cycle of its table's commit counts on the new version
+    if (snap_take) begin
+      longint key;
+      bag_t   bag;
+      key = key_of(snap_table, current[snap_table]);
+      bag.idx = '0;
+      bag.table_id = int'(snap_table);
+      bag.version = current[snap_table];
+      bag_count[key] = bag_count.exists(key) ? bag_count[key] + 1 : 1;
+      bags.push_back(bag);
+      take_landing = bags.size() - 1;
+    end
+    expect_snap_version = current[snap_table];
+    expect_snap_desc = active[snap_table];
+
     history_pos = (history_pos + 1) % HistoryDepth;
     for (int t = 0; t < NumTables; t++) history[t][history_pos] = true_watermark(t);
 
@@ -332,6 +358,8 @@ module tb_mrb_tblver;
   // random stimulus for one cycle; releases are chosen and removed here
   task automatic drive_cycle();
     int chosen[NumPorts];
+
+    land_take();
 
     stage_valid = $urandom_range(99) < p_stage;
     stage_table = pick_table();
@@ -503,6 +531,7 @@ module tb_mrb_tblver;
   endtask
 
   task automatic drive_idle_randoms();
+    land_take();
     stage_valid = 1'b0;
     commit_valid = 1'b0;
     snap_take = 1'b0;
@@ -543,7 +572,7 @@ module tb_mrb_tblver;
     apply_events();
     settle(8);
 
-    // commit and take of one table in the same cycle count the old version
+    // takes of one table while its commit waits and as it fires
     p_take = 0;
     p_release = 0;
     for (int i = 0; i < 20; i++) begin
