@@ -101,24 +101,28 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both variants, and the register header |
-| `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests) |
+| `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests, `TOPS=0` to run them alone) |
 | `make elab` | Yosys reads both variants whole and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make coverage` | merges the coverage data of both variants' test runs and prints line, branch and cover point figures (after `make test` of both variants, as `.ci/run` runs them) |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make perf` | the two throughput tests of `VARIANT` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`; not run in CI) |
-| `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit, or of a whole variant with `VARIANT=infer` or `train` (not run in CI) |
+| `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit (not run in CI) |
+| `make synth VARIANT=infer` or `train` | the whole variant bottom up: one flow run per unit with its parameters from the variant, the glue with the units as black boxes, and the stitched netlist timed by OpenSTA at the WC corner for setup and the BC corner for hold (not run in CI) |
 
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
-`make elab`, the unit and top-level tests of `mrb_infer` and the top-level
-tests of `mrb_train` side by side, then `make coverage`. `make formal` starts
-once lint has passed, and `make mutants` starts at once with two of the cores
-and takes them all when the other steps have ended. Each variant's test step
-has three of the eight cores, and the `mrb_train` step takes the `mrb_infer`
-share as well once that step has ended, because its list is the longer one.
-Each step writes its output and wall time to `build/steps/`, and the run ends
-with every step's time and the total. Every testbench that `make test` builds has line and branch
+`make elab`, `make formal`, the unit tests, the top-level tests of both
+variants, `make coverage` and `make mutants`. Every step takes its jobs from
+one pool of a slot per core (`nproc`, or `JOBS`), kept as lock files in
+`build/slots` by `dv/slots.sh`. The `mrb_train` testbench builds first with
+five eighths of the slots and the `mrb_infer` testbench with a quarter. The
+unit tests, lint, elaboration and the proofs come next, and then the
+top-level tests of both variants, longest first. The mutants start once the
+unit tests have built, reuse their objects through ccache, and take only
+slots that no other step waits for. Each step writes its output and wall time
+to `build/steps/`, and the run ends with every step's time and the total.
+Every testbench that `make test` builds has line and branch
 coverage on (`COVERAGE=0` turns it off), and the `mrb_train` top-level
 testbench runs on the simulation models of the ASAP7 macros. The waivers of `make lint` are in
 `rtl/lint.vlt`, each with its reason. The NumPy check uses the PyPI packages
@@ -140,7 +144,8 @@ joining that file from both variants' steps (`build/test/` and
 The top-level testbenches compile Verilator's generated C++ at `-O1` rather
 than Verilator's default `-Os`, which cuts the C++ build of `mrb_train`, the
 first part of the critical path of CI, by about two thirds. The unit
-testbenches keep `-Os`. The figures below come from one Verilation of
+testbenches keep `-Os`, because `-O1` took more compiler time for
+`tb_mrb_cache` in one measurement. The figures below come from one Verilation of
 `tb_mrb_train` with the flags of `dv/run_tests.sh` (coverage on, three output
 groups as at `-j 3`), compiled and run with two jobs at low priority while
 other builds held the machine at a load average of 10 to 25 on 8 cores.
@@ -162,11 +167,11 @@ simulation speed was not measured, so it was not taken.
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on `mrb_infer`, 99% and 99% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 64.9% and 65.5% on `mrb_infer` with the accumulator copies (66% and 68% before them), 67% on `mrb_train` port 0 (missed) | `make perf` (`perf_determ_bf16`) |
+| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on both variants | `make perf` (`perf_arrival_bf16`) |
+| the same in deterministic order | 75% | 86% and 86% on both variants (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 91% | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
-| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.85% for the worst queue on `mrb_infer`, 100.01% on `mrb_train` | `make test TEST=commit_load` |
+| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 100,000 cycles | 85% | 99.84% for the worst queue on `mrb_infer`, 99.31% on `mrb_train` | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
@@ -177,25 +182,37 @@ simulation speed was not measured, so it was not taken.
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
-| unit tests | pass | 21 of 21 pass | `make test` |
-| top-level tests of `mrb_infer` | pass | 45 of 46 pass, 1 known failure (`perf_determ_bf16`), in the last full run | `make test` |
-| top-level tests of `mrb_train` | pass | 62 of 63 pass, 1 known failure (`perf_determ_bf16`), in the last full run | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived | `make mutants` |
+| unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
+| top-level tests of `mrb_infer` | pass | 48 of 49 pass, 1 known failure (`lock_full`), in the last full run | `make test` |
+| top-level tests of `mrb_train` | pass | 65 of 67 pass, 2 known failures (`lock_full`, `optim_rate`), in the last full run | `make test VARIANT=train` |
+| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 157.0 ps (`queue_cfg` to `inflight_q`), 17,309 cells | `make synth UNIT=mrb_qsched` |
 | `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -55.9 ps (`snap_table` to `snap`, input to output), `commit_ready` -22.5 ps, register to register +343.4 ps, 140,430 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
 | `mrb_dequant` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 47.7 ps (`reading_q` to `stored_q`), 308,659 cells | `make synth UNIT=mrb_dequant ABC_AREA=1` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 71.9 ps (`seq_q` to the read address `req`, register to output), register to register +358.7 ps, 248,276 cells (-573.7 ps before the one-hot address select) | `make synth UNIT=mrb_fetch_slots ABC_AREA=1` |
-| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.5% of branches | `make coverage` |
-| cover points of the test plan | all hit | 126 of 126 | `make coverage` |
-| SymbiYosys proofs | all proved | 4 of 4 (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`) | `make formal` |
-| Murphi row protocol model | pass | pass, 8,015,023 states | `make model` |
-| Murphi cache pipeline model | pass | pass, 45,299 states | `make model` |
+| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
+| cover points of the test plan | all hit | 128 of 128 | `make coverage` |
+| SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 2 bounded at depth 10 (`mrb_dedup`, `mrb_tblver_bounded`), 65 s in all | `make formal` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 49.0 minutes / 273 CPU minutes (missed) | `bash .ci/run` under `/usr/bin/time -v` |
+| Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
+| Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
+| Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
 
-The `mrb_fp_add` and `mrb_fp_mul` figures and the two Murphi
-runs were measured before the latest changes to those units and were not
-repeated. The unit synthesis figures take 40% of the clock period as the
+Deterministic order rose from 65% to 86% between two full runs, with no
+change aimed at the reorder window. The changes in between were the
+round-robin arbiter holding its grant until it advances (the row pickers of
+`mrb_fetch` use it), the arbiter and scheduler picks built from the shared
+encoder, the scheduler's level wait and the pool's pickers on the shared
+encoder. Which of them raised the figure was not isolated. The window monitor
+of `perf_determ_bf16` now shows about 60 heads in flight per port, 43 of them
+without a window entry, and 107 rows in flight, where a run before these
+changes showed about 7.5 heads without an entry.
+
+The `mrb_fp_add` and `mrb_fp_mul` figures were measured before the latest
+changes to those units and were not repeated. `make model` took 36 s for
+all three models on 8 threads. The unit synthesis figures take 40% of the clock period as the
 delay outside each input and each output, so a path from an input to an
 output has 500 ps inside the unit. Arrival-order vectors are checked against
 the error bound and deterministic vectors and optimizer rows bit for bit in
@@ -203,19 +220,11 @@ every top-level test.
 
 ## Known issues
 
-- Deterministic order misses its target after two attempts: 65% to 67% of
-  read-beat slots per port against 75% on both variants (`perf_determ_bf16`).
-  Head rows bypass the reorder window, but the rows in flight per pipe stay
-  bounded by the 64-row window plus the bags whose head is in flight.
-  With the accumulator copies `mrb_infer` measured 64.9% and 65.5%, against
-  66% and 68% before. A deterministic bag keeps one copy, but its vector
-  still passes the fold, which holds the slot about a dozen cycles longer.
-  Whether that or other changes since the last measurement account for the
-  drop has not been measured.
-- `sched_change` and `sched_weights` simulate about 350,000 to 500,000
-  cycles and take 10 to 20 minutes each. In the last full run `sched_change`
-  passed in 813 s on `mrb_infer` and `sched_weights` in 620 s, under the
-  1800 s wall-clock limit of each test.
+- `sched_change` and `sched_weights` simulate about 290,000 to 390,000
+  cycles of their measuring windows and take 7 to 11 minutes each. In the
+  last full run `sched_change` passed in 583 s on `mrb_infer` and 658 s on
+  `mrb_train`, and `sched_weights` in 432 s and 486 s, under the 1,800 s
+  wall-clock limit of each test.
 - `reset_apb` failed at seed 1 on `mrb_infer` before the accumulator copies
   were merged. The assertion `mrb_pool_head_row` of the port 1 pool failed
   at about cycle 9,495, after the third of three resets in mid-traffic,
@@ -236,6 +245,14 @@ every top-level test.
   read and a write latency bound it near 0.1, and at the top level the cache
   walks all 16 lines of a row for each release, about 21 cycles, which caps
   the optimizer near 0.045 rows per cycle.
+  `optim_rate` measures the four update kinds at the top level while lookups
+  run, against floors of the unit bench's figures less 10%. In its only full
+  run it reached the 1,800 s wall-clock limit without a result, so whether
+  the optimizer stalls at the top level under lookups, or the test is only
+  too long, is not known. It is a known failure. A release that invalidates
+  only the lines of its row, one tag read lane per bank (about 6 cycles a
+  row in `tb_mrb_cache`), passed its unit benches but ran no top-level test
+  and was not landed.
 - Gradient bags of one queue are dispatched one at a time, 0.125 bags per
   cycle against 0.25 for lookup bags (`tb_mrb_fetch`). A pipelined version
   failed the unit test and was not landed.
@@ -246,10 +263,19 @@ every top-level test.
   `tb_mrb_fetch` and were taken out, the second on the 70,000-entry gradient
   segment, whose rows were not all issued. Reading one descriptor ahead only
   would have brought two jobs to about three memory latencies, not one.
+- `mrb_rowlock` picks the next release to invalidate, and the next grant, as
+  the lowest entry that waits. While optimizer releases of lower entries keep
+  arriving faster than the cache takes them (one release occupies the
+  invalidation for about 21 cycles), a host release at a higher entry has no
+  bound on its wait. A unit bench of a reworked lock table showed this
+  starvation with the same lowest-first pick, and a round-robin pick cured it
+  there. The pick in the current RTL has not been changed or tested for it.
 - Optimizer tickets and the gradient ring retire in order, so a row held by a
   long host lock stalls new updates once the ring or the 128 tickets run out.
 - Software may hold at most 32 row locks. A 33rd lock command stalls the APB
-  write until one is freed.
+  write until one is freed, which hangs a driver that must write to free one.
+  `lock_full` checks the refusal with PSLVERR that is wanted instead, and is
+  a known failure.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
@@ -259,17 +285,19 @@ every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- No full-design synthesis has finished. Five attempts at `make synth
-  VARIANT=infer` were stopped: two at 90 minutes on a loaded machine, one in
-  its second coarse pass after 50 minutes, one by the out-of-memory killer
-  after 23 minutes while testbenches were compiling, and the last, with
-  `ABC_AREA=1`, after 100 minutes in ABC at the 33rd of the shared modules
-  (`mrb_pool`), when testbench builds exhausted the machine's memory.
-  Identical module copies are shared before mapping (626 modules become 80),
-  and the long step is ABC on the largest flat modules. `make synth
-  VARIANT=train` stopped first at the flow's memory check on a 7,840-bit
-  array of stage registers in `mrb_fp_sqrt`, which is now a packed array. Its
-  later runs were stopped in their coarse passes to free memory. There is no
+- No full-design synthesis has finished. Five flat attempts at `make synth
+  VARIANT=infer` were stopped before: two at 90 minutes on a loaded machine,
+  one in its second coarse pass after 50 minutes, one by the out-of-memory
+  killer after 23 minutes while testbenches were compiling, and one with
+  `ABC_AREA=1` after 100 minutes in ABC at the 33rd of the shared modules
+  (`mrb_pool`). A sixth flat run (`make synth UNIT=mrb_infer ABC_AREA=1`)
+  was stopped after 39 minutes of wall time in its coarse passes, holding
+  4.3 GB, to free memory for testbench builds. `make synth VARIANT=infer` now runs bottom up, one flow
+  run per unit with its parameters from the variant, and times the stitched
+  netlist in OpenSTA. Its first run, on a machine loaded to about 70 jobs on
+  8 cores, had three units in ABC and eleven waiting when it was stopped,
+  and `VARIANT=train` has not been run. The stitched-timing script was
+  checked only on a hand-written two-module netlist. There is no
   full-design slack, cell count or area, and no layout.
 - Unit synthesis of `mrb_tblver` misses timing after two attempts, on
   paths from an input to an output only: -55.9 ps on the snapshot
@@ -292,64 +320,86 @@ every top-level test.
   sixteen adders. `mrb_pool_in_fifo` now reads ahead without the pool's take.
   Neither `mrb_pool_acc` nor `mrb_pool_in_fifo` has been synthesized since.
 - The 64 active descriptors of `mrb_tblver` (6,976 bits) are in flops, above
-  the 4,096-bit limit for arrays outside the RAM wrappers. `mrb_fetch` and
+  the 4,096-bit limit for arrays outside the RAM wrappers. A version with two
+  1R1W copies and a registered snapshot failed `tb_mrb_fetch`, whose slot
+  model marks a lookup slot busy only when its bag context arrives, a cycle
+  after the grant, and was not landed. `mrb_fetch` and
   `mrb_regs` read a descriptor in the cycle that they present its table, and
   the 1R1W wrapper answers a cycle later on one read port. Two copies of the
   wrapper and a cycle more at both readers would be needed.
 - Paths not timed yet: the MEAN and head-update pickers in `mrb_pool` and
-  `mrb_out`, the share counters of `mrb_rowlock` and the record address of
-  `mrb_out`.
+  `mrb_out` (now on the shared encoder), the share counters of
+  `mrb_rowlock`, the record address of `mrb_out_record`, the copy pick of
+  `mrb_pool_acc`, the fold of `mrb_pool_fold` and `mrb_pool_in_fifo`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_fetch_job.sv`, `mrb_out.sv` and `mrb_optim.sv` are over the 600-line
-  guideline.
+- `mrb_fetch_job.sv` (about 720 lines of logic), `mrb_rowlock.sv`,
+  `mrb_regs.sv` and `mrb_optim.sv` are over the 600-line guideline.
+  `mrb_core.sv` is over it by count, but nearly all of it is port
+  connections and declarations. The record writer of `mrb_out` and the fold
+  of `mrb_pool_acc` now have files of their own.
 - A test stopped by the wall-clock limit writes no coverage data. A unit
   bench stopped by `$fatal` writes none either (the top-level testbench
   writes its data from an exit callback). `make coverage` fails on missing
   data, except for a known failure, which it names and leaves out.
-- The proofs cover `mrb_qsched`, the write side of `mrb_axim`, `mrb_tblver`
-  (two release lanes) and `mrb_rr_arb`, with reset in the first cycle only.
-  The row lock table, dedup, the retire watermark and weighted fairness are
-  not proved.
-- The queue idle bit (`STATUS.idle`) is checked in the `mrb_qsched` and
-  `mrb_regs` unit benches and by the `mrb_qsched` proof, but no top-level
-  test disables a queue with pending entries and moves its ring.
+- The proofs cover `mrb_qsched` (open descriptor reads now counted from its
+  ports), the write side of `mrb_axim`, `mrb_tblver` (two release lanes, one
+  version per snapshot) and `mrb_rr_arb` (grant held until it advances), by
+  induction, with reset in the first cycle only. `mrb_dedup` (each request
+  leaves once, intact, and within a bound) and the `mrb_tblver` snapshot
+  descriptor and retire-at-zero properties are bounded at depth 10, not
+  proved. No planted fault has yet been shown to fail the `mrb_dedup`
+  properties, `entry_of_version`, `snap_one_desc` or `retire_zero`. The row
+  lock table and weighted fairness have no proof.
 - The hold queue of `mrb_rowlock_check` has 516 entries so that reads of
   unlocked rows never wait on it. Its free-entry pick and its round-robin
   re-entry pick are priority loops over all 516 entries in one cycle, which
   cannot be expected to close at 400 MHz, and they are not timed yet. The
   bound of four held reads per slot rests on the three-read lag of
   `mrb_fetch`, which only the assertion `mrb_rowlock_slot_bound` checks.
-- The per-level wait of `mrb_qsched` is not bounded at 64 cycles when the
-  slots run out, found by reading the RTL and not yet shown by a test. The
-  wait count restarts whenever no queue of the waiting level is eligible,
-  and with every slot in use the lower levels, now served during the wait,
-  take each freed slot, so the level is eligible for one cycle at a time.
-  A queue out of credit on a level whose in-credit queue is late then gets
-  nothing until that queue's credit runs out, against the interface's bound
-  of 64 cycles. `tb_mrb_qsched_wait` returns slots after about 12 cycles and
-  its model restarts the count the same way, so neither sees it. The count
-  should run while the level waits, whether or not a slot is free.
+- `sched_wait_full` holds every accumulator slot with long bags, so its
+  bound on the level wait is checked with few decisions. It passed on
+  `mrb_infer` with the count that runs while every slot is in use, and
+  failed without it.
 - `mrb_rowlock` flips the host's turn in an acknowledge cycle in which the
   host command is held back, so the host loses one placement cycle after
-  each acknowledge while the optimizer offers locks.
-- Lowest-request picks are written several times: `mrb_rr_arb`,
-  `mrb_qsched` (its own round robin and spread functions), and the
-  `first_lock` and `first_hold` loops of the row lock units, which lack the
-  arbiter's prefix-OR depth.
-- The Murphi row protocol model still models one lock at a time. That model
-  took 587 s on a loaded machine, over the 300 s limit of `make model`.
+  each acknowledge while the optimizer offers locks. A fix failed its own
+  new case in `tb_mrb_rowlock` (too few host locks waited through an
+  acknowledge at seed 1) and was not landed.
+- Lowest-set-bit picks use the shared encoder `mrb_prio_enc` in
+  `mrb_rr_arb`, `mrb_qsched`, `mrb_tblver`, `mrb_pool` and `mrb_out`. The
+  `first_lock` and `first_hold` loops of the row lock units and the
+  `first_ticket` functions of the optimizer remain, and lack its prefix-OR
+  depth.
+- The Murphi row protocol model still models one lock at a time. It took
+  26 s on 8 threads, and 587 s once on a loaded machine, over the 300 s
+  limit of `make model`. The lock
+  pipeline model covers several locks in flight, the insert bypass, ghosts
+  and overlapped drains at cycle level, but not the host relock at the
+  share, the hold queue's layout or two pipes.
 - `patch_evict` locks the row only while the memory holds a read of another
   row of the same full set, which makes an eviction likely, but the ports
   cannot show which line is the victim.
 - No gate-level reset check yet.
-- `mrb_rr_arb` moves its pick while a request waits, which callers must
-  allow for.
-- `.ci/run` misses the half-hour aim (30 minutes) on 8 cores. In the last
-  run with the `-O1` top-level builds and the longest-first order, on a
-  machine shared with nothing else, lint took 172 s, elab 405 s, the proofs
-  137 s and coverage 5 s, the `mrb_infer` step 3,069 s and the `mrb_train`
-  step 3,139 s, with the mutants at low priority beside them. The
-  `mrb_train` testbench built in 744 s (about 45 minutes at `-Os` before).
-  The critical path is now the port-bound policy tests, `sched_change` at
-  813 s and 1,195 s, then the mutants.
+- A review of the lock engine and the accumulator copies from the documents
+  alone left six cases open (design review, Review of the lock engine and
+  the copies): a lone deterministic row holding a non-canonical NaN is not
+  yet tested, two copies can overflow where the specification's infinity
+  wording does not allow it, the documents give two optimizer rate bounds,
+  the interface says a parked bag issues no further rows where up to three
+  more do, the RTL's parked count has not been checked against the reading
+  that re-parks a read, and an APB transfer spanning a reset is unspecified.
+- `sched_wait_full` prints a misleading figure after the wait bound when a
+  bag is read before any slot turns over. Its check is not affected.
+- `.ci/run` misses its aims. The last full run, on a clean clone on 8 cores
+  with two other jobs beside it, took 2,939 s of wall time and 15,946 s of
+  user and 425 s of system time (273 CPU minutes, against 180). Its steps
+  took: lint 316 s, elab 158 s, proofs 65 s, unit tests 1,161 s, `mrb_infer`
+  tests 2,168 s, `mrb_train` tests 2,936 s, mutants 1,624 s and coverage
+  3 s, all from one pool of eight slots. On a 2-core machine that CPU time
+  alone is about 137 minutes, over CI's 120-minute limit. `optim_rate` uses
+  its whole 1,800 s wall-clock limit without printing a result, so about 30
+  CPU minutes of every run go to a known failure. Shorter measuring windows
+  for the policy and throughput tests were tried and not landed, because with
+  512-byte rows `sched_change` missed its 10% share tolerance (queue 0 at
+  0.179 of the rows against 0.200).
