@@ -50,6 +50,11 @@ module mrb_tblver_formal
 
   // bags in flight, each with the entry, table and version of its snapshot
   logic [Bags-1:0] bag_valid_q;
+  logic [Bags-1:0] bag_busy;
+  logic landing_q;
+  logic landing_bag_q;
+  table_t landing_table_q;
+  table_t snap_table_q;
   count_idx_t [Bags-1:0] bag_idx_q;
   table_t [Bags-1:0] bag_table_q;
   version_t [Bags-1:0] bag_version_q;
@@ -70,7 +75,10 @@ module mrb_tblver_formal
   always_ff @(posedge clk) reset_done_q <= 1'b1;
   assign rst_n = reset_done_q;
 
-  assign take_bag = bag_valid_q[0];
+  // A take holds its slot from the take on, and its bag lands a cycle later with the registered
+  // snapshot.
+  assign bag_busy = bag_valid_q | (landing_q ? Bags'(1) << landing_bag_q : '0);
+  assign take_bag = bag_busy[0];
   assign commit_fire = commit_valid && commit_ready;
 
   // A bag sees at most two commits of its table, so that versions compared modulo 2^32 stay
@@ -120,11 +128,12 @@ module mrb_tblver_formal
   // each release names a different bag in flight.
   always_comb begin
     assume (32'(info_table) < NumTables && 32'(snap_table) < NumTables);
+    if (!rst_n) assume (snap_table == '0);
     assume (32'(mark_table[0]) < NumTables && 32'(mark_table[1]) < NumTables);
     if (stage_valid) assume (32'(stage_table) < NumTables);
     if (commit_valid) assume (32'(commit_table) < NumTables);
     if (commit_held_q) assume (commit_valid && commit_table == commit_table_q);
-    if (snap_take) assume (bag_valid_q != '1);
+    if (snap_take) assume (bag_busy != '1);
     for (int lane = 0; lane < ReleaseLanes; lane++) begin
       if (release_valid[lane]) assume (bag_valid_q[release_bag[lane]]);
     end
@@ -139,6 +148,10 @@ module mrb_tblver_formal
       bag_table_q <= '0;
       bag_version_q <= '0;
       bag_commits_q <= '0;
+      landing_q <= 1'b0;
+      landing_bag_q <= 1'b0;
+      landing_table_q <= '0;
+      snap_table_q <= '0;
       model_version_q <= '0;
       model_desc_q <= '0;
       staged_desc_q <= '0;
@@ -154,12 +167,16 @@ module mrb_tblver_formal
           bag_commits_q[bag] <= bag_commits_q[bag] + 1'b1;
         end
       end
-      if (snap_take) begin
-        bag_valid_q[take_bag] <= 1'b1;
-        bag_idx_q[take_bag] <= snap.count_idx;
-        bag_table_q[take_bag] <= snap_table;
-        bag_version_q[take_bag] <= snap.version;
-        bag_commits_q[take_bag] <= 2'(commit_fire && commit_table == snap_table);
+      landing_q <= snap_take;
+      landing_bag_q <= take_bag;
+      landing_table_q <= snap_table;
+      snap_table_q <= snap_table;
+      if (landing_q) begin
+        bag_valid_q[landing_bag_q] <= 1'b1;
+        bag_idx_q[landing_bag_q] <= snap.count_idx;
+        bag_table_q[landing_bag_q] <= landing_table_q;
+        bag_version_q[landing_bag_q] <= snap.version;
+        bag_commits_q[landing_bag_q] <= 2'(commit_fire && commit_table == landing_table_q);
       end
 
       // a stage in the cycle of the commit is part of it
@@ -182,9 +199,11 @@ module mrb_tblver_formal
   end
 
   // Invariants that tie the shadow bags to the count pool, so that induction closes. An entry is
-  // free, dead, the current entry of its table, or superseded with bags still counted on it.
+  // free, dead, the current entry of its table, or superseded with bags still counted on it. The
+  // planted fault runs leave them out, so that a fault is seen by the property it breaks.
   localparam int unsigned NumEntries = Cfg.count_entries;
 
+`ifndef TBLVER_PROPERTIES_ONLY
   logic [NumEntries-1:0][2:0] bags_on;
 
   always_comb begin
@@ -193,6 +212,7 @@ module mrb_tblver_formal
       for (int bag = 0; bag < Bags; bag++) begin
         if (bag_valid_q[bag] && bag_idx_q[bag] == count_idx_t'(e)) bags_on[e] = bags_on[e] + 1'b1;
       end
+      if (landing_q && snap.count_idx == count_idx_t'(e)) bags_on[e] = bags_on[e] + 1'b1;
     end
   end
 
@@ -239,7 +259,30 @@ module mrb_tblver_formal
   for (genvar t = 0; t < NumTables; t++) begin : g_model_match
     version_match :
     assert property (@(posedge clk) !rst_n || u_dut.version_q[t] == model_version_q[t]);
+    desc_match :
+    assert property (@(posedge clk) !rst_n || (u_dut.written_q[t] ?
+      u_dut.u_snap_desc.memory_q[t] == model_desc_q[t] : model_desc_q[t] == '0));
+    shadow_match :
+    assert property (@(posedge clk) !rst_n || (u_dut.staged_q[t] ?
+      u_dut.u_shadow.memory_q[t] == staged_desc_q[t] : staged_desc_q[t] == '0));
   end
+
+  // the registered snapshot against the table state it was read from
+  snap_match :
+  assert property (@(posedge clk) !rst_n || 32'(snap_table_q) < NumTables &&
+    32'(snap.count_idx) == 32'(u_dut.current_q[snap_table_q[0]]) &&
+    snap.version == u_dut.version_q[snap_table_q[0]] &&
+    (!landing_q || landing_table_q == snap_table_q && !bag_valid_q[landing_bag_q]));
+  snap_desc_match :
+  assert property (@(posedge clk) !rst_n || (u_dut.snap_new_q ?
+    u_dut.snap_new_desc_q == model_desc_q[snap_table_q[0]] :
+    u_dut.snap_written_q == u_dut.written_q[snap_table_q[0]] &&
+    u_dut.u_snap_desc.rdata == u_dut.u_snap_desc.memory_q[snap_table_q[0]]));
+  commit_desc_match :
+  assert property (@(posedge clk) !rst_n || !u_dut.commit_pending_q ||
+    (u_dut.bypass_valid_q ? u_dut.bypass_desc_q == staged_desc_q[commit_table_q[0]] :
+    u_dut.commit_staged_q ? u_dut.u_shadow.rdata == staged_desc_q[commit_table_q[0]] :
+    staged_desc_q[commit_table_q[0]] == '0));
 
   unlink_match :
   assert property (@(posedge clk) !rst_n || !u_dut.unlink_valid_q ||
@@ -254,39 +297,48 @@ module mrb_tblver_formal
     u_dut.commit_table_q == commit_table_q && 32'(commit_table_q) < NumTables &&
     u_dut.commit_tail_q == u_dut.current_q[commit_table_q[0]] &&
     u_dut.tail_count_q == u_dut.count_q[u_dut.commit_tail_q]);
+`endif
 
-  // properties
+  // properties, checked as a bag lands with its snapshot
   for (genvar bag = 0; bag < Bags; bag++) begin : g_bag
     entry_exclusive :
     assert property (@(posedge clk)
-      !rst_n || !snap_take || !bag_valid_q[bag] || bag_idx_q[bag] != snap.count_idx ||
-      bag_table_q[bag] == snap_table && bag_version_q[bag] == snap.version);
+      !rst_n || !landing_q || !bag_valid_q[bag] || bag_idx_q[bag] != snap.count_idx ||
+      bag_table_q[bag] == landing_table_q && bag_version_q[bag] == snap.version);
+    entry_of_landing :
+    assert property (@(posedge clk)
+      !rst_n || !landing_q || !bag_valid_q[bag] || bag_table_q[bag] != landing_table_q ||
+      bag_version_q[bag] != snap.version || bag_idx_q[bag] == snap.count_idx);
     release_live :
     assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
       !u_dut.free_q[bag_idx_q[bag][1:0]] && !u_dut.dead_q[bag_idx_q[bag][1:0]]);
   end
 
-  // a snapshot is the table's last committed version
+  // a snapshot is the version of its table after the commits of its take cycle
   snap_one_version :
-  assert property (@(posedge clk) !rst_n || snap.version == model_version_q[snap_table[0]]);
+  assert property (@(posedge clk) !rst_n || snap.version == model_version_q[snap_table_q[0]]);
 
   // bags of one version count on one entry
   entry_of_version :
   assert property (@(posedge clk) !rst_n || !(&bag_valid_q) || bag_table_q[0] != bag_table_q[1] ||
     bag_version_q[0] != bag_version_q[1] || bag_idx_q[0] == bag_idx_q[1]);
 
-  // The shadow descriptors sit in a RAM that the induction cannot name, so the descriptor of a
-  // snapshot and the watermark are checked by the bounded run only.
-`ifdef TBLVER_BOUNDED
+  // the descriptor of a snapshot is the one its version was committed with
   snap_one_desc :
-  assert property (@(posedge clk) !rst_n || snap.desc == model_desc_q[snap_table[0]]);
+  assert property (@(posedge clk) !rst_n || snap.desc == model_desc_q[snap_table_q[0]]);
 
-  // the watermark never passes the version of a bag in flight
+  // The watermark comes from the linked count entries and their versions, which the induction
+  // does not tie to the bags, so the bounded run alone checks that it never passes the version
+  // of a bag in flight or landing.
+`ifdef TBLVER_BOUNDED
   for (genvar bag = 0; bag < Bags; bag++) begin : g_retire
     retire_zero :
     assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] || info_table != bag_table_q[bag] ||
       32'(bag_version_q[bag] - info_retired) < 32'h8000_0000);
   end
+  retire_landing :
+  assert property (@(posedge clk) !rst_n || !landing_q || info_table != landing_table_q ||
+    32'(snap.version - info_retired) < 32'h8000_0000);
 `endif
 
   commit_progress :
