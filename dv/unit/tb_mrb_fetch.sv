@@ -1041,12 +1041,14 @@ module tb_mrb_fetch;
       if (job != null && job.grad) begin
         if (granted[grant.pipe][grant.slot] >= 0) fail("slot granted twice");
         granted[grant.pipe][grant.slot] = int'(grant.queue_id);
-        slot_busy[grant.pipe][grant.slot] = 1;
-        slot_free_at[grant.pipe][grant.slot] = -1;
       end else begin
         lookup_due = 1;
         lookup_grant = grant;
       end
+
+      // the slot leaves the free list at its grant, as in the scheduler
+      slot_busy[grant.pipe][grant.slot] = 1;
+      slot_free_at[grant.pipe][grant.slot] = -1;
     end
     if (bag_valid) begin
       if (bag.grad) begin
