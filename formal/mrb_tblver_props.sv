@@ -28,6 +28,11 @@ module mrb_tblver_props
   version_t acked_q[NumTables];
   version_t acked_version;
 
+  // The snapshot of a take is registered, so a take is checked and counted in the cycle after
+  // it, in which its bag may already be released.
+  logic take_q;
+  table_t take_table_q;
+
   // bags counted on each entry from the snapshot and release ports, with their version
   bag_total_t bags_q[NumEntries];
   table_t entry_table_q[NumEntries];
@@ -36,14 +41,14 @@ module mrb_tblver_props
   logic other_entry;
   logic retired_early;
 
-  assign acked_version = commit_ack && commit_ack_table == snap_table ? commit_version :
-      acked_q[snap_table];
+  assign acked_version = commit_ack && commit_ack_table == take_table_q ? commit_version :
+      acked_q[take_table_q];
 
   always_comb begin
     other_entry   = 1'b0;
     retired_early = 1'b0;
     for (int e = 0; e < NumEntries; e++) begin
-      if (bags_q[e] != '0 && entry_table_q[e] == snap_table &&
+      if (bags_q[e] != '0 && entry_table_q[e] == take_table_q &&
           entry_version_q[e] == snap.version && count_idx_t'(e) != snap.count_idx) begin
         other_entry = 1'b1;
       end
@@ -51,6 +56,10 @@ module mrb_tblver_props
           32'(entry_version_q[e] - info_retired) >= 32'h8000_0000) begin
         retired_early = 1'b1;
       end
+    end
+    if (take_q && take_table_q == info_table &&
+        32'(snap.version - info_retired) >= 32'h8000_0000) begin
+      retired_early = 1'b1;
     end
     for (int lane = 0; lane < ReleaseLanes; lane++) begin
       bags_released[lane] = '0;
@@ -64,6 +73,8 @@ module mrb_tblver_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int t = 0; t < NumTables; t++) acked_q[t] <= '0;
+      take_q <= 1'b0;
+      take_table_q <= '0;
       for (int e = 0; e < NumEntries; e++) begin
         bags_q[e] <= '0;
         entry_table_q[e] <= '0;
@@ -71,10 +82,12 @@ module mrb_tblver_props
       end
     end else begin
       if (commit_ack) acked_q[commit_ack_table] <= commit_version;
+      take_q <= snap_take;
+      take_table_q <= snap_table;
       for (int e = 0; e < NumEntries; e++) begin
         bag_total_t total;
         total = bags_q[e];
-        if (snap_take && snap.count_idx == count_idx_t'(e)) total = total + 1'b1;
+        if (take_q && snap.count_idx == count_idx_t'(e)) total = total + 1'b1;
         for (int lane = 0; lane < ReleaseLanes; lane++) begin
           if (count_release_valid[lane] && count_release_idx[lane] == count_idx_t'(e)) begin
             total = total - 1'b1;
@@ -82,28 +95,30 @@ module mrb_tblver_props
         end
         bags_q[e] <= total;
       end
-      if (snap_take) begin
-        entry_table_q[snap.count_idx]   <= snap_table;
+      if (take_q) begin
+        entry_table_q[snap.count_idx]   <= take_table_q;
         entry_version_q[snap.count_idx] <= snap.version;
       end
     end
   end
 
   mrb_tblver_snap_acked :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_take |-> snap.version == acked_version);
+  assert property (@(posedge clk) disable iff (!rst_n) take_q |-> snap.version == acked_version);
   mrb_tblver_entry_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snap_take && bags_q[snap.count_idx] != '0 |->
-      entry_table_q[snap.count_idx] == snap_table && entry_version_q[snap.count_idx] == snap.version);
+      take_q && bags_q[snap.count_idx] != '0 |->
+      entry_table_q[snap.count_idx] == take_table_q &&
+      entry_version_q[snap.count_idx] == snap.version);
   mrb_tblver_entry_of_version :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_take |-> !other_entry);
+  assert property (@(posedge clk) disable iff (!rst_n) take_q |-> !other_entry);
   mrb_tblver_retire_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !retired_early);
 
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
     mrb_tblver_release_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        count_release_valid[lane] |-> bags_q[count_release_idx[lane]] >= bags_released[lane]);
+        count_release_valid[lane] |-> bags_q[count_release_idx[lane]] +
+        bag_total_t'(take_q && snap.count_idx == count_release_idx[lane]) >= bags_released[lane]);
   end
 
 endmodule
