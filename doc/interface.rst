@@ -118,7 +118,9 @@ A write to ``COMMIT`` or ``LOCK_CMD`` waits while the engine cannot yet take
 the command. The following accesses complete with PSLVERR and have no effect
 (a read returns 0): an unmapped address, a write to a read-only register, a
 write with PSTRB other than 4'b1111, a table number at or above the number of
-tables, and a ``LOCK_CMD`` with op 0 or 3.
+tables, and a ``LOCK_CMD`` with op 0 or 3. A ``LOCK_CMD`` lock of a new row
+while software holds 32 locks also completes with PSLVERR, and its only effect
+is on ``LOCK_STATUS`` (see Row patches).
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -205,7 +207,7 @@ tables, and a ``LOCK_CMD`` with op 0 or 3.
    * - 0x0148
      - ``LOCK_STATUS``
      - RO
-     - [0] LOCK_ACK, [1] RELEASE_ACK, [2] BUSY
+     - [0] LOCK_ACK, [1] RELEASE_ACK, [2] BUSY, [3] LOCK_FULL
    * - 0x0200 + 4i
      - ``COUNTER[i]``
      - RO
@@ -829,14 +831,20 @@ release of a row that software has not locked is acknowledged at once. In
 ``mrb_train`` a lock of a row that the optimizer is updating is acknowledged
 after that update has released it.
 
-Software holds up to 32 locks. A released lock still counts until the reads
-that it held back have been checked again, which takes a few cycles after the
-release acknowledge when no reads are held. A lock of a new row waits, and
-with it the ``LOCK_CMD`` write, while software holds 32 locks, so software
-must never request a 33rd lock before it releases one. A release command
-never waits for a lock entry. In ``mrb_train`` the optimizer has a share of
-96 locks of its own, so an optimizer update never makes a software lock or
-release wait for an entry.
+Software holds up to 32 locks. A lock counts from the ``LOCK_CMD`` write
+that takes it until its release acknowledge. It stops counting no later than
+the cycle in which ``RELEASE_ACK`` is set, whether or not reads that it held
+back are still to be checked again. A ``LOCK_CMD`` write that follows a ``LOCK_STATUS``
+read showing ``RELEASE_ACK`` therefore never finds the released lock counted.
+A lock of a row that software has not locked, written while software holds 32
+locks, is refused. Its ``LOCK_CMD`` write completes with PSLVERR, without
+waiting for a release, and takes no lock. The refused write sets ``LOCK_FULL``, clears ``LOCK_ACK`` and
+``RELEASE_ACK``, and leaves ``BUSY`` clear. The next ``LOCK_CMD`` write that
+is taken clears ``LOCK_FULL``, and software can retry the lock after any
+release acknowledge. A release command never waits for a lock entry. In
+``mrb_train`` the optimizer has a share of 96 locks of its own, so an
+optimizer update never makes a software lock or release wait for an entry and
+never makes a software lock be refused.
 
 The row protocol was model-checked before its RTL was written (see the
 document Protocol models). The models settled these rules, which hold at the
@@ -849,10 +857,12 @@ ports:
 * A bag whose read of a locked row is held issues no further rows until every
   held read of it has resumed. Reads of rows that are not locked are never
   stalled by the reads that locks hold, at any number of held reads.
-* A held read is issued again after the release acknowledge of its lock,
-  before more than 515 other held reads of the same memory port have been
-  issued again. A row that is locked again and again therefore delays the
-  held reads of other rows by at most that many reads.
+* A held read is checked again after the release acknowledge of its lock,
+  before more than 257 other held reads of the same memory port have been
+  checked again. Held reads of one port are checked again in the order of
+  the release acknowledges of their locks, and a held read that meets a lock
+  again is held by that lock. A row that is locked again and again therefore
+  delays the held reads of other rows by at most that many reads.
 * After the release, held reads resume in any order relative to new reads of
   other rows.
 * A row read that is served from a fill in flight, or merged into one, sees
