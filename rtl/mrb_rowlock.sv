@@ -138,6 +138,7 @@ module mrb_rowlock
   logic host_relock_take;
   logic ack_cycle;
   logic host_place;
+  logic host_lock_wait;
   logic host_lock_offer;
   logic opt_lock_offer;
   share_t host_used_q;
@@ -216,13 +217,17 @@ module mrb_rowlock
   // commands: locks take a place in request order, releases name their entry
   assign host_room = host_used_q < share_t'(HostLocks);
   assign opt_room = opt_used_q < share_t'(OptLocks);
-  assign host_lock_offer = lock_cmd_valid && host_state_q == HostIdle &&
+  assign host_lock_wait = lock_cmd_valid && host_state_q == HostIdle &&
       lock_cmd.op == LockOpLock && host_room;
   assign opt_lock_offer = opt_intake_valid && opt_room;
 
   // the register file gives an acknowledge priority over the clear that a new
   // command makes, so no command is taken in an acknowledge cycle
   assign ack_cycle = lock_ack_q || release_ack_q;
+
+  // A host lock held back by an acknowledge does not compete, so the optimizer
+  // takes that cycle and the host has the next turn.
+  assign host_lock_offer = host_lock_wait && active_q && !ack_cycle;
 
   // at the host share a lock is compared before it is taken and is taken only
   // as a relock of a row the host holds. Each command is compared once, so a
@@ -505,7 +510,8 @@ module mrb_rowlock
       opt_ack_valid_q <= 1'b0;
 
       // intake
-      if (host_lock_offer && opt_lock_offer) host_turn_q <= !host_turn_q;
+      if (host_place && opt_lock_offer) host_turn_q <= 1'b0;
+      else if (opt_place && host_lock_wait) host_turn_q <= 1'b1;
       if (host_accept) begin
         host_state_q  <= lock_cmd.op == LockOpLock ? HostLock : HostRelease;
         host_key_q    <= key_of(lock_cmd.table_id, lock_cmd.row);

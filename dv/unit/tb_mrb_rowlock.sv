@@ -176,6 +176,10 @@ module tb_mrb_rowlock #(
   lock_op_e host_queued_op;
   longint host_queued_key;
   int acks_with_command_waiting;
+  logic turn_check;
+  logic opt_lock_pushed_last;
+  int turn_due;
+  int turn_checks;
 
   localparam string BenchName = Shares ? "tb_mrb_rowlock_share" : "tb_mrb_rowlock";
 
@@ -583,6 +587,22 @@ module tb_mrb_rowlock #(
       if (park_valid[p] && park_balance[p][park_slot[p]] != 0) fail("parked slot parked again");
     end
     sample_races();
+
+    // A host lock waiting through an acknowledge, with an optimizer lock waiting for its place
+    // since the cycle before, is taken in the next cycle: the optimizer lock takes the
+    // acknowledge cycle and the host the one after.
+    if (turn_check && turn_due == cycle) begin
+      if (!(lock_cmd_valid && lock_cmd_ready)) begin
+        fail("host lock not taken in the cycle after the acknowledge");
+      end
+      turn_checks++;
+      turn_due = 0;
+    end
+    if (turn_check && (lock_ack || release_ack) && host_queued && host_queued_op == LockOpLock &&
+        opt_lock_pushed_last) begin
+      turn_due = cycle + 1;
+    end
+    opt_lock_pushed_last = opt_lock_valid && opt_lock_ready && opt_lock.op == LockOpLock;
 
     // acknowledges first: a release acknowledged now frees its row for this cycle
     if ((lock_ack || release_ack) && lock_cmd_valid) acks_with_command_waiting++;
@@ -1000,6 +1020,39 @@ module tb_mrb_rowlock #(
       drain_all();
     end
 
+    // host locks of new rows queued behind each other while the optimizer offers locks at random
+    begin
+      host_manual = 1'b1;
+      requests_on = 1'b0;
+      p_cmd = 60;
+      hold_cycles = 4;
+      opt_limit = 16;
+      turn_check = 1'b1;
+      turn_checks = 0;
+      for (int round = 0; round < 200; round++) begin
+        longint row_a;
+        longint row_b;
+        row_a = key_of(6'd9, row_t'(2 * round));
+        row_b = key_of(6'd9, row_t'(2 * round + 1));
+        host.op = LockOpLock;
+        host.key = row_a;
+        host.state = LockerOffer;
+        while (host.state == LockerOffer) run_cycles(1);
+        host_queued = 1'b1;
+        host_queued_op = LockOpLock;
+        host_queued_key = row_b;
+        wait_host(3000, "host lock queued behind a lock");
+        host_command(LockOpRelease, row_a, 3000, "host release of the first row");
+        host_command(LockOpRelease, row_b, 3000, "host release of the second row");
+      end
+      turn_check = 1'b0;
+      $display("host locks checked in the cycle after an acknowledge: %0d", turn_checks);
+      if (turn_checks < 20) fail("too few host locks waiting through an acknowledge");
+      host_manual = 1'b0;
+      requests_on = 1'b1;
+      drain_all();
+    end
+
     // random traffic with a reset in the middle and a request right after it
     p_req = 80;
     p_ready = 60;
@@ -1284,6 +1337,10 @@ module tb_mrb_rowlock #(
     host_queued_op = LockOpLock;
     host_queued_key = 0;
     acks_with_command_waiting = 0;
+    turn_check = 1'b0;
+    opt_lock_pushed_last = 1'b0;
+    turn_due = 0;
+    turn_checks = 0;
     drive_idle();
     model_reset();
     repeat (3) @(negedge clk);
