@@ -287,18 +287,25 @@ with up to ``Cfg.optim_rows`` tickets outstanding. Every lock, from either
 client, takes an entry of the ``Cfg.row_locks`` entry table. The entries are
 partitioned: the host may use ``HostLocks`` (32) and the optimizer the
 other 96. A client's count rises when one of its locks is placed in the
-order queue and falls when that entry is freed, so a ghost counts until it
-is freed. A lock is placed only while its client is below its share, so a
-placed lock always finds a vacant entry and the head of the order queue
-never waits for one. Frees are subtracted from the count a cycle late, which
-delays the next placement but never lets the shares overlap.
+order queue. An optimizer lock counts until its entry is freed, so its ghost
+(see below) counts too, and frees are subtracted a cycle late. A host lock
+is no longer counted in the cycle in which its ``release_ack`` is driven, so
+software never sees a released lock counted.
+Host ghosts therefore hold entries outside the host count. A second count
+(``entries_used_q``) covers every valid entry and the locks in the engine,
+and the engine takes a lock from the order queue only while that count is
+below ``Cfg.row_locks``, so the third stage always finds a vacant entry. A
+lock can wait there only for a host ghost, never for an optimizer entry
+beyond the optimizer's share.
 
 A host lock is placed when ``lock_cmd`` accepts it. ``lock_cmd_ready`` stays
-low while the host is at its share, except for a relock as described below,
-and in the cycle of ``lock_ack`` or ``release_ack``. The register file gives
-an acknowledge priority over the clear that a new command makes, so a
-command taken in that cycle would keep the old acknowledge. Host releases
-are accepted at any share. Optimizer locks are
+low in the cycle of ``lock_ack`` or ``release_ack``, because the register
+file gives an acknowledge priority over the clear that a new command makes,
+so a command taken in that cycle would keep the old acknowledge. Host
+releases are accepted at any share. When the host and the optimizer both
+offer a lock for the order queue they take turns. A host lock held back by
+an acknowledge cycle does not compete, so the optimizer takes that cycle and
+the host has the next turn. Optimizer locks are
 taken off ``opt_lock`` at once into an intake FIFO of ``Cfg.optim_rows``
 tickets and placed from its head. A lock held on the channel would block the
 releases behind it, and only those releases can bring the optimizer back
@@ -324,16 +331,15 @@ is freed.
 A host command is compared ahead of the order queue, alone in the engine, and
 holds the order queue until it has decided. A host lock of a row that the
 host already holds is therefore acknowledged at once. Its place in the order
-queue is skipped when it reaches the head, and its share entry is returned
-then.
+queue is skipped when it reaches the head. The count of such void places
+(``void_count_q``) is subtracted from the host count at once, so a relock
+never makes a later lock look beyond the share.
 
-At the host share a waiting host lock is not taken but compared once
-through the engine (state ``HostProbe``). If the host holds the row, the
-command is taken in the cycle of the decision and acknowledged in the next,
-with no place in the order queue and no share entry. Otherwise it stays on
-``lock_cmd`` and is taken as usual once a host entry is freed. The compare is
-not repeated for the same command, because each compare holds the order
-queue and a lock of a new row can wait at the share for a long time.
+At the host share a host lock is not placed but compared through the engine
+(state ``HostProbe``). The command is taken in the cycle of the decision,
+with no place in the order queue. If the host holds the row, it is
+acknowledged in the next cycle. Otherwise ``lock_cmd_full`` is driven with
+``lock_cmd_ready``, and the register file completes the write with PSLVERR.
 
 Every request that passes the check is counted in the epoch of its own cycle
 (``epoch_q``) and carries that epoch on ``checked``. An entry starts blocking
@@ -348,9 +354,10 @@ acknowledged after the next drain.
 
 On release the entry is invalidated through ``inval``. In the cycle after
 ``inval_done`` it stops blocking, its release is acknowledged, and it becomes
-a ghost that still heads its row's chain. The requests held on it become
-ready and re-enter, round robin over the hold queue. Each entry counts the
-requests parked on it, and the ghost is freed once that count is zero. Only
+a ghost that still heads its row's chain. The requests held on it are moved
+to the back of the released list of their pipe and re-enter from there. Each
+entry counts the requests parked on it, and the ghost is freed once that
+count is zero. Only
 then does its successor start blocking, so a held request waits for at most
 one lock of its row and is never parked a second time by the next lock of
 the chain. A host lock of the row looks for a live entry only, so a relock
@@ -364,27 +371,34 @@ as soon as ``inval_done`` arrives. ``direct`` requests pass without the
 check but are counted in the epoch. A two-entry skid per pipe sits between
 the check and ``checked``, so ``checked_ready`` reaches no input ready.
 
-The hold queue has ``Cfg.hold_entries`` (516) entries shared by both pipes.
-A request is taken only while an entry is left for it, so the hold queue
-never overflows. The check keeps a count of held reads per slot and pipe.
+Held reads are kept in ``mrb_rowlock_hold``, one per pipe, with
+``Cfg.hold_entries / 2`` (258) entries each. The request of a held read is
+in a RAM behind ``mrb_ram_1r1w``, and flop tables hold the next pointer and
+the lock of each entry and the head and tail of a list for each lock entry.
+A park appends the read to the list of the lock that blocks it. A release
+moves the whole list, at once, to the tail of the pipe's released list, and
+the released list is read from its head, one entry per cycle while a
+four-entry re-entry buffer has room. Free entries come first from a counter
+of entries never used and then from a FIFO of entries returned by the
+reads, so no pick searches the entries. A request is taken only while its
+pipe has an entry left for it (``claims_q``), so a pool never overflows. The check keeps a count of held reads per slot and pipe.
 Once the first read of a slot is held, at most three more reads of that
 slot reach the check (the one picked in ``mrb_fetch`` before the park
-reaches it, the issue register and stage A), so a slot holds at most four reads. The queue
-is sized for every slot of both pipes at four held reads plus the two check
-stages of each pipe (2 x 64 x 4 + 4). It can therefore fill only when every
-slot is parked, and reads of unlocked rows are never stalled by it. An
-elaboration check stops a configuration with fewer entries, and
-``mrb_rowlock_slot_bound`` checks the four-read bound in simulation.
+reaches it, the issue register and stage A), so a slot holds at most four reads. Each pool
+is sized for every slot of its pipe at four held reads plus the two check
+stages (64 x 4 + 2). It can therefore fill only when every slot is parked,
+and reads of unlocked rows are never stalled by it. An elaboration check
+stops a configuration with fewer entries, and ``mrb_rowlock_slot_bound``
+checks the four-read bound in simulation.
 
-Ready entries re-enter round robin per pipe, from a pointer that moves past
-each entry taken. No hold entry is taken twice while another ready entry of
-the pipe waits, so a ready read re-enters before more than ``Cfg.hold_entries - 1``
-(515) other reads of its pipe have re-entered, however often other rows are
-locked and released meanwhile. The hold queue has one read port, so pipes
-that both have ready entries take turns. A pipe takes at most one re-entry
-every three cycles (the read, the re-entry register and stage A), and new
-reads of the pipe are taken in the two cycles between. A backlog of n held
-reads on one pipe therefore takes at least 3n cycles to re-enter.
+Released reads re-enter in the order of their release and, for one lock, in
+the order they were parked. The released list holds only reads of the pipe's
+pool, so a released read re-enters before more than 257 other reads of its
+pipe have re-entered, however often other rows are locked and released
+meanwhile. A read that meets a lock again is parked on that lock's list.
+Re-entry takes stage A ahead of new reads of the pipe, one read per cycle,
+so a backlog of n released reads on one pipe holds new reads of that pipe
+for n cycles.
 
 An optimizer entry is held from placement until it is freed. It first waits
 for the drain in progress (half a drain on average) and then for its own
@@ -395,9 +409,11 @@ plus about 100 cycles of compute, so the 96 optimizer entries limit the
 top-level update rate to about 0.06 rows per cycle. This estimate has not
 been measured.
 
-The check stages, the hold queue, the skid and the per-epoch counts of
-requests in flight are in ``mrb_rowlock_check``. The entries, the engine, the
-epochs, the grants and the releases are in ``mrb_rowlock``.
+The check stages, the skid and the per-epoch counts of requests in flight
+are in ``mrb_rowlock_check``, and the held reads in ``mrb_rowlock_hold``. The
+entries, the engine, the epochs, the grants and the releases are in
+``mrb_rowlock``. The lock key and ``key_of`` are in ``mrb_rowlock_pkg``, and
+every pick over the lock entries uses ``mrb_prio_enc``.
 
 .. list-table:: Optimizer lock channel
    :header-rows: 1

@@ -35,6 +35,7 @@ module mrb_regs
     output logic lock_cmd_valid,
     output lock_cmd_t lock_cmd,
     input logic lock_cmd_ready,
+    input logic lock_cmd_full,
     input logic lock_ack,
     input logic release_ack,
     input logic job_done_valid,
@@ -104,6 +105,7 @@ module mrb_regs
   logic lock_acked_q;
   logic release_acked_q;
   logic lock_busy_q;
+  logic lock_full_q;
   logic [NumCounters-1:0][31:0] counter_q;
   logic irq_done_q;
   logic irq_error_q;
@@ -155,6 +157,7 @@ module mrb_regs
   logic write_fire;
   logic commit_fire;
   logic lock_fire;
+  logic lock_refused;
 
   // address decode
   queue_t addr_queue;
@@ -201,6 +204,7 @@ module mrb_regs
   assign write_fire = complete && write_kind_q != WrNone;
   assign commit_fire = commit_valid_q && commit_ready;
   assign lock_fire = lock_valid_q && lock_cmd_ready;
+  assign lock_refused = lock_fire && lock_cmd_full;
 
   assign addr_queue = addr[QueueIndexLsb+:QueueWidth];
   assign queue_offset = 8'(addr[QueueIndexLsb-1:0]);
@@ -266,8 +270,8 @@ module mrb_regs
           read_value = 32'(err_code_q[addr_queue]);
           write_kind = WrErrStatus;
         end
-        QErrBag:   read_value = err_bag_q[addr_queue];
-        QErrTag:   read_value = err_tag_q[addr_queue];
+        QErrBag: read_value = err_bag_q[addr_queue];
+        QErrTag: read_value = err_tag_q[addr_queue];
         QCplBaseLo: begin
           read_value = cpl_base_lo_q[addr_queue];
           write_kind = WrCplBaseLo;
@@ -282,7 +286,7 @@ module mrb_regs
           read_value = 32'(cpl_consumer_q[addr_queue]);
           write_kind = WrCplConsumer;
         end
-        default:   read_mapped = 1'b0;
+        default: read_mapped = 1'b0;
       endcase
     end else if (table_block) begin
       read_table  = table_offset[1:0] == 2'b00 && table_offset <= TStride;
@@ -338,7 +342,8 @@ module mrb_regs
           write_kind = WrLockRow;
         end
         RegLockCmd: write_kind = WrLockCmd;
-        RegLockStatus: read_value = {29'd0, lock_busy_q, release_acked_q, lock_acked_q};
+        RegLockStatus:
+        read_value = {28'd0, lock_full_q, lock_busy_q, release_acked_q, lock_acked_q};
         default: read_mapped = 1'b0;
       endcase
     end
@@ -427,7 +432,7 @@ module mrb_regs
 
   assign apb_rsp.prdata  = rdata_q;
   assign apb_rsp.pready  = ready;
-  assign apb_rsp.pslverr = error_q && access;
+  assign apb_rsp.pslverr = (error_q || lock_refused) && access;
 
   // staging and the unit commands
   always_ff @(posedge clk or negedge rst_n) begin
@@ -499,6 +504,7 @@ module mrb_regs
       lock_acked_q <= 1'b0;
       release_acked_q <= 1'b0;
       lock_busy_q <= 1'b0;
+      lock_full_q <= 1'b0;
     end else begin
       event_q <= (write_fire && write_kind_q == WrEventStatus ?
           event_q & ~wdata[NumEvents-1:0] : event_q) | event_set;
@@ -517,8 +523,9 @@ module mrb_regs
       else if (lock_fire) lock_acked_q <= 1'b0;
       if (release_ack) release_acked_q <= 1'b1;
       else if (lock_fire) release_acked_q <= 1'b0;
-      if (lock_fire) lock_busy_q <= 1'b1;
+      if (lock_fire && !lock_cmd_full) lock_busy_q <= 1'b1;
       else if (lock_ack || release_ack) lock_busy_q <= 1'b0;
+      if (lock_fire) lock_full_q <= lock_cmd_full;
     end
   end
 
@@ -585,9 +592,9 @@ module mrb_regs
     if (!rst_n) begin
       cpl_count_q <= '0;
       cpl_producer_q <= '0;
-      err_code_q  <= {MaxQueues{ErrNone}};
-      err_bag_q   <= {MaxQueues{NoBadBag}};
-      err_tag_q   <= '0;
+      err_code_q <= {MaxQueues{ErrNone}};
+      err_bag_q <= {MaxQueues{NoBadBag}};
+      err_tag_q <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
         if (done_set[q]) cpl_count_q[q] <= cpl_count_q[q] + 1'b1;

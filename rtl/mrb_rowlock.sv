@@ -1,5 +1,6 @@
 module mrb_rowlock
   import mrb_pkg::*;
+  import mrb_rowlock_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbDefaultCfg
 ) (
@@ -8,6 +9,7 @@ module mrb_rowlock
     input logic lock_cmd_valid,
     input lock_cmd_t lock_cmd,
     output logic lock_cmd_ready,
+    output logic lock_cmd_full,
     output logic lock_ack,
     output logic release_ack,
     input logic opt_lock_valid,
@@ -49,11 +51,7 @@ module mrb_rowlock
   typedef logic [NumLocks-1:0] lock_mask_t;
   typedef logic [$clog2(OrderDepth+1)-1:0] void_count_t;
   typedef logic [ShareWidth-1:0] share_t;
-
-  typedef struct packed {
-    table_t table_id;
-    row_t   row;
-  } lock_key_t;
+  typedef logic [LockIdxWidth:0] lock_count_t;
 
   // one waiting lock in request order, host or optimizer ticket
   typedef struct packed {
@@ -67,20 +65,6 @@ module mrb_rowlock
     HostRelease,
     HostProbe
   } host_state_e;
-
-  function automatic lock_key_t key_of(input table_t table_id, input row_t row);
-    return '{table_id: table_id, row: row};
-  endfunction
-
-  function automatic lock_idx_t first_lock(input lock_mask_t mask);
-    lock_idx_t index;
-    index = '0;
-    for (int i = NumLocks - 1; i >= 0; i--) begin
-      if (mask[i]) index = lock_idx_t'(i);
-    end
-    return index;
-  endfunction
-
 
   logic active_q;
 
@@ -114,8 +98,8 @@ module mrb_rowlock
 
   // request check
   logic [NumPorts-1:0] held_valid;
-  logic park_any;
-  lock_idx_t park_lock;
+  logic [NumPorts-1:0] park_fire;
+  lock_idx_t [NumPorts-1:0] park_lock;
   logic [NumPorts-1:0] leave_valid;
   lock_idx_t [NumPorts-1:0] leave_lock;
 
@@ -133,9 +117,8 @@ module mrb_rowlock
   lock_key_t host_key_q;
   logic host_looked_q;
   logic host_turn_q;
-  logic host_probed_q;
   logic host_probe;
-  logic host_relock_take;
+  logic host_probe_done;
   logic ack_cycle;
   logic host_place;
   logic host_lock_wait;
@@ -143,8 +126,13 @@ module mrb_rowlock
   logic opt_lock_offer;
   share_t host_used_q;
   share_t opt_used_q;
-  share_t host_freed_q;
   share_t opt_freed_q;
+  logic host_released;
+  share_t host_held;
+  lock_count_t entries_used_q;
+  lock_count_t entries_freed_q;
+  lock_count_t engine_inserts;
+  logic entry_room;
   logic host_room;
   logic opt_room;
   logic opt_intake_ready;
@@ -177,6 +165,8 @@ module mrb_rowlock
   lock_key_t lookup_key_q;
   lock_mask_t lookup_tail;
   lock_mask_t lookup_own;
+  lock_idx_t lookup_tail_idx;
+  lock_idx_t lookup_own_idx;
   logic decide_valid_q;
   logic decide_host_q;
   order_t decide_order_q;
@@ -195,6 +185,7 @@ module mrb_rowlock
   // release: invalidate, wait for the cache, then unblock
   lock_mask_t release_candidates;
   logic inval_pick;
+  lock_idx_t inval_next_idx;
   logic inval_fire;
   logic inval_valid_q;
   lock_idx_t inval_idx_q;
@@ -215,7 +206,9 @@ module mrb_rowlock
   opt_lock_ack_t opt_ack_q;
 
   // commands: locks take a place in request order, releases name their entry
-  assign host_room = host_used_q < share_t'(HostLocks);
+  // a relock placed in order and then found held is void, and counts no more
+  assign host_held = host_used_q - share_t'(void_count_q);
+  assign host_room = host_held < share_t'(HostLocks);
   assign opt_room = opt_used_q < share_t'(OptLocks);
   assign host_lock_wait = lock_cmd_valid && host_state_q == HostIdle &&
       lock_cmd.op == LockOpLock && host_room;
@@ -229,19 +222,19 @@ module mrb_rowlock
   // takes that cycle and the host has the next turn.
   assign host_lock_offer = host_lock_wait && active_q && !ack_cycle;
 
-  // at the host share a lock is compared before it is taken and is taken only
-  // as a relock of a row the host holds. Each command is compared once, so a
-  // new row waiting for the share does not keep the optimizer out of the engine.
+  // At the host share a lock is compared before it is taken. A relock of a row
+  // the host holds is taken and acknowledged, and a lock of any other row is
+  // taken as refused, with no place in order.
   assign host_probe = active_q && lock_cmd_valid && host_state_q == HostIdle &&
-      lock_cmd.op == LockOpLock && !host_room && !host_probed_q;
-  assign host_relock_take = decide_valid_q && decide_host_q && host_state_q == HostProbe &&
-      own_hit_q;
+      lock_cmd.op == LockOpLock && !host_room;
+  assign host_probe_done = decide_valid_q && decide_host_q && host_state_q == HostProbe;
 
   assign lock_cmd_ready = active_q && !ack_cycle &&
       ((host_state_q == HostIdle &&
         (lock_cmd.op != LockOpLock ||
          (host_room && order_push_ready && !(opt_lock_offer && !host_turn_q)))) ||
-       host_relock_take);
+       host_probe_done);
+  assign lock_cmd_full = lock_cmd_ready && host_probe_done && !own_hit_q;
   assign opt_lock_ready = active_q && (opt_lock.op != LockOpLock || opt_intake_ready);
   assign host_accept = lock_cmd_valid && lock_cmd_ready && host_state_q == HostIdle;
   assign host_place = host_accept && lock_cmd.op == LockOpLock;
@@ -268,20 +261,40 @@ module mrb_rowlock
       .count     ()
   );
 
-  // each client owns a share of the entries, counted from placement until its
-  // entry or ghost is freed, so a placed lock always finds a vacant entry;
-  // frees are subtracted a cycle late, which only delays the next placement
+  // Each client owns a share of the entries, counted from placement. An
+  // optimizer lock counts until its entry or ghost is freed, so its ghosts never
+  // keep a host lock from an entry. A host lock stops counting at its release
+  // acknowledge, and its ghost is covered by the entry count below instead.
+  // Frees are subtracted a cycle late, which only delays the next placement.
+  assign host_released = done_valid_q && entry_host_q[done_idx_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_used_q  <= '0;
-      opt_used_q   <= '0;
-      host_freed_q <= '0;
-      opt_freed_q  <= '0;
+      host_used_q <= '0;
+      opt_used_q  <= '0;
+      opt_freed_q <= '0;
     end else begin
-      host_freed_q <= share_t'($countones(free_mask & entry_host_q));
       opt_freed_q <= share_t'($countones(free_mask & ~entry_host_q));
-      host_used_q  <= host_used_q + share_t'(host_place) - share_t'(skip_void) - host_freed_q;
+      host_used_q <= host_used_q + share_t'(host_place) - share_t'(skip_void) -
+          share_t'(host_released);
       opt_used_q <= opt_used_q + share_t'(opt_place) - opt_freed_q;
+    end
+  end
+
+  // entries in use or about to be inserted, so that the engine takes a lock from
+  // order only when it will find a vacant entry
+  assign engine_inserts = lock_count_t'(read_valid_q) +
+      lock_count_t'(lookup_valid_q && !lookup_host_q) +
+      lock_count_t'(decide_valid_q && !decide_host_q);
+  assign entry_room = entries_used_q + engine_inserts < lock_count_t'(NumLocks);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries_used_q  <= '0;
+      entries_freed_q <= '0;
+    end else begin
+      entries_freed_q <= lock_count_t'($countones(free_mask));
+      entries_used_q  <= entries_used_q + lock_count_t'(insert_fire) - entries_freed_q;
     end
   end
 
@@ -313,16 +326,15 @@ module mrb_rowlock
       .wdata       (key_of(opt_lock.table_id, opt_lock.row))
   );
 
-  always_comb begin
-    vacant_idx   = '0;
-    vacant_found = 1'b0;
-    for (int i = NumLocks - 1; i >= 0; i--) begin
-      if (!entry_valid_q[i]) begin
-        vacant_idx   = lock_idx_t'(i);
-        vacant_found = 1'b1;
-      end
-    end
-  end
+  mrb_prio_enc #(
+      .Width(NumLocks)
+  ) u_vacant (
+      .request    (~entry_valid_q),
+      .grant      (),
+      .grant_index(vacant_idx),
+      .grant_valid(vacant_found),
+      .above      ()
+  );
 
   // lookup of the engine's key: the newest entry of the key and a host lock of it
   always_comb begin
@@ -334,6 +346,26 @@ module mrb_rowlock
     end
   end
 
+  mrb_prio_enc #(
+      .Width(NumLocks)
+  ) u_tail (
+      .request    (lookup_tail),
+      .grant      (),
+      .grant_index(lookup_tail_idx),
+      .grant_valid(),
+      .above      ()
+  );
+
+  mrb_prio_enc #(
+      .Width(NumLocks)
+  ) u_own (
+      .request    (lookup_own),
+      .grant      (),
+      .grant_index(lookup_own_idx),
+      .grant_valid(),
+      .above      ()
+  );
+
   // a host command is looked up ahead of the locks in order, so a lock of a row
   // the host holds is acknowledged at once and its place in order is skipped
   assign host_lookup = host_state_q != HostIdle && !host_looked_q;
@@ -344,7 +376,8 @@ module mrb_rowlock
   assign host_issue = host_lookup && !read_valid_q && !lookup_valid_q && !decide_valid_q;
   assign skip_void = !host_lookup && !host_in_engine && order_pop_valid && order_head.host &&
       void_count_q != '0;
-  assign order_issue = !host_lookup && !host_in_engine && order_pop_valid && !skip_void;
+  assign order_issue = !host_lookup && !host_in_engine && order_pop_valid && !skip_void &&
+      entry_room;
   assign key_read = order_issue && !order_head.host;
   assign order_pop = order_issue || skip_void;
 
@@ -378,8 +411,7 @@ module mrb_rowlock
   end
 
   mrb_rowlock_check #(
-      .Cfg  (Cfg),
-      .key_t(lock_key_t)
+      .Cfg(Cfg)
   ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -406,7 +438,7 @@ module mrb_rowlock
       .insert_key     (insert_key),
       .unblock_valid  (done_valid_q),
       .unblock_idx    (done_idx_q),
-      .park_fire      (park_any),
+      .park_fire      (park_fire),
       .park_lock      (park_lock),
       .leave_valid    (leave_valid),
       .leave_lock     (leave_lock),
@@ -431,7 +463,16 @@ module mrb_rowlock
   // acknowledges: a release goes first, grants one per cycle
   assign grant_pending = entry_valid_q & entry_blocking_q & entry_drained_q & ~entry_acked_q;
   assign grant_any = grant_pending != '0;
-  assign grant_idx = first_lock(grant_pending);
+
+  mrb_prio_enc #(
+      .Width(NumLocks)
+  ) u_grant (
+      .request    (grant_pending),
+      .grant      (),
+      .grant_index(grant_idx),
+      .grant_valid(),
+      .above      ()
+  );
   assign release_ack_fire = done_valid_q;
   assign grant_fire = grant_any && (entry_host_q[grant_idx] || !release_ack_fire ||
                                     entry_host_q[done_idx_q]);
@@ -445,6 +486,16 @@ module mrb_rowlock
       };
   assign inval_fire = inval_valid && inval_ready;
 
+  mrb_prio_enc #(
+      .Width(NumLocks)
+  ) u_inval (
+      .request    (release_candidates),
+      .grant      (),
+      .grant_index(inval_next_idx),
+      .grant_valid(),
+      .above      ()
+  );
+
   // the next entry is picked while the cache works on the last one
   assign inval_pick = (!inval_valid_q || inval_fire) && release_candidates != '0;
 
@@ -454,7 +505,6 @@ module mrb_rowlock
       host_key_q         <= '0;
       host_looked_q      <= 1'b0;
       host_turn_q        <= 1'b0;
-      host_probed_q      <= 1'b0;
       void_count_q       <= '0;
       read_valid_q       <= 1'b0;
       read_order_q       <= '0;
@@ -522,7 +572,6 @@ module mrb_rowlock
         host_key_q    <= key_of(lock_cmd.table_id, lock_cmd.row);
         host_looked_q <= 1'b0;
       end
-      if (!lock_cmd_valid || lock_cmd_ready) host_probed_q <= 1'b0;
       if (opt_accept && opt_lock.op == LockOpRelease) begin
         entry_release_q[ticket_entry_q[opt_lock.ticket]] <= 1'b1;
       end
@@ -549,9 +598,9 @@ module mrb_rowlock
       decide_order_q    <= lookup_order_q;
       decide_key_q      <= lookup_key_q;
       tail_hit_q        <= lookup_tail != '0;
-      tail_idx_q        <= first_lock(lookup_tail);
+      tail_idx_q        <= lookup_tail_idx;
       own_hit_q         <= lookup_own != '0;
-      own_idx_q         <= first_lock(lookup_own);
+      own_idx_q         <= lookup_own_idx;
 
       last_insert_q     <= insert_fire;
       last_insert_idx_q <= insert_idx;
@@ -566,9 +615,8 @@ module mrb_rowlock
             host_state_q  <= HostIdle;
           end
         end else if (host_state_q == HostProbe) begin
-          lock_ack_q    <= host_relock_take && lock_cmd_ready;
-          host_state_q  <= HostIdle;
-          host_probed_q <= !own_hit_q;
+          lock_ack_q   <= own_hit_q && lock_cmd_ready;
+          host_state_q <= HostIdle;
         end else if (own_hit_q) begin
           lock_ack_q   <= 1'b1;
           host_state_q <= HostIdle;
@@ -605,7 +653,8 @@ module mrb_rowlock
           entry_tail_q[i]  <= 1'b0;
         end
         entry_parked_q[i] <= entry_parked_q[i] +
-            park_count_t'(park_any && park_lock == lock_idx_t'(i)) -
+            park_count_t'(park_fire[0] && park_lock[0] == lock_idx_t'(i)) +
+            park_count_t'(park_fire[1] && park_lock[1] == lock_idx_t'(i)) -
             park_count_t'(leave_valid[0] && leave_lock[0] == lock_idx_t'(i)) -
             park_count_t'(leave_valid[1] && leave_lock[1] == lock_idx_t'(i));
       end
@@ -641,9 +690,9 @@ module mrb_rowlock
       // release pipeline, one invalidation at the cache at a time
       if (inval_fire) inval_valid_q <= 1'b0;
       if (inval_pick) begin
-        inval_valid_q                                 <= 1'b1;
-        inval_idx_q                                   <= first_lock(release_candidates);
-        entry_inval_q[first_lock(release_candidates)] <= 1'b1;
+        inval_valid_q                 <= 1'b1;
+        inval_idx_q                   <= inval_next_idx;
+        entry_inval_q[inval_next_idx] <= 1'b1;
       end
       if (inval_fire) begin
         wait_valid_q <= !inval_done;
@@ -683,8 +732,7 @@ module mrb_rowlock
   mrb_rowlock_drained_before_ack :
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> epoch_empty[!epoch_q]);
   mrb_rowlock_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      inval_done |-> wait_valid_q || inval_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) inval_done |-> wait_valid_q || inval_fire);
   mrb_rowlock_inval_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       inval_valid && !inval_ready |=> inval_valid && $stable(
@@ -697,11 +745,21 @@ module mrb_rowlock
       decide_valid_q && !decide_host_q |-> vacant_found);
   mrb_rowlock_share_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(host_used_q) <= HostLocks && 32'(opt_used_q) <= OptLocks);
+      32'(host_held) <= HostLocks && 32'(opt_used_q) <= OptLocks &&
+      32'(void_count_q) <= 32'(host_used_q));
   mrb_rowlock_share_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
+      entry_valid_q & entry_host_q & ~entry_ghost_q
+  )) <= 32'(host_held) && 32'($countones(
+      entry_valid_q & ~entry_host_q
+  )) <= 32'(opt_used_q));
+  mrb_rowlock_entries_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
+      entry_valid_q
+  )) <= 32'(entries_used_q) && 32'(entries_used_q) <= NumLocks);
+  mrb_rowlock_full_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'($countones(entry_valid_q & entry_host_q)) <= 32'(host_used_q) &&
-      32'($countones(entry_valid_q & ~entry_host_q)) <= 32'(opt_used_q));
+      lock_cmd_full |-> lock_cmd_valid && lock_cmd.op == LockOpLock && !host_room);
   mrb_rowlock_release_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       opt_accept && opt_lock.op == LockOpRelease |->
@@ -717,15 +775,16 @@ module mrb_rowlock
   mrb_rowlock_ghost_not_blocking :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_ghost_q & entry_blocking_q) == '0);
   mrb_rowlock_free_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (free_mask & entry_pred_valid_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (free_mask & entry_pred_valid_q) == '0);
   mrb_rowlock_flip_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!drain_active_q || flip) |-> epoch_empty[!epoch_q]);
   mrb_rowlock_probe_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_state_q == HostProbe |-> lock_cmd_valid && lock_cmd.op == LockOpLock &&
-      key_of(lock_cmd.table_id, lock_cmd.row) == host_key_q);
+      key_of(
+      lock_cmd.table_id, lock_cmd.row
+  ) == host_key_q);
   mrb_rowlock_opt_lock_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       opt_lock_valid && !opt_lock_ready |=> opt_lock_valid && $stable(

@@ -1,46 +1,46 @@
 module mrb_rowlock_check
   import mrb_pkg::*;
+  import mrb_rowlock_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbDefaultCfg,
-    parameter type key_t = logic [$bits(table_t)+$bits(row_t)-1:0],
     localparam int unsigned NumLocks = Cfg.row_locks,
     localparam int unsigned LockIdxWidth = $clog2(NumLocks)
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          active,
-    input  logic                                          epoch,
-    input  logic     [    NumPorts-1:0]                   req_valid,
-    input  row_req_t [    NumPorts-1:0]                   req,
-    output logic     [    NumPorts-1:0]                   req_ready,
-    output logic     [    NumPorts-1:0]                   checked_valid,
-    output row_req_t [    NumPorts-1:0]                   checked,
-    input  logic     [    NumPorts-1:0]                   checked_ready,
-    output logic     [    NumPorts-1:0]                   held_valid,
-    output logic     [    NumPorts-1:0]                   park_valid,
-    output slot_t    [    NumPorts-1:0]                   park_slot,
-    output logic     [    NumPorts-1:0]                   unpark_valid,
-    output slot_t    [    NumPorts-1:0]                   unpark_slot,
-    input  logic     [    NumPorts-1:0]                   delivered_valid,
-    input  logic     [    NumPorts-1:0]                   delivered_epoch,
-    input  logic     [    NumLocks-1:0]                   entry_valid,
-    input  logic     [    NumLocks-1:0]                   entry_blocking,
-    input  key_t     [    NumLocks-1:0]                   entry_key,
-    input  logic     [    NumLocks-1:0]                   free_mask,
-    input  logic     [    NumLocks-1:0]                   insert_mask,
-    input  key_t                                          insert_key,
-    input  logic                                          unblock_valid,
-    input  logic     [LockIdxWidth-1:0]                   unblock_idx,
-    output logic                                          park_fire,
-    output logic     [LockIdxWidth-1:0]                   park_lock,
-    output logic     [    NumPorts-1:0]                   leave_valid,
-    output logic     [    NumPorts-1:0][LockIdxWidth-1:0] leave_lock,
-    output logic     [             1:0]                   epoch_empty
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           active,
+    input  logic                                           epoch,
+    input  logic      [    NumPorts-1:0]                   req_valid,
+    input  row_req_t  [    NumPorts-1:0]                   req,
+    output logic      [    NumPorts-1:0]                   req_ready,
+    output logic      [    NumPorts-1:0]                   checked_valid,
+    output row_req_t  [    NumPorts-1:0]                   checked,
+    input  logic      [    NumPorts-1:0]                   checked_ready,
+    output logic      [    NumPorts-1:0]                   held_valid,
+    output logic      [    NumPorts-1:0]                   park_valid,
+    output slot_t     [    NumPorts-1:0]                   park_slot,
+    output logic      [    NumPorts-1:0]                   unpark_valid,
+    output slot_t     [    NumPorts-1:0]                   unpark_slot,
+    input  logic      [    NumPorts-1:0]                   delivered_valid,
+    input  logic      [    NumPorts-1:0]                   delivered_epoch,
+    input  logic      [    NumLocks-1:0]                   entry_valid,
+    input  logic      [    NumLocks-1:0]                   entry_blocking,
+    input  lock_key_t [    NumLocks-1:0]                   entry_key,
+    input  logic      [    NumLocks-1:0]                   free_mask,
+    input  logic      [    NumLocks-1:0]                   insert_mask,
+    input  lock_key_t                                      insert_key,
+    input  logic                                           unblock_valid,
+    input  logic      [LockIdxWidth-1:0]                   unblock_idx,
+    output logic      [    NumPorts-1:0]                   park_fire,
+    output logic      [    NumPorts-1:0][LockIdxWidth-1:0] park_lock,
+    output logic      [    NumPorts-1:0]                   leave_valid,
+    output logic      [    NumPorts-1:0][LockIdxWidth-1:0] leave_lock,
+    output logic      [             1:0]                   epoch_empty
 );
 
   localparam int unsigned NumHold = Cfg.hold_entries;
-  localparam int unsigned HoldIdxWidth = $clog2(NumHold);
-  localparam int unsigned ClaimWidth = $clog2(NumHold + 1);
+  localparam int unsigned HoldPerPipe = NumHold / NumPorts;
+  localparam int unsigned ClaimWidth = $clog2(HoldPerPipe + 1);
   localparam int unsigned InflightWidth = 16;
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned NumSlots = Cfg.slots_per_pipe;
@@ -51,38 +51,14 @@ module mrb_rowlock_check
   localparam int unsigned SlotReadsAfterPark = 3;
   localparam int unsigned SlotHeldMax = 1 + SlotReadsAfterPark;
   localparam int unsigned SlotHeldWidth = $clog2(SlotHeldMax + 1);
-  localparam int unsigned HoldNeeded = NumPorts * NumSlots * SlotHeldMax + NumPorts * 2;
+  localparam int unsigned HoldNeeded = NumSlots * SlotHeldMax + 2;
 
   typedef logic [LockIdxWidth-1:0] lock_idx_t;
-  typedef logic [HoldIdxWidth-1:0] hold_idx_t;
   typedef logic [ClaimWidth-1:0] claim_t;
   typedef logic [InflightWidth-1:0] inflight_t;
   typedef logic [NumLocks-1:0] lock_mask_t;
-  typedef logic [NumHold-1:0] hold_mask_t;
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
   typedef logic [SlotHeldWidth-1:0] slot_held_t;
-
-  function automatic key_t key_of(input table_t table_id, input row_t row);
-    return key_t'({table_id, row});
-  endfunction
-
-  function automatic lock_idx_t first_lock(input lock_mask_t mask);
-    lock_idx_t index;
-    index = '0;
-    for (int i = NumLocks - 1; i >= 0; i--) begin
-      if (mask[i]) index = lock_idx_t'(i);
-    end
-    return index;
-  endfunction
-
-  function automatic hold_idx_t first_hold(input hold_mask_t mask);
-    hold_idx_t index;
-    index = '0;
-    for (int h = NumHold - 1; h >= 0; h--) begin
-      if (mask[h]) index = hold_idx_t'(h);
-    end
-    return index;
-  endfunction
 
   lock_mask_t unblock_mask;
 
@@ -110,7 +86,7 @@ module mrb_rowlock_check
   logic [NumPorts-1:0] c_take;
   logic [NumPorts-1:0] accept;
   logic [NumPorts-1:0] claim_room;
-  claim_t claims_q;
+  claim_t [NumPorts-1:0] claims_q;
 
   // output skid, so checked_ready reaches no input ready
   row_req_t skid_q[NumPorts][SkidDepth];
@@ -118,31 +94,13 @@ module mrb_rowlock_check
   logic [NumPorts-1:0][1:0] skid_count_q;
   logic [NumPorts-1:0] skid_pop;
 
-  // hold queue
-  hold_mask_t hold_valid_q;
-  hold_mask_t hold_ready_q;
-  hold_mask_t hold_pipe_q;
-  lock_idx_t hold_lock_q[NumHold];
-  hold_idx_t hold_free_idx;
-  logic hold_free_found;
-  logic park_turn_q;
-  logic [NumPorts-1:0] park_grant;
-  logic park_any;
-  logic park_pipe;
-  row_req_t park_req;
-  hold_idx_t [NumPorts-1:0] reenter_next_q;
-  logic [NumPorts-1:0] reenter_found;
-  hold_idx_t [NumPorts-1:0] reenter_idx;
-  logic reenter_turn_q;
-  logic reenter_fire;
-  logic reenter_pipe;
-  logic [NumPorts-1:0] read_pending_q;
-  lock_idx_t [NumPorts-1:0] read_from_q;
-  logic [NumPorts-1:0] reentry_valid_q;
-  row_req_t [NumPorts-1:0] reentry_req_q;
-  lock_idx_t [NumPorts-1:0] reentry_from_q;
+  // hold lists and re-entry
+  logic [NumPorts-1:0] reentry_valid;
+  row_req_t [NumPorts-1:0] reentry_req;
+  lock_idx_t [NumPorts-1:0] reentry_from;
   logic [NumPorts-1:0] reentry_load;
-  row_req_t hold_rdata;
+  logic [NumPorts-1:0] hold_room;
+  lock_idx_t [NumPorts-1:0] block_idx;
   logic [NumPorts-1:0] held_valid_q;
   logic [NumPorts-1:0] park_valid_q;
   slot_t [NumPorts-1:0] park_slot_q;
@@ -183,14 +141,14 @@ module mrb_rowlock_check
       b_locked[p] = b_locks[p] != '0 && !b_req_q[p].direct;
       c_take[p] = skid_count_q[p] != 2'(SkidDepth);
       b_pass[p] = b_valid_q[p] && !b_locked[p] && c_take[p];
-      b_park[p] = b_valid_q[p] && b_locked[p] && park_grant[p];
+      b_park[p] = b_valid_q[p] && b_locked[p];
       b_take[p] = !b_valid_q[p] || b_pass[p] || b_park[p];
       b_leave_reentered[p] = b_reentered_q[p] && (b_pass[p] || b_park[p]);
       a_move[p] = a_valid_q[p] && b_take[p];
       a_take[p] = !a_valid_q[p] || a_move[p];
-      reentry_load[p] = a_take[p] && reentry_valid_q[p];
-      claim_room[p] = claims_q + claim_t'(p) < claim_t'(NumHold);
-      req_ready[p] = active && a_take[p] && !reentry_valid_q[p] && claim_room[p];
+      reentry_load[p] = a_take[p] && reentry_valid[p];
+      claim_room[p] = claims_q[p] < claim_t'(HoldPerPipe);
+      req_ready[p] = active && a_take[p] && !reentry_valid[p] && claim_room[p];
       accept[p] = req_valid[p] && req_ready[p];
       if (a_move[p]) begin
         b_match_d[p] = (a_match[p] & ~free_mask) |
@@ -202,90 +160,67 @@ module mrb_rowlock_check
     end
   end
 
-  // one park per cycle, alternating between pipes when both need it
-  always_comb begin
-    park_grant = '0;
-    if (b_valid_q[0] && b_locked[0] && (!park_turn_q || !(b_valid_q[1] && b_locked[1]))) begin
-      park_grant[0] = 1'b1;
-    end else if (b_valid_q[1] && b_locked[1]) begin
-      park_grant[1] = 1'b1;
-    end
+  // held reads wait on a list of their lock, one pool per pipe; a read claims
+  // its entry when it is taken, so a park always finds one
+  for (genvar p = 0; p < NumPorts; p++) begin : g_hold
+    mrb_prio_enc #(
+        .Width(NumLocks)
+    ) u_block (
+        .request    (b_locks[p]),
+        .grant      (),
+        .grant_index(block_idx[p]),
+        .grant_valid(),
+        .above      ()
+    );
+
+    mrb_rowlock_hold #(
+        .NumLocks(NumLocks),
+        .Depth   (HoldPerPipe)
+    ) u_hold (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .park_valid   (b_park[p]),
+        .park_req     (b_req_q[p]),
+        .park_lock    (block_idx[p]),
+        .park_room    (hold_room[p]),
+        .release_valid(unblock_valid),
+        .release_lock (unblock_idx),
+        .lock_blocking(entry_blocking),
+        .reenter_valid(reentry_valid[p]),
+        .reenter_req  (reentry_req[p]),
+        .reenter_lock (reentry_from[p]),
+        .reenter_ready(reentry_load[p])
+    );
   end
 
-  assign park_any  = park_grant != '0;
-  assign park_fire = park_any;
-  assign park_pipe = park_grant[1];
-  assign park_req  = b_req_q[park_pipe];
-  assign park_lock = first_lock(b_locks[park_pipe]);
-
-  always_comb begin
-    hold_free_idx   = first_hold(~hold_valid_q);
-    hold_free_found = hold_valid_q != '1;
-  end
-
-  // re-entry, one hold entry read per cycle, round robin over the hold queue
-  // so that every ready entry re-enters within one pass
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      hold_mask_t candidates;
-      hold_mask_t later;
-      for (int h = 0; h < NumHold; h++) begin
-        candidates[h] = hold_valid_q[h] && hold_ready_q[h] && hold_pipe_q[h] == 1'(p);
-        later[h] = candidates[h] && hold_idx_t'(h) >= reenter_next_q[p];
-      end
-      reenter_idx[p]   = later != '0 ? first_hold(later) : first_hold(candidates);
-      reenter_found[p] = candidates != '0 && !read_pending_q[p] && !reentry_valid_q[p];
-    end
-    reenter_fire = reenter_found != '0;
-    reenter_pipe = reenter_found[1] && (reenter_turn_q || !reenter_found[0]);
-  end
-
-  mrb_ram_1r1w #(
-      .Width($bits(row_req_t)),
-      .Depth(NumHold)
-  ) u_hold (
-      .clk         (clk),
-      .read_enable (reenter_fire),
-      .read_addr   (reenter_idx[reenter_pipe]),
-      .rdata       (hold_rdata),
-      .write_enable(park_any),
-      .write_addr  (hold_free_idx),
-      .wdata       (park_req)
-  );
+  assign park_fire = b_park;
+  assign park_lock = block_idx;
 
   // request path registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid_q       <= '0;
-      a_req_q         <= '0;
-      a_reentered_q   <= '0;
-      a_from_q        <= '0;
-      b_valid_q       <= '0;
-      b_req_q         <= '0;
-      b_reentered_q   <= '0;
-      b_from_q        <= '0;
-      b_match_q       <= '0;
-      claims_q        <= '0;
-      park_turn_q     <= 1'b0;
-      reenter_turn_q  <= 1'b0;
-      reenter_next_q  <= '0;
-      read_pending_q  <= '0;
-      read_from_q     <= '0;
-      reentry_valid_q <= '0;
-      reentry_req_q   <= '0;
-      reentry_from_q  <= '0;
-      held_valid_q    <= '0;
-      park_valid_q    <= '0;
-      park_slot_q     <= '0;
-      unpark_valid_q  <= '0;
-      unpark_slot_q   <= '0;
+      a_valid_q      <= '0;
+      a_req_q        <= '0;
+      a_reentered_q  <= '0;
+      a_from_q       <= '0;
+      b_valid_q      <= '0;
+      b_req_q        <= '0;
+      b_reentered_q  <= '0;
+      b_from_q       <= '0;
+      b_match_q      <= '0;
+      claims_q       <= '0;
+      held_valid_q   <= '0;
+      park_valid_q   <= '0;
+      park_slot_q    <= '0;
+      unpark_valid_q <= '0;
+      unpark_slot_q  <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (reentry_load[p]) begin
           a_valid_q[p]     <= 1'b1;
-          a_req_q[p]       <= reentry_req_q[p];
+          a_req_q[p]       <= reentry_req[p];
           a_reentered_q[p] <= 1'b1;
-          a_from_q[p]      <= reentry_from_q[p];
+          a_from_q[p]      <= reentry_from[p];
         end else if (accept[p]) begin
           a_valid_q[p]     <= 1'b1;
           a_req_q[p]       <= req[p];
@@ -302,30 +237,15 @@ module mrb_rowlock_check
         end else if (b_take[p]) begin
           b_valid_q[p] <= 1'b0;
         end
-        b_match_q[p] <= b_match_d[p];
-
-        if (reentry_load[p]) reentry_valid_q[p] <= 1'b0;
-        if (read_pending_q[p]) begin
-          reentry_valid_q[p] <= 1'b1;
-          reentry_req_q[p]   <= hold_rdata;
-          reentry_from_q[p]  <= read_from_q[p];
-        end
-        read_pending_q[p] <= reenter_fire && reenter_pipe == 1'(p);
-        if (reenter_fire && reenter_pipe == 1'(p)) begin
-          read_from_q[p]    <= hold_lock_q[reenter_idx[p]];
-          reenter_next_q[p] <= reenter_idx[p] + 1'b1;
-        end
+        b_match_q[p]      <= b_match_d[p];
 
         held_valid_q[p]   <= b_park[p];
         park_valid_q[p]   <= slot_park_first[p];
         park_slot_q[p]    <= b_req_q[p].slot;
         unpark_valid_q[p] <= slot_leave_last[p];
-        unpark_slot_q[p]  <= reentry_req_q[p].slot;
+        unpark_slot_q[p]  <= reentry_req[p].slot;
+        claims_q[p]       <= claims_q[p] + claim_t'(accept[p]) - claim_t'(b_pass[p]);
       end
-      claims_q <= claims_q + claim_t'(accept[0]) + claim_t'(accept[1]) - claim_t'(b_pass[0]) -
-          claim_t'(b_pass[1]);
-      if (b_valid_q == 2'b11 && b_locked == 2'b11) park_turn_q <= !park_turn_q;
-      if (reenter_found == 2'b11) reenter_turn_q <= !reenter_turn_q;
     end
   end
 
@@ -376,7 +296,7 @@ module mrb_rowlock_check
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       park_slot_idx[p] = b_req_q[p].slot[SlotIdxWidth-1:0];
-      leave_slot_idx[p] = reentry_req_q[p].slot[SlotIdxWidth-1:0];
+      leave_slot_idx[p] = reentry_req[p].slot[SlotIdxWidth-1:0];
       slot_park_first[p] = b_park[p] && slot_held_q[p][park_slot_idx[p]] == '0;
       slot_leave_last[p] = reentry_load[p] && slot_held_q[p][leave_slot_idx[p]] == slot_held_t'(1) &&
           !(b_park[p] && park_slot_idx[p] == leave_slot_idx[p]);
@@ -399,29 +319,6 @@ module mrb_rowlock_check
     end
   end
 
-  // hold entry flags
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= '0;
-      hold_ready_q <= '0;
-      hold_pipe_q  <= '0;
-      for (int h = 0; h < NumHold; h++) hold_lock_q[h] <= '0;
-    end else begin
-      for (int h = 0; h < NumHold; h++) begin
-        if (unblock_valid && hold_valid_q[h] && hold_lock_q[h] == unblock_idx) begin
-          hold_ready_q[h] <= 1'b1;
-        end
-      end
-      if (reenter_fire) hold_valid_q[reenter_idx[reenter_pipe]] <= 1'b0;
-      if (park_any) begin
-        hold_valid_q[hold_free_idx] <= 1'b1;
-        hold_ready_q[hold_free_idx] <= 1'b0;
-        hold_pipe_q[hold_free_idx]  <= park_pipe;
-        hold_lock_q[hold_free_idx]  <= park_lock;
-      end
-    end
-  end
-
   // requests in flight per epoch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,12 +334,9 @@ module mrb_rowlock_check
   end
 
 `ifndef SYNTHESIS
-  logic [$clog2(NumHold+1)-1:0] hold_count;
   lock_mask_t [NumPorts-1:0] pass_block;
 
   always_comb begin
-    hold_count = '0;
-    for (int h = 0; h < NumHold; h++) hold_count += $bits(hold_count)'(hold_valid_q[h]);
     for (int p = 0; p < NumPorts; p++) begin
       for (int i = 0; i < NumLocks; i++) begin
         pass_block[p][i] = entry_valid[i] && entry_blocking[i] && !unblock_mask[i] &&
@@ -454,16 +348,18 @@ module mrb_rowlock_check
   initial begin
     assert (NumPorts == 2)
     else $fatal(1, "mrb_rowlock_check: two pipes expected");
-    assert (NumHold >= HoldNeeded)
-    else $fatal(1, "mrb_rowlock_check: %0d hold entries, %0d needed", NumHold, HoldNeeded);
+    assert (HoldPerPipe >= HoldNeeded)
+    else
+      $fatal(
+          1, "mrb_rowlock_check: %0d hold entries per pipe, %0d needed", HoldPerPipe, HoldNeeded
+      );
   end
 
-  mrb_rowlock_hold_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(hold_count) <= NumHold && 32'(claims_q) <= NumHold);
-  mrb_rowlock_park_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) park_any |-> hold_free_found);
   for (genvar p = 0; p < NumPorts; p++) begin : g_pipe_check
+    mrb_rowlock_claim_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(claims_q[p]) <= HoldPerPipe);
+    mrb_rowlock_park_has_room :
+    assert property (@(posedge clk) disable iff (!rst_n) b_park[p] |-> hold_room[p]);
     mrb_rowlock_one_block :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pass_block[p]));
     mrb_rowlock_pass_unlocked :
@@ -493,11 +389,6 @@ module mrb_rowlock_check
         InflightWidth'(delivered_valid[1] && delivered_epoch[1] == delivered_epoch[p]));
   end
 
-  for (genvar h = 0; h < NumHold; h++) begin : g_hold_check
-    mrb_rowlock_held_until_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        hold_valid_q[h] && !hold_ready_q[h] |-> entry_blocking[hold_lock_q[h]]);
-  end
 `endif
 
 endmodule

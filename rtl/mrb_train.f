@@ -3,6 +3,7 @@ rtl/mrb_fp_pkg.sv
 rtl/mrb_axim_pkg.sv
 rtl/mrb_fetch_pkg.sv
 rtl/mrb_cache_pkg.sv
+rtl/mrb_rowlock_pkg.sv
 rtl/mrb_optim_pkg.sv
 rtl/mrb_rst_sync.sv
 rtl/mrb_fifo.sv
@@ -24,6 +25,7 @@ rtl/mrb_fetch_slots.sv
 rtl/mrb_fetch_issue.sv
 rtl/mrb_fetch.sv
 rtl/mrb_tblver.sv
+rtl/mrb_rowlock_hold.sv
 rtl/mrb_rowlock_check.sv
 rtl/mrb_rowlock.sv
 rtl/mrb_dedup.sv

@@ -54,6 +54,7 @@
 #define MRB_LOCK_ACK           (1u << 0)
 #define MRB_RELEASE_ACK        (1u << 1)
 #define MRB_LOCK_BUSY          (1u << 2)
+#define MRB_LOCK_FULL          (1u << 3)
 
 /* counters */
 #define MRB_COUNTER(i)         (0x0200u + 4u * (uint32_t)(i))

@@ -45,6 +45,7 @@ module tb_mrb_regs;
   logic lock_cmd_valid;
   lock_cmd_t lock_cmd;
   logic lock_cmd_ready;
+  logic lock_cmd_full;
   logic lock_ack;
   logic release_ack;
   logic job_done_valid;
@@ -84,6 +85,7 @@ module tb_mrb_regs;
       .lock_cmd_valid  (lock_cmd_valid),
       .lock_cmd        (lock_cmd),
       .lock_cmd_ready  (lock_cmd_ready),
+      .lock_cmd_full   (lock_cmd_full),
       .lock_ack        (lock_ack),
       .release_ack     (release_ack),
       .job_done_valid  (job_done_valid),
@@ -151,6 +153,7 @@ module tb_mrb_regs;
   logic m_lock_ack;
   logic m_release_ack;
   logic m_busy;
+  logic m_full;
   logic [31:0] m_counter[NumCounters];
   logic [31:0] m_ring_lo[MaxQueues];
   logic [31:0] m_ring_hi[MaxQueues];
@@ -189,6 +192,7 @@ module tb_mrb_regs;
 
   // coverage of the interesting cases
   int n_reads, n_writes, n_slverr, n_commit_waits, n_lock_waits, n_table_reads, n_races;
+  int n_refused;
   int n_idle_reads;
 
   task automatic model_reset();
@@ -207,6 +211,7 @@ module tb_mrb_regs;
     m_lock_ack = 1'b0;
     m_release_ack = 1'b0;
     m_busy = 1'b0;
+    m_full = 1'b0;
     for (int i = 0; i < NumCounters; i++) m_counter[i] = '0;
     for (int q = 0; q < MaxQueues; q++) begin
       m_ring_lo[q] = '0;
@@ -299,7 +304,7 @@ module tb_mrb_regs;
         'h011c: v = {18'd0, m_commit_ack_table, 7'd0, m_commit_done};
         'h0120: v = m_commit_version;
         'h0140: v = m_lock_row;
-        'h0148: v = {29'd0, m_busy, m_release_ack, m_lock_ack};
+        'h0148: v = {28'd0, m_full, m_busy, m_release_ack, m_lock_ack};
         default: mapped = 1'b0;
       endcase
     end
@@ -416,6 +421,7 @@ module tb_mrb_regs;
       bit exp_ready;
       bit commit_fire;
       bit lock_fire;
+      bit lock_refused;
       bit err_clear;
       int err_queue;
       logic [MaxQueues-1:0] idle_next;
@@ -473,6 +479,7 @@ module tb_mrb_regs;
       // unit commands and wait states
       commit_fire = 1'b0;
       lock_fire   = 1'b0;
+      lock_refused = 1'b0;
       if (commit_valid != (x_active && x_commit && access)) fail("commit_valid");
       if (lock_cmd_valid != (x_active && x_lock && access)) fail("lock_cmd_valid");
       if (access && x_active) begin
@@ -490,6 +497,7 @@ module tb_mrb_regs;
           end
           exp_ready = lock_cmd_ready;
           lock_fire = lock_cmd_ready;
+          lock_refused = lock_cmd_ready && lock_cmd_full;
           if (!lock_cmd_ready) n_lock_waits++;
         end
         if (x_table && !x_table_sampled) begin
@@ -511,7 +519,8 @@ module tb_mrb_regs;
       err_clear = 1'b0;
       err_queue = 0;
       if (access && x_active && apb_rsp.pready) begin
-        if (apb_rsp.pslverr != !x_ok) begin
+        if (lock_refused) n_refused++;
+        if (apb_rsp.pslverr != (!x_ok || lock_refused)) begin
           fail($sformatf("pslverr %b at %h write %b", apb_rsp.pslverr, x_addr, x_write));
         end
         if (!x_ok) n_slverr++;
@@ -560,7 +569,8 @@ module tb_mrb_regs;
         m_release_ack = 1'b0;
       end
       if (lock_ack || release_ack) m_busy = 1'b0;
-      if (lock_fire) m_busy = 1'b1;
+      if (lock_fire && !lock_refused) m_busy = 1'b1;
+      if (lock_fire) m_full = lock_refused;
       if (lock_ack) m_lock_ack = 1'b1;
       if (release_ack) m_release_ack = 1'b1;
       m_event = m_event | {release_ack, lock_ack, commit_ack, retire_event};
@@ -596,6 +606,7 @@ module tb_mrb_regs;
     if (random_events) begin
       commit_ready <= rnd_range(99) < commit_ready_pct;
       lock_cmd_ready <= rnd_range(99) < lock_ready_pct;
+      lock_cmd_full <= rnd_range(3) == 0;
       commit_ack <= rnd_range(99) < 5;
       commit_ack_table <= table_t'(rnd());
       commit_version <= rnd();
@@ -631,6 +642,7 @@ module tb_mrb_regs;
   task automatic quiet_events();
     commit_ready <= 1'b1;
     lock_cmd_ready <= 1'b1;
+    lock_cmd_full <= 1'b0;
     commit_ack <= 1'b0;
     retire_event <= 1'b0;
     lock_ack <= 1'b0;
@@ -900,6 +912,25 @@ module tb_mrb_regs;
     wr(16'h0144, 32'h0000_0305);
     expect_read(16'h0148, 32'h2);
 
+    // a lock refused at the software share, then one taken
+    lock_cmd_full <= 1'b1;
+    apb_xfer(1'b1, 16'h0144, 32'h0000_0105, 4'hf, rdata, err, waits);
+    if (!err) fail("refused lock without PSLVERR");
+    lock_cmd_full <= 1'b0;
+    expect_read(16'h0148, 32'h8);
+    lock_cmd_full <= 1'b1;
+    wr(16'h0144, 32'h0000_0105);
+    lock_cmd_full <= 1'b0;
+    expect_read(16'h0148, 32'h8);
+    apb_xfer(1'b1, 16'h0144, 32'h0000_0105, 4'hf, rdata, err, waits);
+    if (err) fail("lock taken with PSLVERR");
+    expect_read(16'h0148, 32'h4);
+    @(negedge clk);
+    lock_ack <= 1'b1;
+    @(negedge clk);
+    lock_ack <= 1'b0;
+    expect_read(16'h0148, 32'h1);
+
     // interrupts, a job in error and the first error kept
     wr(16'h0014, 32'h7);
     wr(16'h0018, 32'hf);
@@ -1070,8 +1101,10 @@ module tb_mrb_regs;
     $display(
         "reads %0d writes %0d slverr %0d table reads %0d commit waits %0d lock waits %0d races %0d",
         n_reads, n_writes, n_slverr, n_table_reads, n_commit_waits, n_lock_waits, n_races);
-    $display("intake hold seen on %0d queue cycles, idle queue reads %0d", n_holds, n_idle_reads);
+    $display("intake hold seen on %0d queue cycles, idle queue reads %0d, refused locks %0d", n_holds,
+             n_idle_reads, n_refused);
     if (n_commit_waits == 0 || n_lock_waits == 0 || n_table_reads == 0 || n_slverr == 0 ||
+        n_refused < 5 ||
         n_holds == 0 || n_idle_reads < 20) begin
       fail("a case was not reached");
     end

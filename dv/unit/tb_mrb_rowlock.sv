@@ -23,6 +23,7 @@ module tb_mrb_rowlock #(
   logic lock_cmd_valid;
   lock_cmd_t lock_cmd;
   logic lock_cmd_ready;
+  logic lock_cmd_full;
   logic lock_ack;
   logic release_ack;
   logic opt_lock_valid;
@@ -56,6 +57,7 @@ module tb_mrb_rowlock #(
       .lock_cmd_valid (lock_cmd_valid),
       .lock_cmd       (lock_cmd),
       .lock_cmd_ready (lock_cmd_ready),
+      .lock_cmd_full  (lock_cmd_full),
       .lock_ack       (lock_ack),
       .release_ack    (release_ack),
       .opt_lock_valid (opt_lock_valid),
@@ -180,6 +182,7 @@ module tb_mrb_rowlock #(
   logic opt_lock_pushed_last;
   int turn_due;
   int turn_checks;
+  int host_refused;
 
   localparam string BenchName = Shares ? "tb_mrb_rowlock_share" : "tb_mrb_rowlock";
 
@@ -624,7 +627,16 @@ module tb_mrb_rowlock #(
     if (lock_cmd_valid && lock_cmd_ready) begin
       if (lock_ack || release_ack) fail("lock command taken in the cycle of an acknowledge");
       if (host.state != LockerOffer) fail("lock command taken while the last one is in progress");
-      accepted(Host);
+      if (host.op == LockOpLock && granted_to(host.key) != Host && host_keys.size() >= HostShare) begin
+        if (!lock_cmd_full) fail("host lock of a new row taken beyond the host share");
+        host.state = LockerIdle;
+        host_refused++;
+      end else begin
+        if (lock_cmd_full) fail("host lock refused within the host share");
+        accepted(Host);
+      end
+    end else if (lock_cmd_full) begin
+      fail("lock_cmd_full without lock_cmd_ready");
     end
     if (opt_lock_valid && opt_lock_ready) begin
       accepted(opt_offer);
@@ -880,27 +892,85 @@ module tb_mrb_rowlock #(
       opt_limit = 16;
     end
 
-    // host share full: its next lock waits, optimizer locks go on
+    // host share full: a lock of a new row is refused and a relock acknowledged, while
+    // optimizer locks go on
     begin
       int locks_before;
+      int refused_before;
       host_manual = 1'b1;
       p_cmd = 0;
       hold_cycles = 1000000;
       for (int i = 0; i < HostShare; i++) begin
         host_command(LockOpLock, key_of(6'd3, row_t'(2000 + i)), 400, "host lock within its share");
       end
-      host.op = LockOpLock;
-      host.key = key_of(6'd3, row_t'(2000 + HostShare));
-      host.state = LockerOffer;
       locks_before = opt_locks;
       p_cmd = 50;
       hold_cycles = 20;
-      run_cycles(2000);
-      if (host.state != LockerOffer) fail("host lock accepted beyond the host share");
+      for (int i = 0; i < 20; i++) begin
+        refused_before = host_refused;
+        host_command(LockOpLock, key_of(6'd3, row_t'(2000 + HostShare + i)), AtOnce,
+                     "host lock beyond the host share");
+        if (host_refused != refused_before + 1) fail("host lock beyond the host share not refused");
+        host_command(LockOpLock, key_of(6'd3, row_t'(2000 + i)), AtOnce, "host relock at the share");
+        run_cycles($urandom_range(50));
+      end
+      run_cycles(1000);
       if (opt_locks - locks_before < 20) fail("optimizer locks stopped while the host share was full");
-      host.state = LockerIdle;
       host_manual = 1'b0;
       do_reset(3);
+    end
+
+    // a released host lock stops counting at its release acknowledge, while reads that it
+    // held still wait behind a stalled output
+    begin
+      longint row_r;
+      int parked_before;
+      int refused_before;
+      int waiting;
+      int release_cycle;
+      row_r = key_of(6'd0, row_t'(0));
+      host_manual = 1'b1;
+      p_direct = 0;
+      p_cmd = 0;
+      p_req = 0;
+      p_ready = 100;
+      hold_cycles = 1000000;
+      host_command(LockOpLock, row_r, 400, "host lock of R");
+      for (int i = 1; i < HostShare; i++) begin
+        host_command(LockOpLock, key_of(6'd3, row_t'(3000 + i)), 400, "host lock within its share");
+      end
+      hot_row = 1'b1;
+      parked_before = parked_count;
+      p_req = 100;
+      p_ready = 1;
+      run_cycles(100);
+      if (parked_count - parked_before < 20) fail("too few requests held by the host lock");
+      p_req = 0;
+      refused_before = host_refused;
+      host_command(LockOpRelease, row_r, 400, "host release of R at the host share");
+      release_cycle = cycle;
+      host.op = LockOpLock;
+      host.key = key_of(6'd3, row_t'(3100));
+      host.state = LockerOffer;
+      while (host.state == LockerOffer) begin
+        if (cycle - release_cycle > AtOnce) fail("host lock after a release acknowledge not taken");
+        run_cycles(1);
+      end
+      if (host_refused != refused_before) fail("host lock refused after a release acknowledge");
+      waiting = 0;
+      foreach (tracked[id]) waiting += !tracked[id].passed;
+      if (waiting == 0) fail("no held read left when the next host lock was taken");
+      hot_row = 1'b0;
+      p_ready = 80;
+      wait_host(2000, "host lock after a release acknowledge at the share");
+      host_command(LockOpRelease, key_of(6'd3, row_t'(3100)), 400, "host release");
+      for (int i = 1; i < HostShare; i++) begin
+        host_command(LockOpRelease, key_of(6'd3, row_t'(3000 + i)), 400, "host release");
+      end
+      host_manual = 1'b0;
+      p_direct = 3;
+      p_req = 60;
+      drain_all();
     end
 
     // a host relock of R waits for the ghost of R, whose held requests cannot
@@ -1274,7 +1344,7 @@ module tb_mrb_rowlock #(
       drain_all();
     end
 
-    // host relocks at the host share, last because the register port may hang
+    // host relocks at the host share
     begin
       longint row_r;
       int guard;
@@ -1341,6 +1411,7 @@ module tb_mrb_rowlock #(
     opt_lock_pushed_last = 1'b0;
     turn_due = 0;
     turn_checks = 0;
+    host_refused = 0;
     drive_idle();
     model_reset();
     repeat (3) @(negedge clk);
