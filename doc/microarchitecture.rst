@@ -411,8 +411,9 @@ been measured.
 
 The check stages, the skid and the per-epoch counts of requests in flight
 are in ``mrb_rowlock_check``, and the held reads in ``mrb_rowlock_hold``. The
-entries, the engine, the epochs, the grants and the releases are in
-``mrb_rowlock``. The lock key and ``key_of`` are in ``mrb_rowlock_pkg``, and
+order queue, the optimizer intake, the turn between the clients and the share
+and entry counts are in ``mrb_rowlock_order``. The entries, the engine, the
+epochs, the grants and the releases are in ``mrb_rowlock``. The lock key and ``key_of`` are in ``mrb_rowlock_pkg``, and
 every pick over the lock entries uses ``mrb_prio_enc``.
 
 .. list-table:: Optimizer lock channel

@@ -24,6 +24,7 @@ rtl/mrb_fetch_issue.sv
 rtl/mrb_fetch.sv
 rtl/mrb_tblver.sv
 rtl/mrb_rowlock_hold.sv
+rtl/mrb_rowlock_order.sv
 rtl/mrb_rowlock_check.sv
 rtl/mrb_rowlock.sv
 rtl/mrb_dedup.sv

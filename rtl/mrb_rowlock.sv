@@ -42,8 +42,6 @@ module mrb_rowlock
   localparam int unsigned LockIdxWidth = $clog2(NumLocks);
   localparam int unsigned ParkCountWidth = $clog2(NumHold + 1);
   localparam int unsigned OrderDepth = NumTickets + 1;
-  localparam int unsigned HostLocks = 32;
-  localparam int unsigned OptLocks = NumLocks - HostLocks;
   localparam int unsigned ShareWidth = $clog2(NumLocks + 1);
 
   typedef logic [LockIdxWidth-1:0] lock_idx_t;
@@ -51,13 +49,7 @@ module mrb_rowlock
   typedef logic [NumLocks-1:0] lock_mask_t;
   typedef logic [$clog2(OrderDepth+1)-1:0] void_count_t;
   typedef logic [ShareWidth-1:0] share_t;
-  typedef logic [LockIdxWidth:0] lock_count_t;
 
-  // one waiting lock in request order, host or optimizer ticket
-  typedef struct packed {
-    logic        host;
-    opt_ticket_t ticket;
-  } order_t;
 
   typedef enum logic [1:0] {
     HostIdle,
@@ -116,34 +108,21 @@ module mrb_rowlock
   host_state_e host_state_q;
   lock_key_t host_key_q;
   logic host_looked_q;
-  logic host_turn_q;
   logic host_probe;
   logic host_probe_done;
   logic ack_cycle;
   logic host_place;
-  logic host_lock_wait;
-  logic host_lock_offer;
-  logic opt_lock_offer;
-  share_t host_used_q;
-  share_t opt_used_q;
-  share_t opt_freed_q;
   logic host_released;
   share_t host_held;
-  lock_count_t entries_used_q;
-  lock_count_t entries_freed_q;
-  lock_count_t engine_inserts;
+  share_t opt_held;
+  share_t entries_held;
+  logic host_lock_valid;
+  logic host_place_ready;
+  logic [1:0] engine_inserts;
   logic entry_room;
   logic host_room;
-  logic opt_room;
-  logic opt_intake_ready;
-  logic opt_intake_valid;
-  opt_ticket_t opt_intake_ticket;
-  logic opt_place;
   logic host_accept;
   logic opt_accept;
-  logic order_push;
-  order_t order_push_data;
-  logic order_push_ready;
   logic order_pop_valid;
   order_t order_head;
   logic order_pop;
@@ -206,21 +185,11 @@ module mrb_rowlock
   opt_lock_ack_t opt_ack_q;
 
   // commands: locks take a place in request order, releases name their entry
-  // a relock placed in order and then found held is void, and counts no more
-  assign host_held = host_used_q - share_t'(void_count_q);
-  assign host_room = host_held < share_t'(HostLocks);
-  assign opt_room = opt_used_q < share_t'(OptLocks);
-  assign host_lock_wait = lock_cmd_valid && host_state_q == HostIdle &&
-      lock_cmd.op == LockOpLock && host_room;
-  assign opt_lock_offer = opt_intake_valid && opt_room;
+  assign host_lock_valid = lock_cmd_valid && host_state_q == HostIdle && lock_cmd.op == LockOpLock;
 
   // the register file gives an acknowledge priority over the clear that a new
   // command makes, so no command is taken in an acknowledge cycle
   assign ack_cycle = lock_ack_q || release_ack_q;
-
-  // A host lock held back by an acknowledge does not compete, so the optimizer
-  // takes that cycle and the host has the next turn.
-  assign host_lock_offer = host_lock_wait && active_q && !ack_cycle;
 
   // At the host share a lock is compared before it is taken. A relock of a row
   // the host holds is taken and acknowledged, and a lock of any other row is
@@ -232,98 +201,47 @@ module mrb_rowlock
   assign lock_cmd_ready = active_q && !ack_cycle &&
       ((host_state_q == HostIdle &&
         (lock_cmd.op != LockOpLock ||
-         (host_room && order_push_ready && !(opt_lock_offer && !host_turn_q)))) ||
+         host_place_ready)) ||
        host_probe_done);
   assign lock_cmd_full = lock_cmd_ready && host_probe_done && !own_hit_q;
-  assign opt_lock_ready = active_q && (opt_lock.op != LockOpLock || opt_intake_ready);
   assign host_accept = lock_cmd_valid && lock_cmd_ready && host_state_q == HostIdle;
   assign host_place = host_accept && lock_cmd.op == LockOpLock;
   assign opt_accept = opt_lock_valid && opt_lock_ready;
-  assign opt_place = opt_lock_offer && order_push_ready && !(host_lock_offer && host_turn_q);
-  assign order_push = host_place || opt_place;
-  assign order_push_data = '{host: host_place, ticket: opt_intake_ticket};
 
-  // optimizer locks leave the channel at once and wait here for a share
-  // entry, because a lock stalled on the channel would hold back the releases
-  // that free the share
-  mrb_fifo #(
-      .T    (opt_ticket_t),
-      .Depth(NumTickets)
-  ) u_opt_intake (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (opt_lock.ticket),
-      .push_valid(opt_accept && opt_lock.op == LockOpLock),
-      .push_ready(opt_intake_ready),
-      .pop_data  (opt_intake_ticket),
-      .pop_valid (opt_intake_valid),
-      .pop_ready (opt_place),
-      .count     ()
-  );
-
-  // Each client owns a share of the entries, counted from placement. An
-  // optimizer lock counts until its entry or ghost is freed, so its ghosts never
-  // keep a host lock from an entry. A host lock stops counting at its release
-  // acknowledge, and its ghost is covered by the entry count below instead.
-  // Frees are subtracted a cycle late, which only delays the next placement.
   assign host_released = done_valid_q && entry_host_q[done_idx_q];
+  assign engine_inserts = 2'(read_valid_q) + 2'(lookup_valid_q && !lookup_host_q) +
+      2'(decide_valid_q && !decide_host_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_used_q <= '0;
-      opt_used_q  <= '0;
-      opt_freed_q <= '0;
-    end else begin
-      opt_freed_q <= share_t'($countones(free_mask & ~entry_host_q));
-      host_used_q <= host_used_q + share_t'(host_place) - share_t'(skip_void) -
-          share_t'(host_released);
-      opt_used_q <= opt_used_q + share_t'(opt_place) - opt_freed_q;
-    end
-  end
-
-  // entries in use or about to be inserted, so that the engine takes a lock from
-  // order only when it will find a vacant entry
-  assign engine_inserts = lock_count_t'(read_valid_q) +
-      lock_count_t'(lookup_valid_q && !lookup_host_q) +
-      lock_count_t'(decide_valid_q && !decide_host_q);
-  assign entry_room = entries_used_q + engine_inserts < lock_count_t'(NumLocks);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entries_used_q  <= '0;
-      entries_freed_q <= '0;
-    end else begin
-      entries_freed_q <= lock_count_t'($countones(free_mask));
-      entries_used_q  <= entries_used_q + lock_count_t'(insert_fire) - entries_freed_q;
-    end
-  end
-
-  mrb_fifo #(
-      .T    (order_t),
-      .Depth(OrderDepth)
+  mrb_rowlock_order #(
+      .Cfg(Cfg)
   ) u_order (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (order_push_data),
-      .push_valid(order_push),
-      .push_ready(order_push_ready),
-      .pop_data  (order_head),
-      .pop_valid (order_pop_valid),
-      .pop_ready (order_pop),
-      .count     ()
-  );
-
-  mrb_ram_1r1w #(
-      .Width($bits(lock_key_t)),
-      .Depth(NumTickets)
-  ) u_ticket_key (
-      .clk         (clk),
-      .read_enable (key_read),
-      .read_addr   (order_head.ticket),
-      .rdata       (key_rdata),
-      .write_enable(opt_accept && opt_lock.op == LockOpLock),
-      .write_addr  (opt_lock.ticket),
-      .wdata       (key_of(opt_lock.table_id, opt_lock.row))
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (active_q),
+      .host_lock_valid (host_lock_valid),
+      .host_hold       (ack_cycle),
+      .host_place      (host_place),
+      .host_room       (host_room),
+      .host_place_ready(host_place_ready),
+      .void_count      (void_count_q),
+      .void_skip       (skip_void),
+      .host_released   (host_released),
+      .opt_lock_valid  (opt_lock_valid),
+      .opt_lock        (opt_lock),
+      .opt_lock_ready  (opt_lock_ready),
+      .free_mask       (free_mask),
+      .entry_host      (entry_host_q),
+      .insert_fire     (insert_fire),
+      .engine_inserts  (engine_inserts),
+      .entry_room      (entry_room),
+      .order_valid     (order_pop_valid),
+      .order_head      (order_head),
+      .order_pop       (order_pop),
+      .key_read        (key_read),
+      .key_rdata       (key_rdata),
+      .host_held       (host_held),
+      .opt_held        (opt_held),
+      .entries_held    (entries_held)
   );
 
   mrb_prio_enc #(
@@ -504,7 +422,6 @@ module mrb_rowlock
       host_state_q       <= HostIdle;
       host_key_q         <= '0;
       host_looked_q      <= 1'b0;
-      host_turn_q        <= 1'b0;
       void_count_q       <= '0;
       read_valid_q       <= 1'b0;
       read_order_q       <= '0;
@@ -560,8 +477,6 @@ module mrb_rowlock
       opt_ack_valid_q <= 1'b0;
 
       // intake
-      if (host_place && opt_lock_offer) host_turn_q <= 1'b0;
-      else if (opt_place && host_lock_wait) host_turn_q <= 1'b1;
       if (host_accept) begin
         host_state_q  <= lock_cmd.op == LockOpLock ? HostLock : HostRelease;
         host_key_q    <= key_of(lock_cmd.table_id, lock_cmd.row);
@@ -743,20 +658,16 @@ module mrb_rowlock
   mrb_rowlock_decide_vacant :
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_valid_q && !decide_host_q |-> vacant_found);
-  mrb_rowlock_share_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(host_held) <= HostLocks && 32'(opt_used_q) <= OptLocks &&
-      32'(void_count_q) <= 32'(host_used_q));
   mrb_rowlock_share_covers :
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
       entry_valid_q & entry_host_q & ~entry_ghost_q
   )) <= 32'(host_held) && 32'($countones(
       entry_valid_q & ~entry_host_q
-  )) <= 32'(opt_used_q));
+  )) <= 32'(opt_held));
   mrb_rowlock_entries_covered :
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
       entry_valid_q
-  )) <= 32'(entries_used_q) && 32'(entries_used_q) <= NumLocks);
+  )) <= 32'(entries_held));
   mrb_rowlock_full_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       lock_cmd_full |-> lock_cmd_valid && lock_cmd.op == LockOpLock && !host_room);
@@ -785,11 +696,6 @@ module mrb_rowlock
       key_of(
       lock_cmd.table_id, lock_cmd.row
   ) == host_key_q);
-  mrb_rowlock_opt_lock_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      opt_lock_valid && !opt_lock_ready |=> opt_lock_valid && $stable(
-      opt_lock
-  ));
 `endif
 
 endmodule
