@@ -50,6 +50,7 @@ module mrb_core
   logic lock_cmd_valid;
   lock_cmd_t lock_cmd;
   logic lock_cmd_ready;
+  logic lock_cmd_full;
   logic lock_ack;
   logic release_ack;
   logic job_done_valid;
@@ -245,6 +246,7 @@ module mrb_core
       .lock_cmd_valid  (lock_cmd_valid),
       .lock_cmd        (lock_cmd),
       .lock_cmd_ready  (lock_cmd_ready),
+      .lock_cmd_full   (lock_cmd_full),
       .lock_ack        (lock_ack),
       .release_ack     (release_ack),
       .job_done_valid  (job_done_valid),
@@ -364,6 +366,7 @@ module mrb_core
       .lock_cmd_valid (lock_cmd_valid),
       .lock_cmd       (lock_cmd),
       .lock_cmd_ready (lock_cmd_ready),
+      .lock_cmd_full  (lock_cmd_full),
       .lock_ack       (lock_ack),
       .release_ack    (release_ack),
       .opt_lock_valid (opt_lock_valid),
