@@ -367,7 +367,11 @@ unblocked from the cycle before its release is acknowledged, so no request
 parks on an entry that has become a ghost.
 One invalidation is outstanding at a time. The next entry to release is
 picked while the cache works on the last one, and ``inval`` is offered again
-as soon as ``inval_done`` arrives. ``direct`` requests pass without the
+as soon as ``inval_done`` arrives. Entries with a release pending are picked
+round robin (``mrb_rr_arb``), so a release waits for at most
+``Cfg.row_locks - 1`` other invalidations. A pick of the lowest entry would
+let optimizer locks that are released, freed and placed again in low entries
+hold back the release of a higher entry without limit. ``direct`` requests pass without the
 check but are counted in the epoch. A two-entry skid per pipe sits between
 the check and ``checked``, so ``checked_ready`` reaches no input ready.
 
@@ -414,7 +418,8 @@ are in ``mrb_rowlock_check``, and the held reads in ``mrb_rowlock_hold``. The
 order queue, the optimizer intake, the turn between the clients and the share
 and entry counts are in ``mrb_rowlock_order``. The entries, the engine, the
 epochs, the grants and the releases are in ``mrb_rowlock``. The lock key and ``key_of`` are in ``mrb_rowlock_pkg``, and
-every pick over the lock entries uses ``mrb_prio_enc``.
+every pick over the lock entries uses ``mrb_prio_enc``, the release pick
+through ``mrb_rr_arb``.
 
 .. list-table:: Optimizer lock channel
    :header-rows: 1

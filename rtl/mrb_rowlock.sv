@@ -404,14 +404,18 @@ module mrb_rowlock
       };
   assign inval_fire = inval_valid && inval_ready;
 
-  mrb_prio_enc #(
+  // Releases are picked round robin. A lowest-entry pick let optimizer releases
+  // of low entries, freed and taken again, hold back a higher entry for ever.
+  mrb_rr_arb #(
       .Width(NumLocks)
   ) u_inval (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .request    (release_candidates),
+      .advance    (inval_pick),
       .grant      (),
       .grant_index(inval_next_idx),
-      .grant_valid(),
-      .above      ()
+      .grant_valid()
   );
 
   // the next entry is picked while the cache works on the last one
