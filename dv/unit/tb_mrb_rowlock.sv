@@ -1099,7 +1099,7 @@ module tb_mrb_rowlock #(
       opt_limit = 16;
       turn_check = 1'b1;
       turn_checks = 0;
-      for (int round = 0; round < 200; round++) begin
+      for (int round = 0; round < 500; round++) begin
         longint row_a;
         longint row_b;
         row_a = key_of(6'd9, row_t'(2 * round));
