@@ -24,6 +24,16 @@ never lowers ``valid`` or changes the payload before the transfer, and
 ``ready`` is a pulse that the sink must always accept. Channels that carry one
 lane per pipe are packed arrays indexed by pipe. Pipe ``p`` owns port ``p``.
 
+Round-robin choices use ``mrb_rr_arb``, which grants the lowest request at or
+above its mask and otherwise the lowest request. Its grant is stable until
+``advance``. A cycle without ``advance`` moves the mask up to the granted
+request, so a request that arrives later never takes the grant while the
+granted request stays high, and a granted request that falls passes the grant
+to the next request in round-robin order. An ``advance`` moves the mask above
+the grant. Assertion ``mrb_rr_arb_grant_stable`` checks the hold, and the
+``mrb_rr_arb`` proof shows it with a bound on the grants that a held request
+can wait for. Lowest-set-bit picks use ``mrb_prio_enc``.
+
 Reset is the synchronized ``rst_n`` of the top level. Every control register
 is reset. Storage arrays are not, and nothing reads them before a write.
 
@@ -96,7 +106,11 @@ Otherwise it is stalled (``level_stalled``), is not ready, and its own
 refilled at the next decision. Levels below a stalled level are served
 meanwhile. The count is cleared when the level stops stalling or is refilled.
 It runs in cycles rather than decisions, because a lower-level grant held by
-``grant_ready`` low would otherwise stretch the wait.
+``grant_ready`` low would otherwise stretch the wait. The stall is decided on
+``waiting``, which is ``eligible`` without the free-slot test, so the count
+also runs while every slot is in use. Otherwise the levels below, served
+during the wait, would take each freed slot, the level would be eligible for
+single cycles only, and the count would restart at each of them.
 
 A refill writes the smaller of credit plus ``weight * 32`` and the limit,
 which is twice the quantum for a queue with work left and one quantum for a

@@ -66,6 +66,7 @@ module mrb_qsched
   // queue status
   logic            [MaxQueues-1:0]                active;
   logic            [MaxQueues-1:0]                eligible;
+  logic            [MaxQueues-1:0]                waiting;
   logic            [MaxQueues-1:0]                credit;
   logic            [MaxQueues-1:0]                backlog;
   logic            [MaxQueues-1:0]                blocking;
@@ -83,6 +84,8 @@ module mrb_qsched
   logic                                           withdrawn;
   logic            [NumLevels-1:0]                level_eligible;
   logic            [NumLevels-1:0]                level_credit;
+  logic            [NumLevels-1:0]                level_waiting;
+  logic            [NumLevels-1:0]                level_waiting_credit;
   logic            [NumLevels-1:0]                level_blocked;
   logic            [NumLevels-1:0]                level_stalled;
   logic            [NumLevels-1:0]                level_ready;
@@ -92,8 +95,15 @@ module mrb_qsched
   logic            [MaxQueues-1:0]                candidates;
   logic            [MaxQueues-1:0]                masked_candidates;
   logic            [MaxQueues-1:0]                top_mask;
-  logic            [MaxQueues-1:0]                pick_request;
+  logic            [MaxQueues-1:0]                masked_pick;
+  logic            [MaxQueues-1:0]                masked_above;
+  queue_t                                         masked_queue;
+  logic                                           masked_valid;
+  logic            [MaxQueues-1:0]                candidate_pick;
+  logic            [MaxQueues-1:0]                candidate_above;
+  queue_t                                         candidate_queue;
   logic            [MaxQueues-1:0]                pick;
+  logic            [MaxQueues-1:0]                pick_above;
   queue_t                                         pick_queue;
   logic            [MaxQueues-1:0]                granted_queue;
   logic                                           decide;
@@ -110,21 +120,6 @@ module mrb_qsched
 
   // descriptor reads
   logic            [MaxQueues-1:0]                desc_seen;
-
-  // every bit at or above a set bit, as a prefix OR of log depth
-  function automatic logic [MaxQueues-1:0] spread_queues(input logic [MaxQueues-1:0] request);
-    logic [MaxQueues-1:0] seen;
-    seen = request;
-    for (int step = 1; step < MaxQueues; step = step * 2) seen = seen | (seen << step);
-    return seen;
-  endfunction
-
-  function automatic slot_map_t spread_slots(input slot_map_t request);
-    slot_map_t seen;
-    seen = request;
-    for (int step = 1; step < MaxSlotsPerPipe; step = step * 2) seen = seen | (seen << step);
-    return seen;
-  endfunction
 
   // ring consumers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,6 +196,7 @@ module mrb_qsched
 
   always_comb begin
     active = '0;
+    waiting = '0;
     eligible = '0;
     credit = '0;
     level_member = '0;
@@ -215,8 +211,8 @@ module mrb_qsched
 
       cap[q] = queue_cfg[q].slot_cap == '0 ? FullCap : inflight_t'(queue_cfg[q].slot_cap);
       active[q] = queue_cfg[q].enable && !queue_cfg[q].pause;
-      eligible[q] = active[q] && offer_valid[q] && inflight_q[q] < cap[q] && slot_available &&
-          !granted_queue[q];
+      waiting[q] = active[q] && offer_valid[q] && inflight_q[q] < cap[q] && !granted_queue[q];
+      eligible[q] = waiting[q] && slot_available;
       credit[q] = deficit_q[q] > 0;
       level_member[queue_cfg[q].priority_level][q] = active[q];
 
@@ -246,13 +242,16 @@ module mrb_qsched
 
   // A level is ready when a queue of it holds credit or when it can be refilled now. A level
   // that waits for a late queue in credit is skipped, so the levels below it are served during
-  // the wait.
+  // the wait. The wait leaves out the slot test, because with every slot in use the levels
+  // below take each freed slot, and a count that restarted then would never run out.
   always_comb begin
     for (int l = 0; l < NumLevels; l++) begin
       level_eligible[l] = (eligible & level_member[l]) != '0;
       level_credit[l] = (eligible & credit & level_member[l]) != '0;
+      level_waiting[l] = (waiting & level_member[l]) != '0;
+      level_waiting_credit[l] = (waiting & credit & level_member[l]) != '0;
       level_blocked[l] = (blocking & level_member[l]) != '0;
-      level_stalled[l] = level_eligible[l] && !level_credit[l] && level_blocked[l];
+      level_stalled[l] = level_waiting[l] && !level_waiting_credit[l] && level_blocked[l];
       level_ready[l] = level_credit[l] ||
           (level_eligible[l] && (!level_blocked[l] || wait_q[l] == WaitWidth'(WaitLimit)));
     end
@@ -279,15 +278,29 @@ module mrb_qsched
   assign masked_candidates = candidates & top_mask;
 
   // round robin among queues in credit, lowest first above the last pick
-  assign pick_request = masked_candidates != '0 ? masked_candidates : candidates;
-  assign pick = pick_request & ~(spread_queues(pick_request) << 1);
+  mrb_prio_enc #(
+      .Width(MaxQueues)
+  ) u_masked_enc (
+      .request    (masked_candidates),
+      .grant      (masked_pick),
+      .grant_index(masked_queue),
+      .grant_valid(masked_valid),
+      .above      (masked_above)
+  );
 
-  always_comb begin
-    pick_queue = '0;
-    for (int q = 0; q < MaxQueues; q++) begin
-      pick_queue = pick_queue | (pick[q] ? queue_t'(q) : '0);
-    end
-  end
+  mrb_prio_enc #(
+      .Width(MaxQueues)
+  ) u_candidate_enc (
+      .request    (candidates),
+      .grant      (candidate_pick),
+      .grant_index(candidate_queue),
+      .grant_valid(),
+      .above      (candidate_above)
+  );
+
+  assign pick = masked_valid ? masked_pick : candidate_pick;
+  assign pick_queue = masked_valid ? masked_queue : candidate_queue;
+  assign pick_above = masked_valid ? masked_above : candidate_above;
 
   // Refill a level only when no queue of it with work left holds credit. A queue in credit
   // that is between two offers, or whose grant is being taken, is waited for. Refilling as
@@ -329,15 +342,17 @@ module mrb_qsched
   assign pick_pipe = free_count_q[1] > free_count_q[0] ||
       (free_count_q[1] == free_count_q[0] && !last_pipe_q);
 
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      slot_map_t lowest;
-      lowest = free_map_q[p] & ~(spread_slots(free_map_q[p]) << 1);
-      first_free[p] = '0;
-      for (int s = 0; s < MaxSlotsPerPipe; s++) begin
-        first_free[p] = first_free[p] | (lowest[s] ? slot_t'(s) : '0);
-      end
-    end
+  // lowest free slot of each pipe
+  for (genvar p = 0; p < NumPorts; p++) begin : g_free_enc
+    mrb_prio_enc #(
+        .Width(MaxSlotsPerPipe)
+    ) u_free_enc (
+        .request    (free_map_q[p]),
+        .grant      (),
+        .grant_index(first_free[p]),
+        .grant_valid(),
+        .above      ()
+    );
   end
 
   assign pick_slot = first_free[pick_pipe];
@@ -358,7 +373,7 @@ module mrb_qsched
         end
       end
       for (int l = 0; l < NumLevels; l++) begin
-        if (issue && top_level[l]) rr_mask_q[l] <= spread_queues(pick) << 1;
+        if (issue && top_level[l]) rr_mask_q[l] <= pick_above;
       end
     end
   end
