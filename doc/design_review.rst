@@ -119,8 +119,8 @@ Faults and fixes
        request path stalls for every queue.
      - high
      - When a request is parked, its bag issues no more rows until it
-       re-enters. The hold queue holds one request per slot plus those
-       between issue and the lock check.
+       re-enters. Each pipe keeps its held reads in a pool sized for four
+       reads per slot plus the two check stages.
      - ``tb_mrb_rowlock`` (parking, hold occupancy bound), ``tb_mrb_fetch``
        (no issue from a parked slot); row protocol model
 
@@ -315,16 +315,22 @@ Row lock engine
        and the register port hangs.
      - high
      - Fixed. At the host share the waiting command is compared once
-       through the engine without being taken (``HostProbe``). A relock of
+       through the engine without being placed (``HostProbe``). A relock of
        a row the host holds is then taken and acknowledged with no place in
-       the order queue and no share entry. Any other lock stays on the port
-       and is placed as before once the share has room, so the order of host
-       and optimizer locks of one row is unchanged. Below the share a relock
-       is still placed and its share entry returned by ``skip_void``.
+       the order queue and no share entry. A lock of any other row is taken
+       with ``lock_cmd_full``, so the register file completes the write with
+       PSLVERR and sets ``LOCK_STATUS.LOCK_FULL``, and the lock takes no
+       entry and no place in order. Below the share a relock is still placed
+       and its share entry returned by ``skip_void``. A host lock counts
+       until its release acknowledge, so a lock written after a
+       ``RELEASE_ACK`` read is never refused for the lock just released.
      - ``tb_mrb_rowlock`` (a lock of row 91, 40 relocks, 31 new locks, then
-       a relock at 32 host locks that must be acknowledged at once, and the
-       case in which a lock of a new row waits at the share while optimizer
-       locks go on), in ``tb_mrb_rowlock_share``
+       a relock at 32 host locks that must be acknowledged at once, and
+       locks of new rows at the share that must be refused while optimizer
+       locks go on), in ``tb_mrb_rowlock_share``. Top-level ``lock_full``
+       (a 33rd lock refused within 16 cycles with ``LOCK_FULL``, a relock
+       and a release taken at the share, and a lock taken right after a
+       release acknowledge)
    * - Software locks row 91, then writes a lock of row 92 and reads
        ``LOCK_STATUS`` at once. If ``LOCK_ACK`` still shows the first
        acknowledge, software writes row 92 during the optimizer's update. A
@@ -364,20 +370,26 @@ Row lock engine
        per slot and pulses ``park`` for the first and ``unpark`` for the
        last, so the one flag per slot in ``mrb_fetch`` stays set until every
        held read of the slot has re-entered. With d = 3 (the pick, the issue
-       register and stage A) a slot holds at most four reads, and the hold
-       queue is sized for all 128 slots at four plus the four check stages
-       (516 entries). An elaboration check enforces the size and
-       ``mrb_rowlock_slot_bound`` the four-read bound. Ready reads re-enter
-       round robin per pipe, not in hold queue order, so a row locked again
-       at once delays a held read of another row by at most 515 re-entries,
-       and the interface now states that bound.
+       register and stage A) a slot holds at most four reads. Each pipe
+       keeps its held reads in its own ``mrb_rowlock_hold`` of 258 entries
+       (64 slots at four plus the two check stages), and a read is taken
+       only while its pipe has an entry left for it, so one pipe's pool
+       never stops the other pipe. An elaboration check enforces the size
+       and ``mrb_rowlock_slot_bound`` the four-read bound. Held reads wait
+       on a list of their lock, a release moves the list to the back of the
+       pipe's released list, and released reads re-enter in that order. A
+       row locked again at once therefore delays a held read of another row
+       by at most 257 re-entries, the bound the interface states. Free
+       entries come from a counter and a FIFO, so no pick searches the
+       pool.
      - ``tb_mrb_rowlock`` (64 slots of pipe 0 each send 4 reads of a
        locked row, then a read of another row on pipe 1 must pass within
        200 cycles), in ``tb_mrb_rowlock_share``. ``tb_mrb_rowlock`` fails a
        read still held 400 cycles (scaled by the output's ready rate) after
        its row was released, plus three cycles for each read still waiting
        at the release, which covers the re-entry bound in cycles but does
-       not count re-entries. The random traffic of the
+       not count re-entries. Mutant m48 (a release whose reads are appended
+       behind a stale tail and never re-enter) is run against it. The random traffic of the
        bench issues no read of a parked slot, as ``mrb_fetch`` does. The
        ``tb_mrb_fetch`` case with two parked rows of one bag does not exist
        yet.
@@ -741,25 +753,36 @@ so.
        from 96 entries held for about 1,500 cycles, while the Optimizer
        section gives a bound near 0.1.
      - medium
-     - The documents are to give one figure with its derivation, next to the
-       measured ``optim_rate``.
-     - ``optim_rate`` (not yet run)
+     - The two figures bound different things. The Optimizer section's
+       figure holds an entry across a read and a write latency only, as in
+       ``tb_mrb_optim``. The Row locks section adds the two drains that an
+       entry waits for at the top level and gives about 0.06 rows per cycle
+       with its derivation. Neither figure is measured at the top level.
+     - ``optim_rate``, a known failure that has not finished within its
+       wall-clock limit
    * - A bag's read of locked row L is held, and three further reads of the
        bag pass the check and reach the port. The interface says the bag
        issues no further rows.
      - low
-     - The interface is to say that at most three further rows of the bag
-       are issued after its read is held.
-     - not yet changed
+     - The interface now says that a bag issues at most three further rows
+       after its first held read (the pick of ``mrb_fetch``, its issue
+       register and stage A of the check) and then none until every held
+       read of it has resumed.
+     - ``mrb_rowlock_slot_bound`` in ``tb_mrb_rowlock`` and every top-level
+       test
    * - A read held on host lock L1, with an optimizer lock L2 of the row
        chained behind it. If the parked count fell when the read left the
        hold queue, L1's ghost would be freed and L2 would block before the
        read is checked again, so the read would be parked on L2.
-     - high as read
-     - The count must fall only when the read passes the check again. The
-       lock pipeline model asserts that a re-entered read is never parked.
-       The RTL has not been checked against this reading.
-     - ``mrb_lock_pipe`` model
+     - high as read, none in the RTL
+     - None needed. The count of an entry falls only when a re-entered read
+       leaves stage B of the check (``leave_valid``), and the ghost is freed
+       and its successor starts blocking in the two cycles after the last
+       one leaves, so every read it held has passed by then. The lock
+       pipeline model asserts that a re-entered read is never parked.
+     - ``mrb_lock_pipe`` model, ``tb_mrb_rowlock`` (requests held by a host
+       lock of R all pass before the optimizer lock chained behind it is
+       granted)
    * - A ``LOCK_CMD`` write waits with PREADY low when ``rst_n`` is asserted
        and the APB master keeps the transfer open. The specification says
        nothing of an access that spans a reset.

@@ -364,7 +364,10 @@ seeing the entry is therefore in the older epoch, which the entry's
 acknowledge waits for. The epoch flips only while the older epoch is empty,
 either when an entry starts blocking with no drain in progress or when a
 drain ends and entries started blocking during it. Those entries are
-acknowledged after the next drain.
+acknowledged after the next drain. Entries whose drain has ended are granted
+one per cycle, the lowest entry first. An optimizer grant gives way to an
+optimizer release acknowledge in the same cycle, because both use
+``opt_ack``.
 
 On release the entry is invalidated through ``inval``. In the cycle after
 ``inval_done`` it stops blocking, its release is acknowledged, and it becomes
@@ -382,10 +385,10 @@ parks on an entry that has become a ghost.
 One invalidation is outstanding at a time. The next entry to release is
 picked while the cache works on the last one, and ``inval`` is offered again
 as soon as ``inval_done`` arrives. Entries with a release pending are picked
-round robin (``mrb_rr_arb``), so a release waits for at most
-``Cfg.row_locks - 1`` other invalidations. A pick of the lowest entry would
-let optimizer locks that are released, freed and placed again in low entries
-hold back the release of a higher entry without limit. ``direct`` requests pass without the
+round robin (``mrb_rr_arb``), so at most 127 (``Cfg.row_locks - 1``) other
+invalidations are picked ahead of a pending release. A pick of the lowest
+entry would let optimizer locks that are released, freed and placed again in
+low entries hold back the release of a higher entry without limit. ``direct`` requests pass without the
 check but are counted in the epoch. A two-entry skid per pipe sits between
 the check and ``checked``, so ``checked_ready`` reaches no input ready.
 
