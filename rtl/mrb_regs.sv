@@ -70,15 +70,7 @@ module mrb_regs
     WrCommit,
     WrLockRow,
     WrLockCmd,
-    WrRingBaseLo,
-    WrRingBaseHi,
-    WrRingSize,
-    WrDoorbell,
-    WrConfig,
-    WrErrStatus,
-    WrCplBaseLo,
-    WrCplBaseHi,
-    WrCplConsumer
+    WrQueue
   } write_kind_e;
 
   typedef enum logic [1:0] {
@@ -112,29 +104,15 @@ module mrb_regs
   logic irq_event_q;
 
   // per queue registers
-  logic [MaxQueues-1:0][31:0] ring_base_lo_q;
-  logic [MaxQueues-1:0][15:0] ring_base_hi_q;
-  logic [MaxQueues-1:0][3:0] ring_log2_q;
-  ring_idx_t [MaxQueues-1:0] doorbell_q;
-  logic [MaxQueues-1:0] enable_q;
-  logic [MaxQueues-1:0] pause_q;
-  logic [MaxQueues-1:0][1:0] priority_q;
-  logic [MaxQueues-1:0][7:0] weight_q;
-  logic [MaxQueues-1:0][7:0] slot_cap_q;
-  logic [MaxQueues-1:0][31:0] cpl_count_q;
-  err_code_e [MaxQueues-1:0] err_code_q;
-  logic [MaxQueues-1:0][31:0] err_bag_q;
-  logic [MaxQueues-1:0][31:0] err_tag_q;
-  logic [MaxQueues-1:0][31:0] cpl_base_lo_q;
-  logic [MaxQueues-1:0][15:0] cpl_base_hi_q;
-  ring_idx_t [MaxQueues-1:0] cpl_producer_q;
-  ring_idx_t [MaxQueues-1:0] cpl_consumer_q;
-  logic [MaxQueues-1:0] idle_q;
+  logic [31:0] queue_value;
+  logic queue_mapped;
+  logic queue_writable;
 
   // transfer state, captured in the setup phase
   logic decoded_q;
   write_kind_e write_kind_q;
   queue_t write_queue_q;
+  logic [7:0] write_offset_q;
   logic error_q;
   logic [31:0] rdata_q;
   logic table_wait_q;
@@ -180,8 +158,6 @@ module mrb_regs
   logic [2:0] irq_status;
   logic [NumEvents-1:0] event_set;
   logic [MaxQueues-1:0] done_set;
-  logic [MaxQueues-1:0] err_clear;
-  logic [MaxQueues-1:0] err_record;
 
   // protection attributes are accepted and ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -218,13 +194,6 @@ module mrb_regs
   assign counter_block = addr[ApbAddrWidth-1:CountBlockLsb] == RegCountBase[ApbAddrWidth-1:CountBlockLsb] &&
       addr[1:0] == 2'b00 && 32'(addr_counter) < NumCounters;
 
-  always_comb begin
-    err_summary = '0;
-    for (int q = 0; q < NumQueues; q++) begin
-      err_summary[q] = err_code_q[q] != ErrNone;
-    end
-  end
-
   assign irq_status = {event_q != '0, err_summary != '0, done_q != '0};
 
   // read data and write kind
@@ -234,60 +203,9 @@ module mrb_regs
     read_table  = 1'b0;
     write_kind  = WrNone;
     if (queue_block) begin
-      read_mapped = 1'b1;
-      unique case (queue_offset)
-        QRingBaseLo: begin
-          read_value = ring_base_lo_q[addr_queue];
-          write_kind = WrRingBaseLo;
-        end
-        QRingBaseHi: begin
-          read_value = 32'(ring_base_hi_q[addr_queue]);
-          write_kind = WrRingBaseHi;
-        end
-        QRingSize: begin
-          read_value = 32'(ring_log2_q[addr_queue]);
-          write_kind = WrRingSize;
-        end
-        QDoorbell: begin
-          read_value = 32'(doorbell_q[addr_queue]);
-          write_kind = WrDoorbell;
-        end
-        QConsumer: read_value = 32'(queue_consumer[addr_queue]);
-        QConfig: begin
-          read_value = {
-            8'd0,
-            slot_cap_q[addr_queue],
-            weight_q[addr_queue],
-            4'd0,
-            priority_q[addr_queue],
-            pause_q[addr_queue],
-            enable_q[addr_queue]
-          };
-          write_kind = WrConfig;
-        end
-        QCplCount: read_value = cpl_count_q[addr_queue];
-        QErrStatus: begin
-          read_value = 32'(err_code_q[addr_queue]);
-          write_kind = WrErrStatus;
-        end
-        QErrBag: read_value = err_bag_q[addr_queue];
-        QErrTag: read_value = err_tag_q[addr_queue];
-        QCplBaseLo: begin
-          read_value = cpl_base_lo_q[addr_queue];
-          write_kind = WrCplBaseLo;
-        end
-        QCplBaseHi: begin
-          read_value = 32'(cpl_base_hi_q[addr_queue]);
-          write_kind = WrCplBaseHi;
-        end
-        QCplProducer: read_value = 32'(cpl_producer_q[addr_queue]);
-        QStatus: read_value = 32'(idle_q[addr_queue]);
-        QCplConsumer: begin
-          read_value = 32'(cpl_consumer_q[addr_queue]);
-          write_kind = WrCplConsumer;
-        end
-        default: read_mapped = 1'b0;
-      endcase
+      read_value  = queue_value;
+      read_mapped = queue_mapped;
+      write_kind  = queue_writable ? WrQueue : WrNone;
     end else if (table_block) begin
       read_table  = table_offset[1:0] == 2'b00 && table_offset <= TStride;
       read_mapped = read_table;
@@ -382,6 +300,7 @@ module mrb_regs
       decoded_q <= 1'b0;
       write_kind_q <= WrNone;
       write_queue_q <= '0;
+      write_offset_q <= '0;
       error_q <= 1'b0;
       rdata_q <= '0;
       table_wait_q <= 1'b0;
@@ -396,6 +315,7 @@ module mrb_regs
         decoded_q <= 1'b1;
         write_kind_q <= apb_req.pwrite && !write_error ? write_kind : WrNone;
         write_queue_q <= addr_queue;
+        write_offset_q <= queue_offset;
         error_q <= apb_req.pwrite ? write_error : !read_mapped;
         rdata_q <= apb_req.pwrite || !read_mapped ? '0 : read_value;
         table_wait_q <= !apb_req.pwrite && read_table;
@@ -540,115 +460,32 @@ module mrb_regs
     end
   end
 
-  // queue registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_base_lo_q <= '0;
-      ring_base_hi_q <= '0;
-      ring_log2_q <= '0;
-      doorbell_q <= '0;
-      enable_q <= '0;
-      pause_q <= '0;
-      priority_q <= '0;
-      weight_q <= '0;
-      slot_cap_q <= '0;
-      cpl_base_lo_q <= '0;
-      cpl_base_hi_q <= '0;
-      cpl_consumer_q <= '0;
-    end else if (write_fire) begin
-      unique case (write_kind_q)
-        WrRingBaseLo: ring_base_lo_q[write_queue_q] <= wdata;
-        WrRingBaseHi: ring_base_hi_q[write_queue_q] <= wdata[15:0];
-        WrRingSize:
-        ring_log2_q[write_queue_q] <= wdata > 32'(MaxRingLog2) ? 4'(MaxRingLog2) : wdata[3:0];
-        WrDoorbell: doorbell_q[write_queue_q] <= wdata[RingIdxWidth-1:0];
-        WrConfig: begin
-          enable_q[write_queue_q] <= wdata[0];
-          pause_q[write_queue_q] <= wdata[1];
-          priority_q[write_queue_q] <= wdata[3:2];
-          weight_q[write_queue_q] <= wdata[15:8];
-          slot_cap_q[write_queue_q] <= wdata[23:16];
-        end
-        WrCplBaseLo: cpl_base_lo_q[write_queue_q] <= wdata;
-        WrCplBaseHi: cpl_base_hi_q[write_queue_q] <= wdata[15:0];
-        WrCplConsumer: if (Train) cpl_consumer_q[write_queue_q] <= wdata[RingIdxWidth-1:0];
-        default: ;
-      endcase
-    end
-  end
-
-  // completions and the first error of each queue
-  always_comb begin
-    err_clear  = '0;
-    err_record = '0;
-    for (int q = 0; q < NumQueues; q++) begin
-      err_clear[q] = write_fire && write_kind_q == WrErrStatus && write_queue_q == queue_t'(q);
-      err_record[q] = done_set[q] && job_done.error != ErrNone &&
-          (err_code_q[q] == ErrNone || err_clear[q]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_count_q <= '0;
-      cpl_producer_q <= '0;
-      err_code_q <= {MaxQueues{ErrNone}};
-      err_bag_q <= {MaxQueues{NoBadBag}};
-      err_tag_q <= '0;
-    end else begin
-      for (int q = 0; q < NumQueues; q++) begin
-        if (done_set[q]) cpl_count_q[q] <= cpl_count_q[q] + 1'b1;
-        if (done_set[q] && Train) cpl_producer_q[q] <= cpl_producer_q[q] + 1'b1;
-        if (err_record[q]) begin
-          err_code_q[q] <= job_done.error;
-          err_bag_q[q]  <= job_done.first_bad_bag;
-          err_tag_q[q]  <= job_done.tag;
-        end else if (err_clear[q]) begin
-          err_code_q[q] <= ErrNone;
-          err_bag_q[q]  <= NoBadBag;
-          err_tag_q[q]  <= '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int q = 0; q < MaxQueues; q++) begin
-      queue_cfg[q].enable = enable_q[q];
-      queue_cfg[q].pause = pause_q[q];
-      queue_cfg[q].priority_level = priority_q[q];
-      queue_cfg[q].weight = weight_q[q];
-      queue_cfg[q].slot_cap = slot_cap_q[q];
-      queue_cfg[q].ring_log2 = ring_log2_q[q];
-      queue_cfg[q].ring_base = {ring_base_hi_q[q], ring_base_lo_q[q][31:7], 7'd0};
-      queue_cfg[q].cpl_base = {cpl_base_hi_q[q], cpl_base_lo_q[q][31:6], 6'd0};
-    end
-  end
-
-  assign queue_producer = doorbell_q;
-
-  // A queue is idle once it is disabled, the scheduler holds nothing of it and every job taken
-  // from its ring has completed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_q <= '0;
-    end else begin
-      for (int q = 0; q < NumQueues; q++) begin
-        idle_q[q] <= !enable_q[q] && !queue_busy[q] &&
-            queue_consumer[q] == ring_idx_t'(cpl_count_q[q]);
-      end
-    end
-  end
-
-  // job intake stops while every completion entry of the queue is spoken for
-  always_comb begin
-    queue_intake_hold = '0;
-    for (int q = 0; q < NumQueues; q++) begin
-      ring_idx_t taken;
-      taken = queue_consumer[q] - cpl_consumer_q[q];
-      queue_intake_hold[q] = Train && 32'(taken) >= (32'd1 << ring_log2_q[q]);
-    end
-  end
+  mrb_regs_queue #(
+      .Cfg  (Cfg),
+      .Train(Train)
+  ) u_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .read_queue       (addr_queue),
+      .read_offset      (queue_offset),
+      .read_value       (queue_value),
+      .read_mapped      (queue_mapped),
+      .write_allowed    (queue_writable),
+      .write_valid      (write_fire && write_kind_q == WrQueue),
+      .write_queue      (write_queue_q),
+      .write_offset     (write_offset_q),
+      .wdata            (wdata),
+      .done_set         (done_set),
+      .done_error       (job_done.error),
+      .done_bad_bag     (job_done.first_bad_bag),
+      .done_tag         (job_done.tag),
+      .err_summary      (err_summary),
+      .queue_cfg        (queue_cfg),
+      .queue_producer   (queue_producer),
+      .queue_consumer   (queue_consumer),
+      .queue_intake_hold(queue_intake_hold),
+      .queue_busy       (queue_busy)
+  );
 
   // level interrupts
   always_ff @(posedge clk or negedge rst_n) begin

@@ -16,6 +16,7 @@ rtl/mrb_fp_mul.sv
 rtl/mrb_fp_div.sv
 rtl/mrb_fp_recip.sv
 rtl/mrb_fp_sqrt.sv
+rtl/mrb_regs_queue.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
 rtl/mrb_fetch_bags.sv

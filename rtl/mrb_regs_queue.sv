@@ -1,0 +1,242 @@
+module mrb_regs_queue
+  import mrb_pkg::*;
+#(
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter bit Train = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input queue_t read_queue,
+    input logic [7:0] read_offset,
+    output logic [31:0] read_value,
+    output logic read_mapped,
+    output logic write_allowed,
+    input logic write_valid,
+    input queue_t write_queue,
+    input logic [7:0] write_offset,
+    input logic [31:0] wdata,
+    input logic [MaxQueues-1:0] done_set,
+    input err_code_e done_error,
+    input logic [31:0] done_bad_bag,
+    input logic [31:0] done_tag,
+    output logic [MaxQueues-1:0] err_summary,
+    output queue_cfg_t [MaxQueues-1:0] queue_cfg,
+    output ring_idx_t [MaxQueues-1:0] queue_producer,
+    input ring_idx_t [MaxQueues-1:0] queue_consumer,
+    output logic [MaxQueues-1:0] queue_intake_hold,
+    input logic [MaxQueues-1:0] queue_busy
+);
+
+  localparam int unsigned NumQueues = Cfg.num_queues;
+
+  logic [MaxQueues-1:0][31:0] ring_base_lo_q;
+  logic [MaxQueues-1:0][15:0] ring_base_hi_q;
+  logic [MaxQueues-1:0][3:0] ring_log2_q;
+  ring_idx_t [MaxQueues-1:0] doorbell_q;
+  logic [MaxQueues-1:0] enable_q;
+  logic [MaxQueues-1:0] pause_q;
+  logic [MaxQueues-1:0][1:0] priority_q;
+  logic [MaxQueues-1:0][7:0] weight_q;
+  logic [MaxQueues-1:0][7:0] slot_cap_q;
+  logic [MaxQueues-1:0][31:0] cpl_count_q;
+  err_code_e [MaxQueues-1:0] err_code_q;
+  logic [MaxQueues-1:0][31:0] err_bag_q;
+  logic [MaxQueues-1:0][31:0] err_tag_q;
+  logic [MaxQueues-1:0][31:0] cpl_base_lo_q;
+  logic [MaxQueues-1:0][15:0] cpl_base_hi_q;
+  ring_idx_t [MaxQueues-1:0] cpl_producer_q;
+  ring_idx_t [MaxQueues-1:0] cpl_consumer_q;
+  logic [MaxQueues-1:0] idle_q;
+
+  logic [MaxQueues-1:0] err_clear;
+  logic [MaxQueues-1:0] err_record;
+
+  // read data and writable offsets
+  always_comb begin
+    read_value = '0;
+    read_mapped = 1'b1;
+    write_allowed = 1'b0;
+    unique case (read_offset)
+      QRingBaseLo: begin
+        read_value = ring_base_lo_q[read_queue];
+        write_allowed = 1'b1;
+      end
+      QRingBaseHi: begin
+        read_value = 32'(ring_base_hi_q[read_queue]);
+        write_allowed = 1'b1;
+      end
+      QRingSize: begin
+        read_value = 32'(ring_log2_q[read_queue]);
+        write_allowed = 1'b1;
+      end
+      QDoorbell: begin
+        read_value = 32'(doorbell_q[read_queue]);
+        write_allowed = 1'b1;
+      end
+      QConsumer: read_value = 32'(queue_consumer[read_queue]);
+      QConfig: begin
+        read_value = {
+          8'd0,
+          slot_cap_q[read_queue],
+          weight_q[read_queue],
+          4'd0,
+          priority_q[read_queue],
+          pause_q[read_queue],
+          enable_q[read_queue]
+        };
+        write_allowed = 1'b1;
+      end
+      QCplCount: read_value = cpl_count_q[read_queue];
+      QErrStatus: begin
+        read_value = 32'(err_code_q[read_queue]);
+        write_allowed = 1'b1;
+      end
+      QErrBag: read_value = err_bag_q[read_queue];
+      QErrTag: read_value = err_tag_q[read_queue];
+      QCplBaseLo: begin
+        read_value = cpl_base_lo_q[read_queue];
+        write_allowed = 1'b1;
+      end
+      QCplBaseHi: begin
+        read_value = 32'(cpl_base_hi_q[read_queue]);
+        write_allowed = 1'b1;
+      end
+      QCplProducer: read_value = 32'(cpl_producer_q[read_queue]);
+      QStatus: read_value = 32'(idle_q[read_queue]);
+      QCplConsumer: begin
+        read_value = 32'(cpl_consumer_q[read_queue]);
+        write_allowed = 1'b1;
+      end
+      default: read_mapped = 1'b0;
+    endcase
+  end
+
+  // configuration writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_base_lo_q <= '0;
+      ring_base_hi_q <= '0;
+      ring_log2_q <= '0;
+      doorbell_q <= '0;
+      enable_q <= '0;
+      pause_q <= '0;
+      priority_q <= '0;
+      weight_q <= '0;
+      slot_cap_q <= '0;
+      cpl_base_lo_q <= '0;
+      cpl_base_hi_q <= '0;
+      cpl_consumer_q <= '0;
+    end else if (write_valid) begin
+      unique case (write_offset)
+        QRingBaseLo: ring_base_lo_q[write_queue] <= wdata;
+        QRingBaseHi: ring_base_hi_q[write_queue] <= wdata[15:0];
+        QRingSize:
+        ring_log2_q[write_queue] <= wdata > 32'(MaxRingLog2) ? 4'(MaxRingLog2) : wdata[3:0];
+        QDoorbell: doorbell_q[write_queue] <= wdata[RingIdxWidth-1:0];
+        QConfig: begin
+          enable_q[write_queue] <= wdata[0];
+          pause_q[write_queue] <= wdata[1];
+          priority_q[write_queue] <= wdata[3:2];
+          weight_q[write_queue] <= wdata[15:8];
+          slot_cap_q[write_queue] <= wdata[23:16];
+        end
+        QCplBaseLo: cpl_base_lo_q[write_queue] <= wdata;
+        QCplBaseHi: cpl_base_hi_q[write_queue] <= wdata[15:0];
+        QCplConsumer: if (Train) cpl_consumer_q[write_queue] <= wdata[RingIdxWidth-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // completions and the first error of each queue
+  always_comb begin
+    err_clear   = '0;
+    err_record  = '0;
+    err_summary = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      err_clear[q] = write_valid && write_offset == QErrStatus && write_queue == queue_t'(q);
+      err_record[q] = done_set[q] && done_error != ErrNone &&
+          (err_code_q[q] == ErrNone || err_clear[q]);
+      err_summary[q] = err_code_q[q] != ErrNone;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_count_q <= '0;
+      cpl_producer_q <= '0;
+      err_code_q <= {MaxQueues{ErrNone}};
+      err_bag_q <= {MaxQueues{NoBadBag}};
+      err_tag_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (done_set[q]) cpl_count_q[q] <= cpl_count_q[q] + 1'b1;
+        if (done_set[q] && Train) cpl_producer_q[q] <= cpl_producer_q[q] + 1'b1;
+        if (err_record[q]) begin
+          err_code_q[q] <= done_error;
+          err_bag_q[q]  <= done_bad_bag;
+          err_tag_q[q]  <= done_tag;
+        end else if (err_clear[q]) begin
+          err_code_q[q] <= ErrNone;
+          err_bag_q[q]  <= NoBadBag;
+          err_tag_q[q]  <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < MaxQueues; q++) begin
+      queue_cfg[q].enable = enable_q[q];
+      queue_cfg[q].pause = pause_q[q];
+      queue_cfg[q].priority_level = priority_q[q];
+      queue_cfg[q].weight = weight_q[q];
+      queue_cfg[q].slot_cap = slot_cap_q[q];
+      queue_cfg[q].ring_log2 = ring_log2_q[q];
+      queue_cfg[q].ring_base = {ring_base_hi_q[q], ring_base_lo_q[q][31:7], 7'd0};
+      queue_cfg[q].cpl_base = {cpl_base_hi_q[q], cpl_base_lo_q[q][31:6], 6'd0};
+    end
+  end
+
+  assign queue_producer = doorbell_q;
+
+  // A queue is idle once it is disabled, the scheduler holds nothing of it and every job taken
+  // from its ring has completed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        idle_q[q] <= !enable_q[q] && !queue_busy[q] &&
+            queue_consumer[q] == ring_idx_t'(cpl_count_q[q]);
+      end
+    end
+  end
+
+  // job intake stops while every completion entry of the queue is spoken for
+  always_comb begin
+    queue_intake_hold = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      ring_idx_t taken;
+      taken = queue_consumer[q] - cpl_consumer_q[q];
+      queue_intake_hold[q] = Train && 32'(taken) >= (32'd1 << ring_log2_q[q]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  mrb_regs_queue_write_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> 32'(write_queue) < NumQueues && write_offset inside {
+      QRingBaseLo,
+      QRingBaseHi,
+      QRingSize,
+      QDoorbell,
+      QConfig,
+      QErrStatus,
+      QCplBaseLo,
+      QCplBaseHi,
+      QCplConsumer
+  });
+`endif
+
+endmodule
