@@ -3,6 +3,7 @@ rtl/mrb_fp_pkg.sv
 rtl/mrb_axim_pkg.sv
 rtl/mrb_fetch_pkg.sv
 rtl/mrb_cache_pkg.sv
+rtl/mrb_rowlock_pkg.sv
 rtl/mrb_optim_pkg.sv
 rtl/mrb_rst_sync.sv
 rtl/mrb_fifo.sv
@@ -15,6 +16,7 @@ rtl/mrb_fp_mul.sv
 rtl/mrb_fp_div.sv
 rtl/mrb_fp_recip.sv
 rtl/mrb_fp_sqrt.sv
+rtl/mrb_regs_queue.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
 rtl/mrb_fetch_bags.sv
@@ -24,6 +26,8 @@ rtl/mrb_fetch_slots.sv
 rtl/mrb_fetch_issue.sv
 rtl/mrb_fetch.sv
 rtl/mrb_tblver.sv
+rtl/mrb_rowlock_hold.sv
+rtl/mrb_rowlock_order.sv
 rtl/mrb_rowlock_check.sv
 rtl/mrb_rowlock.sv
 rtl/mrb_dedup.sv
