@@ -90,8 +90,11 @@ model:
 	  timeout 300 $(BUILD)/model/$$name || exit 1; \
 	done
 
+# the proofs, then the planted faults of formal/faults.tsv against them
 formal:
-	@JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/run.sh
+	@JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/run.sh; proofs=$$?; \
+	JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/faults.sh; faults=$$?; \
+	[ $$proofs -eq 0 ] && [ $$faults -eq 0 ]
 
 FLOW_HOME ?= /opt/orfs/flow
 UNIT ?=

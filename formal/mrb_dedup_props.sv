@@ -15,11 +15,12 @@ module mrb_dedup_props
     input logic [NumPorts-1:0] alloc_valid,
     input dedup_alloc_t [NumPorts-1:0] alloc,
     input logic [NumPorts-1:0] fill_done_valid,
-    input fill_done_t [NumPorts-1:0] fill_done
+    input fill_done_t [NumPorts-1:0] fill_done,
+    input logic [NumPorts-1:0] token_pick
 );
 
   localparam int unsigned Entries = Cfg.dedup_entries;
-  localparam int unsigned CountWidth = 12;
+  localparam int unsigned CountWidth = 8;
   localparam int unsigned LeaveSlack = 6;
 
   typedef logic [CountWidth-1:0] count_t;
@@ -53,8 +54,8 @@ module mrb_dedup_props
     end
   end
 
-  // One request per pipe is followed at a time, the next one accepted after the last has left.
-  // A slot and sequence number name one row of a bag in flight on its pipe.
+  // One request per pipe is followed at a time, one accepted with token_pick after the last has
+  // left. A slot and sequence number name one row of a bag in flight on its pipe.
   for (genvar p = 0; p < NumPorts; p++) begin : g_pipe
     logic accept;
     logic depart;
@@ -104,7 +105,7 @@ module mrb_dedup_props
       end else begin
         if (token_depart) begin
           token_inside_q <= 1'b0;
-        end else if (!token_inside_q && accept) begin
+        end else if (!token_inside_q && accept && token_pick[p]) begin
           token_inside_q <= 1'b1;
           token_q <= req[p];
           leader_done_q <= 1'b0;
@@ -129,17 +130,19 @@ module mrb_dedup_props
     end
 
     mrb_dedup_leave_intact :
-    assert property (@(posedge clk) disable iff (!rst_n) token_depart |-> lookup[p] == token_q);
+    assert property (@(posedge clk) disable iff (!rst_n) !token_depart || lookup[p] == token_q);
     mrb_dedup_follower_served :
     assert property (@(posedge clk) disable iff (!rst_n)
-        token_depart && lookup_replay[p] |-> leader_done_q);
+        !token_depart || !lookup_replay[p] || leader_done_q);
     mrb_dedup_leave_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        depart && left_valid_q |-> lookup[p].slot != left_slot_q || lookup[p].seq != left_seq_q);
+        !depart || !left_valid_q || lookup[p].slot != left_slot_q || lookup[p].seq != left_seq_q);
     mrb_dedup_leave_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) token_inside_q |-> budget_q != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) !token_inside_q || budget_q != '0);
     mrb_dedup_no_phantom :
-    assert property (@(posedge clk) disable iff (!rst_n) depart |-> held_q != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) !depart || held_q != '0);
+    mrb_dedup_token_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !token_inside_q || held_q != '0);
   end
 
 endmodule

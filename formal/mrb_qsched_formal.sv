@@ -49,11 +49,9 @@ module mrb_qsched_formal
   assign pending = u_dut.grant_valid_q;
 
   // A descriptor read is open from the first cycle its request shows at the port until its job is
-  // taken. The request stays on the port until the port takes it.
+  // taken, as the checker counts it. The request stays on the port until the port takes it.
   logic [MaxQueues-1:0] desc_seen;
-  logic [MaxQueues-1:0] desc_seen_last_q;
   logic [MaxQueues-1:0] desc_new;
-  logic [MaxQueues-1:0][1:0] desc_reads_q;
   logic [MaxQueues-1:0] desc_open;
   logic [MaxQueues-1:0] job_pending_last_q;
 
@@ -104,6 +102,18 @@ module mrb_qsched_formal
       .queue_busy       (queue_busy)
   );
 
+  mrb_qsched_props #(
+      .Cfg(Cfg)
+  ) u_props (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_take_valid(job_take_valid),
+      .job_take_queue(job_take_queue),
+      .aux_req_valid (aux_req_valid),
+      .aux_req       (aux_req),
+      .queue_busy    (queue_busy)
+  );
+
   // environment
   always_comb begin
     for (int q = NumQueues; q < MaxQueues; q++) begin
@@ -134,28 +144,16 @@ module mrb_qsched_formal
   end
 
   always_comb begin
-    desc_seen = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      aux_tag_t tag;
-      tag = aux_tag_t'(aux_req[p].tag);
-      if (aux_req_valid[p] && tag.kind == TagDesc) desc_seen[tag.payload[QueueWidth-1:0]] = 1'b1;
-    end
-    desc_new = desc_seen & ~desc_seen_last_q;
-    for (int q = 0; q < MaxQueues; q++) desc_open[q] = desc_reads_q[q] != '0;
+    desc_seen = u_props.seen;
+    desc_new  = u_props.fresh;
+    for (int q = 0; q < MaxQueues; q++) desc_open[q] = u_props.reads_q[q] != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_reads_q <= '0;
-      desc_seen_last_q <= '0;
       job_pending_last_q <= '0;
     end else begin
       job_pending_last_q <= job_pending;
-      desc_seen_last_q   <= desc_seen;
-      for (int q = 0; q < MaxQueues; q++) begin
-        desc_reads_q[q] <= desc_reads_q[q] + 2'(desc_new[q]) -
-            2'(job_take_valid && job_take_queue == queue_t'(q));
-      end
     end
   end
 
@@ -320,18 +318,13 @@ module mrb_qsched_formal
   refill_first :
   assert property (@(posedge clk) !rst_n || !fresh || !higher_refillable);
   one_read :
-  assert property (@(posedge clk) !rst_n || desc_reads_q[0] <= 2'd1 && desc_reads_q[1] <= 2'd1 &&
-    desc_reads_q[2] <= 2'd1);
+  assert property (@(posedge clk) !rst_n || u_props.reads_q[0] <= 2'd1 &&
+    u_props.reads_q[1] <= 2'd1 && u_props.reads_q[2] <= 2'd1);
   desc_open_match :
   assert property (@(posedge clk)
     !rst_n || desc_open[NumQueues-1:0] == u_dut.desc_open_q[NumQueues-1:0]);
   pending_last_match :
   assert property (@(posedge clk)
     !rst_n || (job_pending_last_q[NumQueues-1:0] & ~u_dut.pending_last_q[NumQueues-1:0]) == '0);
-  idle_no_read :
-  assert property (@(posedge clk)
-    !rst_n || (desc_seen[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
-  idle_nothing_open :
-  assert property (@(posedge clk) !rst_n || (desc_open[NumQueues-1:0] & ~queue_busy[NumQueues-1:0]) == '0);
 
 endmodule

@@ -45,14 +45,14 @@ module mrb_qsched_props
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     mrb_qsched_read_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) seen[q] |-> queue_busy[q]);
+    assert property (@(posedge clk) disable iff (!rst_n) !seen[q] || queue_busy[q]);
     mrb_qsched_open_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) reads_q[q] != '0 |-> queue_busy[q]);
+    assert property (@(posedge clk) disable iff (!rst_n) reads_q[q] == '0 || queue_busy[q]);
     mrb_qsched_one_read :
-    assert property (@(posedge clk) disable iff (!rst_n) fresh[q] |-> reads_q[q] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) !fresh[q] || reads_q[q] == '0);
     mrb_qsched_take_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        job_take_valid && job_take_queue == queue_t'(q) |-> reads_q[q] != '0 && !seen[q]);
+        !job_take_valid || job_take_queue != queue_t'(q) || reads_q[q] != '0 && !seen[q]);
   end
 
 endmodule

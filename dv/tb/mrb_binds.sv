@@ -43,5 +43,6 @@ bind mrb_dedup mrb_dedup_props #(
     .alloc_valid    (alloc_valid),
     .alloc          (alloc),
     .fill_done_valid(fill_done_valid),
-    .fill_done      (fill_done)
+    .fill_done      (fill_done),
+    .token_pick     ('1)
 );

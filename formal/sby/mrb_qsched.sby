@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang mrb_pkg.sv mrb_prio_enc.sv mrb_fetch_pkg.sv mrb_qsched.sv mrb_qsched_formal.sv --top mrb_qsched_formal
+read_slang mrb_pkg.sv mrb_prio_enc.sv mrb_fetch_pkg.sv mrb_qsched.sv mrb_qsched_props.sv mrb_qsched_formal.sv --top mrb_qsched_formal
 prep -top mrb_qsched_formal
 
 [files]
@@ -14,4 +14,5 @@ rtl/mrb_pkg.sv
 rtl/mrb_prio_enc.sv
 rtl/mrb_fetch_pkg.sv
 rtl/mrb_qsched.sv
+formal/mrb_qsched_props.sv
 formal/mrb_qsched_formal.sv
