@@ -575,46 +575,74 @@ Formal proofs
 The proofs run SymbiYosys on the RTL as Yosys reads it through
 ``read_slang``, which defines ``SYNTHESIS`` and so leaves out the RTL's own
 concurrent assertions. Each unit is instantiated by a harness in ``formal/``
-at a reduced configuration. The harness keeps a shadow of what the unit has
-handed out at its ports (slots, write IDs, runs, bags in flight) and states
-each property against that shadow as one clocked expression. Inputs are free
-except for assumptions that state the unit's contract from the
-microarchitecture manual. Reset is asserted in the first cycle only, so a
+at a reduced configuration. Where a unit has a checker module
+(``formal/mrb_*_props.sv``), the harness instantiates it next to the unit, so
+the tracking of what the unit has handed out at its ports is written once and
+the proof asserts the same concurrent assertions that the testbenches run.
+Other shadows (slots, write IDs, runs, bags in flight) are kept in the
+harness, and each property is stated against them as one clocked expression.
+Inputs are free except for assumptions that state the unit's contract from
+the microarchitecture manual. Reset is asserted in the first cycle only, so a
 reset in mid-operation is not covered.
 
 Three harnesses close by k-induction (smtbmc with yices). Each also asserts
 invariants that tie its shadow to the unit's registers by hierarchical name
 (every write ID in exactly one place, count entries equal to the bags on
 them, a pending grant holding its slot), and these are proved along with the
-properties. The arbiter is proved with abc pdr. Two runs are bounded
-(smtbmc with bitwuzla, from reset): ``mrb_dedup``, whose follower lists are
-not tied to a shadow, and ``mrb_tblver_bounded``, which adds the properties
-that depend on the shadow descriptor RAM and the retire watermark to the
-``mrb_tblver`` harness. ``make formal`` runs every proof with a limit of
-600 s, prints one line per proof (proved, bounded depth N or failed) and
-exits non-zero on anything else, a time-out or an undecided induction
-included. The run times are given below the fault table.
+properties. The arbiter is proved with abc pdr. Three runs are bounded from
+reset: ``mrb_dedup`` (bitwuzla), whose follower lists are not tied to a
+shadow, ``mrb_tblver_bounded`` (bitwuzla), which adds the properties that
+depend on the shadow descriptor RAM and the retire watermark to the
+``mrb_tblver`` harness, and ``mrb_rowlock`` (yices). ``make formal`` runs
+every proof with a limit of 600 s, prints one line per proof (proved,
+bounded depth N or failed) and exits non-zero on anything else, a time-out or
+an undecided induction included. It then runs the planted faults described
+below. The run times are given below the fault tables.
 
-The ``mrb_dedup`` harness follows one request. Its pipe and its slot and
-sequence number are chosen freely in the reset cycle, and the request that
-carries them is the token. The harness records the token's fields when it
-is accepted and keeps the window entries as ``alloc`` and ``fill_done`` show
-them. The token may stay inside while an entry of its key is live. Once no
-entry of its key is live, it must leave within N + 6 cycles in which
-``lookup_ready`` of its pipe is high, where N is the number of requests its
-pipe held at that point.
+The ``mrb_dedup`` checker follows one request per pipe, the token. A
+request becomes the token when it is accepted with ``token_pick`` high while
+the pipe has no token inside. The checker records the token's fields and
+keeps the window entries as ``alloc`` and ``fill_done`` show them. The token
+may stay inside while an entry of its key is live. Once no entry of its key
+is live, it must leave within N + 6 cycles in which ``lookup_ready`` of its
+pipe is high, where N is the number of requests its pipe held at that point.
+The testbenches tie ``token_pick`` high, so the next request after the last
+token has left is followed. The harness chooses a pipe, slot and sequence
+number in the reset cycle and picks the one request that carries them, so
+any request can be the token.
+
+The ``mrb_rowlock`` checker follows the two lock clients at the ports. A
+host lock is waiting from its ``lock_cmd`` transfer (``lock_cmd_full`` low)
+until ``lock_ack``, and the row is then held until ``release_ack``. A lock
+of a row the host already holds is a relock and holds nothing more. An
+optimizer ticket is waiting from its lock on ``opt_lock`` until its
+``opt_ack`` and holds the row until the ``opt_ack`` of its release. The
+checker counts the requests handed out on ``checked`` and not yet
+delivered, per ``epoch``, and records for each waiting lock whether each
+epoch count has been zero since the lock was taken. It follows one request
+per pipe as the ``mrb_dedup`` checker does, matching it on ``checked`` by
+every field but ``epoch``. The token's row is busy while a lock of it is
+waiting, held or being released. Once it is not, the token must leave within
+N + 8 cycles in which ``checked_ready`` of its pipe is high, where N is the
+number of requests its pipe held at that point. A host command must be taken
+within ``CommandBound`` cycles of ``lock_cmd_valid`` while no host command is
+in progress, and an optimizer command within the same bound. The bound is
+4,096 cycles in the testbenches and 12 in the proof.
 
 Every property that is stated at a unit's ports is also written as a
 concurrent assertion in a checker module (``formal/mrb_qsched_props.sv``,
-``formal/mrb_dedup_props.sv``, ``formal/mrb_tblver_props.sv``).
-``dv/tb/mrb_binds.sv`` binds the checkers to every instance of their unit in
-both top-level testbenches and in the unit benches of ``mrb_qsched`` and
-``mrb_tblver``. The checkers track the unit at full size. The ``mrb_dedup``
-checker follows one request per pipe at a time, the next one accepted after
-the last has left, and the ``mrb_tblver`` checker counts bags per count entry
-from the snapshot and release ports. A checker also asserts the contract
-that the proof assumes of the unit's neighbours where the ports show it
-(one descriptor read per queue, a take only of an open read).
+``formal/mrb_dedup_props.sv``, ``formal/mrb_tblver_props.sv``,
+``formal/mrb_rowlock_props.sv``). ``dv/tb/mrb_binds.sv`` binds the checkers
+to every instance of their unit in both top-level testbenches and in the unit
+benches of ``mrb_qsched``, ``mrb_tblver`` and ``mrb_rowlock``. The checkers
+track the unit at full size, and the ``mrb_tblver`` checker counts bags per
+count entry from the snapshot and release ports. A checker also asserts the
+contract that the proof assumes of the unit's neighbours where the ports
+show it (one descriptor read per queue, a take only of an open read, a lock
+command held until it is taken, a release only of a held ticket, a delivery
+only of a request handed out, ``inval_done`` only for an invalidation
+taken). The ``mrb_dedup``, ``mrb_qsched`` and ``mrb_rowlock`` harnesses
+assume these contract terms from the checker instance.
 
 .. list-table::
    :header-rows: 1
@@ -645,7 +673,7 @@ that the proof assumes of the unit's neighbours where the ports show it
      - as above
      - k-induction, depth 4, proved
      - ``mrb_qsched_strict_priority``
-   * - ``idle_no_read``, ``idle_nothing_open``
+   * - ``mrb_qsched_read_busy``, ``mrb_qsched_open_busy``
      - ``queue_busy`` is high in every cycle in which a descriptor request
        of the queue is at the port or its read is open. A read is open from
        the first cycle of its request on ``aux_req`` until its job is taken
@@ -715,27 +743,62 @@ that the proof assumes of the unit's neighbours where the ports show it
      - as above
      - bounded, depth 10
      - ``mrb_tblver_retire_zero``
-   * - ``leave_once``, ``leave_intact``
-     - The token leaves ``lookup`` once, on its own pipe, with the fields it
-       was accepted with. No request leaves that was not accepted.
+   * - ``mrb_dedup_leave_once``, ``mrb_dedup_leave_intact``,
+       ``mrb_dedup_no_phantom``, ``mrb_dedup_token_held``
+     - The token leaves ``lookup`` once, with the fields it was accepted
+       with. No request leaves that was not accepted.
      - ``mrb_dedup``, 2 window entries, 64 followers per pipe, keys of 2
        tables, 2 versions and 2 rows
      - bounded, depth 10
-     - ``mrb_dedup_leave_once``, ``mrb_dedup_leave_intact``,
-       ``mrb_dedup_no_phantom``
-   * - ``follower_served``
+     - the same assertions
+   * - ``mrb_dedup_follower_served``
      - The token leaves as a replay only after a fill of its key has ended
        while it was inside.
      - as above
      - bounded, depth 10
-     - ``mrb_dedup_follower_served``
-   * - ``leave_bound``
+     - the same assertion
+   * - ``mrb_dedup_leave_bound``
      - The token leaves within the bound above, so no request is lost, a
        follower does not outlive its leader's fill, and an ended entry
        takes no follower.
      - as above
      - bounded, depth 10
-     - ``mrb_dedup_leave_bound``
+     - the same assertion
+   * - ``mrb_rowlock_one_holder_host``, ``mrb_rowlock_one_holder_opt``
+     - A lock is acknowledged only while no other lock of its row is held,
+       so at most one lock per row key is held and the host and the
+       optimizer never hold one row together. The host never holds more
+       rows than the checker tracks (32 in the testbenches).
+     - ``mrb_rowlock``, 34 lock entries (the fixed host share of 32 and 2
+       optimizer tickets), 2 slots and 10 hold entries per pipe, keys of
+       table 0 and rows 0 and 1, at most 2 rows held by the host
+     - bounded, depth 12
+     - the same assertions
+   * - ``mrb_rowlock_held_no_pass``
+     - No request of a held row is handed out on ``checked``, except a
+       ``direct`` one, from the lock acknowledge until the release
+       acknowledge, that cycle excluded.
+     - as above
+     - bounded, depth 12
+     - the same assertion
+   * - ``mrb_rowlock_drained_host``, ``mrb_rowlock_drained_opt``
+     - When a lock is acknowledged, the count of requests handed out and
+       not yet delivered has been zero in both epochs since the lock was
+       taken, so every request handed out before has delivered.
+     - as above
+     - bounded, depth 12
+     - the same assertions
+   * - ``mrb_rowlock_leave_bound``, ``mrb_rowlock_no_phantom``
+     - The token leaves within the bound above once its row is no longer
+       locked, so a held request re-enters and leaves after the release.
+     - as above
+     - bounded, depth 12
+     - the same assertions
+   * - ``mrb_rowlock_host_bound``, ``mrb_rowlock_opt_bound``
+     - A lock command is taken within the command bound above.
+     - as above
+     - bounded, depth 12
+     - the same assertions
    * - ``wait_bound``, ``grant_onehot``, ``grant_requested``
      - A held request is granted before a fourth grant to another
        requester.
@@ -765,6 +828,15 @@ The assumptions are as follows:
   token's slot and sequence number are accepted once. ``alloc`` names only
   a free entry and ``fill_done`` only a live one, on distinct entries in one
   cycle. ``lookup_ready`` is free.
+* ``mrb_rowlock``: requests carry only a key, a slot (0 or 1), a sequence
+  number (0 to 3) and ``direct``, and are held until taken. Lock commands
+  name rows 0 and 1 of table 0 and tickets 0 and 1, are held until taken, lock
+  only an idle ticket and release only a held one, and the host locks a new
+  row only while it holds fewer than two. ``delivered`` names only an epoch
+  with a request handed out and not yet delivered, and ``inval_done`` comes
+  only for an invalidation taken. ``checked_ready`` and ``inval_ready`` are
+  free. The four-read bound per slot that ``mrb_fetch`` keeps is not
+  assumed.
 * ``mrb_rr_arb``: a request is held until it is granted with ``advance``.
 
 A commit can wait up to four cycles for a count entry. When the committing
@@ -773,9 +845,11 @@ the commit waits for that entry to be unlinked and to reach the allocation
 register. The proof found this, and the assertion that a commit is never
 held back was removed for it.
 
-Each proof was shown to fail on a fault planted in a copy of the RTL. The
-table gives the assertion that failed, as a trace from a bounded run or as
-an undecided induction.
+Each proof was shown by hand to fail on a fault planted in a copy of the
+RTL, before the ``mrb_dedup`` and ``mrb_qsched`` harnesses took their
+properties from the checkers. The table gives the assertion that failed, as
+a trace from a bounded run or as an undecided induction, under its name at
+the time.
 
 .. list-table::
    :header-rows: 1
@@ -816,13 +890,90 @@ an undecided induction.
        the current one
      - ``entry_exclusive`` (bounded run, depth 8, failed at step 4)
 
+The faults in ``formal/faults.tsv`` are deliberate test bugs that ``make
+formal`` runs after the proofs (``formal/faults.sh``). Each row names its
+proof, a depth, an RTL file and the old and new text. The text is replaced,
+exactly once, in a copy of ``rtl/`` and ``formal/`` under
+``build/formal/faults/``, and the proof's ``.sby`` is run on the copy as a
+bounded check at the row's depth with the proof's own engine (abc bmc3 in
+place of abc pdr). A fault is killed only when the run reports a failed
+assertion. A run that passes, times out (600 s, ``FAULT_TIMEOUT``), or stops
+on a tool error fails the target, and so does old text that is not found
+exactly once. ``PROOFS`` selects the faults of the named proofs as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 44 30
+
+   * - Fault
+     - Proof, depth
+     - Planted bug
+     - Failed assertion
+   * - f01
+     - ``mrb_dedup``, 12
+     - ``lookup`` is loaded while ``lookup_ready`` is low, so a request is
+       lost
+     - ``mrb_dedup_leave_bound``, step 10
+   * - f02
+     - ``mrb_dedup``, 8
+     - a passed request stays in the decision stage and passes again
+     - ``mrb_dedup_leave_once``, step 6
+   * - f04
+     - ``mrb_dedup``, 12
+     - a window entry is never freed, so a request that arrives after the
+       fill has ended follows it and outlives its leader
+     - ``mrb_dedup_leave_bound``, step 10
+   * - f05
+     - ``mrb_dedup``, 8
+     - a passed request leaves with the fields of the request behind it
+     - ``mrb_dedup_leave_once``, step 6
+   * - f06
+     - ``mrb_dedup``, 10
+     - a fill ended on lane 1 replays the followers of the entry named on
+       lane 0
+     - ``mrb_dedup_no_phantom``, step 6
+   * - f11
+     - ``mrb_rowlock``, 15
+     - a lock of a row that has an entry heads a new chain, so two locks of
+       the row block and are granted
+     - ``mrb_rowlock_one_holder_opt``, step 13
+   * - f12
+     - ``mrb_rowlock``, 15
+     - the check never holds a request
+     - ``mrb_rowlock_held_no_pass``, step 12
+   * - f13
+     - ``mrb_rowlock``, 12
+     - a lock is granted without waiting for the older epoch to drain
+     - ``mrb_rowlock_held_no_pass``, step 11 (a request that passed before the lock is handed out after its acknowledge)
+   * - f14
+     - ``mrb_rowlock``, 12
+     - a host lock is placed only on the host's turn
+     - ``mrb_rowlock_host_bound``, step 8
+   * - f15
+     - ``mrb_rowlock``, 15
+     - the check never moves a request into its output skid
+     - ``mrb_rowlock_leave_bound``, step 12
+
 The retire watermark and the snapshot descriptor of ``mrb_tblver`` and every
 ``mrb_dedup`` property are bounded at depth 10 from reset, which covers a
 follower served after its leader's fill and a version retired after its
-last release, but not a long history. The row lock table has no proof yet,
-so one lock per row key, the hold of requests checked after a lock, the
-acknowledge after the older epoch drains and the progress bounds of the
-hold queue and the lock commands are covered by simulation only.
+last release, but not a long history. The ``mrb_rowlock`` run is bounded at
+depth 12. A cover run of the harness (not part of ``make formal``) reached
+an optimizer lock acknowledged after a delivery at step 11, a host lock
+acknowledged after a delivery at step 13 and an optimizer release
+acknowledge at step 16, and no host release acknowledge by step 17, where it
+was stopped. Within the bound the proof therefore checks the first
+acknowledges, the exclusion and drain at them and the hold of requests in
+the cycle after them, but no release and no re-entry after a release.
+Faults f11, f12 and f15 survive the proof's depth and are killed only at
+depth 15, because a second acknowledge of a row or a request handed out
+during a hold needs more than 12 steps. A run of the proof at depth 15 did
+not finish within 600 s on the loaded machine, so the proof stays at depth
+12. No fault fails ``mrb_rowlock_drained_host`` or
+``mrb_rowlock_drained_opt`` first (f13 breaks the drain and is caught by
+``mrb_rowlock_held_no_pass``).
+Those are covered by simulation, through the bound checker in
+``tb_mrb_rowlock`` and the top-level tests.
 
 The run times below were measured one proof at a time on a shared machine
 whose load stood between 40 and 78 on 8 cores, so they are upper figures.
@@ -845,3 +996,15 @@ whose load stood between 40 and 78 on 8 cores, so they are upper figures.
    * - ``mrb_tblver_bounded``
      - bounded, depth 10
      - 33 min at a load of 78, 2 min to depth 10 at a load of 43
+   * - ``mrb_rowlock``
+     - bounded, depth 12
+     - 36 s at a load of about 40
+   * - faults of ``mrb_dedup`` (5)
+     - bounded, depths 8 to 12
+     - 204 s summed over the runs, 11 to 74 s each
+   * - faults of ``mrb_rowlock`` (5)
+     - bounded, depths 12 and 15
+     - 483 s summed over the runs, 38 to 160 s each
+
+Each fault run uses one solver process, so with ``JOBS=2`` the faults add
+about six minutes to ``make formal`` at that load.

@@ -1,0 +1,214 @@
+module mrb_rowlock_formal
+  import mrb_pkg::*;
+  import mrb_rowlock_pkg::*;
+(
+    input logic clk,
+    input logic lock_cmd_valid,
+    input lock_op_e lock_cmd_op,
+    input logic lock_cmd_row,
+    input logic opt_lock_valid,
+    input lock_op_e opt_lock_op,
+    input logic opt_lock_row,
+    input logic opt_lock_ticket,
+    input logic [NumPorts-1:0] req_valid,
+    input logic [NumPorts-1:0] req_row,
+    input logic [NumPorts-1:0] req_slot,
+    input logic [NumPorts-1:0][1:0] req_seq,
+    input logic [NumPorts-1:0] req_direct,
+    input logic [NumPorts-1:0] checked_ready,
+    input logic [NumPorts-1:0] delivered_valid,
+    input logic [NumPorts-1:0] delivered_epoch,
+    input logic inval_ready,
+    input logic inval_done
+);
+
+  // The host share is fixed at 32 entries, so the table has 34 and the optimizer two tickets.
+  // Two slots per pipe give the smallest hold pool that the sizing rule allows.
+  function automatic mrb_cfg_t formal_cfg();
+    mrb_cfg_t cfg;
+    cfg = MrbDefaultCfg;
+    cfg.row_locks = 34;
+    cfg.optim_rows = 2;
+    cfg.slots_per_pipe = 2;
+    cfg.hold_entries = 20;
+    return cfg;
+  endfunction
+
+  localparam mrb_cfg_t Cfg = formal_cfg();
+  localparam int unsigned HostSlots = 2;
+  localparam int unsigned CountWidth = 5;
+  localparam int unsigned LeaveSlack = 8;
+  localparam int unsigned CommandBound = 6;
+
+  logic rst_n;
+  logic reset_done_q = 1'b0;
+
+  lock_cmd_t lock_cmd;
+  opt_lock_cmd_t opt_lock;
+  row_req_t [NumPorts-1:0] req;
+  logic lock_cmd_ready;
+  logic lock_cmd_full;
+  logic lock_ack;
+  logic release_ack;
+  logic opt_lock_ready;
+  logic opt_ack_valid;
+  opt_lock_ack_t opt_ack;
+  logic [NumPorts-1:0] req_ready;
+  logic [NumPorts-1:0] checked_valid;
+  row_req_t [NumPorts-1:0] checked;
+  logic [NumPorts-1:0] park_valid;
+  slot_t [NumPorts-1:0] park_slot;
+  logic [NumPorts-1:0] unpark_valid;
+  slot_t [NumPorts-1:0] unpark_slot;
+  logic inval_valid;
+  row_inval_t inval;
+  logic [NumPorts-1:0] hold_event;
+
+  // reset in the first cycle only
+  always_ff @(posedge clk) reset_done_q <= 1'b1;
+  assign rst_n = reset_done_q;
+
+  mrb_rowlock #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lock_cmd_valid (lock_cmd_valid),
+      .lock_cmd       (lock_cmd),
+      .lock_cmd_ready (lock_cmd_ready),
+      .lock_cmd_full  (lock_cmd_full),
+      .lock_ack       (lock_ack),
+      .release_ack    (release_ack),
+      .opt_lock_valid (opt_lock_valid),
+      .opt_lock       (opt_lock),
+      .opt_lock_ready (opt_lock_ready),
+      .opt_ack_valid  (opt_ack_valid),
+      .opt_ack        (opt_ack),
+      .req_valid      (req_valid),
+      .req            (req),
+      .req_ready      (req_ready),
+      .checked_valid  (checked_valid),
+      .checked        (checked),
+      .checked_ready  (checked_ready),
+      .park_valid     (park_valid),
+      .park_slot      (park_slot),
+      .unpark_valid   (unpark_valid),
+      .unpark_slot    (unpark_slot),
+      .delivered_valid(delivered_valid),
+      .delivered_epoch(delivered_epoch),
+      .inval_valid    (inval_valid),
+      .inval          (inval),
+      .inval_ready    (inval_ready),
+      .inval_done     (inval_done),
+      .hold_event     (hold_event)
+  );
+
+  mrb_rowlock_props #(
+      .Cfg         (Cfg),
+      .HostSlots   (HostSlots),
+      .CountWidth  (CountWidth),
+      .LeaveSlack  (LeaveSlack),
+      .CommandBound(CommandBound)
+  ) u_props (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lock_cmd_valid (lock_cmd_valid),
+      .lock_cmd       (lock_cmd),
+      .lock_cmd_ready (lock_cmd_ready),
+      .lock_cmd_full  (lock_cmd_full),
+      .lock_ack       (lock_ack),
+      .release_ack    (release_ack),
+      .opt_lock_valid (opt_lock_valid),
+      .opt_lock       (opt_lock),
+      .opt_lock_ready (opt_lock_ready),
+      .opt_ack_valid  (opt_ack_valid),
+      .opt_ack        (opt_ack),
+      .req_valid      (req_valid),
+      .req            (req),
+      .req_ready      (req_ready),
+      .checked_valid  (checked_valid),
+      .checked        (checked),
+      .checked_ready  (checked_ready),
+      .delivered_valid(delivered_valid),
+      .delivered_epoch(delivered_epoch),
+      .inval_valid    (inval_valid),
+      .inval_ready    (inval_ready),
+      .inval_done     (inval_done)
+  );
+
+  // Keys are rows 0 and 1 of table 0, and requests carry their key, slot, sequence number
+  // and direct flag only, so that the fields left out are constants the tools remove. A
+  // request is held until it is taken. The host holds at most two rows, and the rest of
+  // the contract is the checker's.
+  always_comb begin
+    lock_cmd = '{op: lock_cmd_op, table_id: '0, row: row_t'(lock_cmd_row)};
+    opt_lock = '{
+        op: opt_lock_op,
+        table_id: '0,
+        row: row_t'(opt_lock_row),
+        ticket: opt_ticket_t'(opt_lock_ticket)
+    };
+    for (int p = 0; p < NumPorts; p++) begin
+      req[p] = '0;
+      req[p].row = row_t'(req_row[p]);
+      req[p].slot = slot_t'(req_slot[p]);
+      req[p].seq = seq_t'(req_seq[p]);
+      req[p].direct = req_direct[p];
+    end
+  end
+
+  always_comb begin
+    if (lock_cmd_valid) assume (lock_cmd.op == LockOpRelease || u_props.host_slot_free);
+    assume (u_props.host_cmd_ok);
+    assume (u_props.opt_cmd_ok);
+    assume (u_props.delivered_ok);
+    assume (u_props.inval_done_ok);
+  end
+
+  logic [NumPorts-1:0] req_wait_q;
+  row_req_t [NumPorts-1:0] req_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q <= '0;
+      req_last_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        req_wait_q[p] <= req_valid[p] && !req_ready[p];
+        req_last_q[p] <= req[p];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (req_wait_q[p]) assume (req_valid[p] && req[p] == req_last_q[p]);
+    end
+  end
+
+  // reachability of the cases the properties speak about
+  logic parked_q;
+  logic delivered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_q <= 1'b0;
+      delivered_q <= 1'b0;
+    end else begin
+      if (hold_event != '0) parked_q <= 1'b1;
+      if (delivered_valid != '0) delivered_q <= 1'b1;
+    end
+  end
+
+  host_grant_seen :
+  cover property (@(posedge clk) rst_n && u_props.host_new_grant && delivered_q);
+  opt_grant_seen :
+  cover property (@(posedge clk) rst_n && u_props.opt_grant && delivered_q);
+  host_release_seen :
+  cover property (@(posedge clk) rst_n && release_ack && u_props.host_leaving != '0);
+  opt_release_seen :
+  cover property (@(posedge clk) rst_n && u_props.opt_release_done);
+  held_leaves :
+  cover property (@(posedge clk) rst_n && parked_q && u_props.g_pipe[0].token_depart);
+
+endmodule
