@@ -632,10 +632,12 @@ in progress, and an optimizer command within the same bound. The bound is
 Every property that is stated at a unit's ports is also written as a
 concurrent assertion in a checker module (``formal/mrb_qsched_props.sv``,
 ``formal/mrb_dedup_props.sv``, ``formal/mrb_tblver_props.sv``,
-``formal/mrb_rowlock_props.sv``). ``dv/tb/mrb_binds.sv`` binds the checkers
-to every instance of their unit in both top-level testbenches and in the unit
-benches of ``mrb_qsched``, ``mrb_tblver`` and ``mrb_rowlock``. The checkers
-track the unit at full size, and the ``mrb_tblver`` checker counts bags per
+``formal/mrb_rowlock_props.sv``). ``dv/tb/mrb_binds.sv`` binds the first
+three checkers to every instance of their unit in both top-level testbenches
+and in the unit benches of ``mrb_qsched`` and ``mrb_tblver``. The
+``mrb_rowlock`` checker is not bound yet, because no testbench run with it
+has finished, so its assertions run in the proof only. The checkers track
+the unit at full size, and the ``mrb_tblver`` checker counts bags per
 count entry from the snapshot and release ports. A checker also asserts the
 contract that the proof assumes of the unit's neighbours where the ports
 show it (one descriptor read per queue, a take only of an open read, a lock
@@ -917,7 +919,8 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
    * - f02
      - ``mrb_dedup``, 8
      - a passed request stays in the decision stage and passes again
-     - ``mrb_dedup_leave_once``, step 6
+     - ``mrb_dedup_leave_once`` or ``mrb_dedup_no_phantom``, step 6 (the
+       solver picks the trace)
    * - f04
      - ``mrb_dedup``, 12
      - a window entry is never freed, so a request that arrives after the
@@ -1006,5 +1009,7 @@ whose load stood between 40 and 78 on 8 cores, so they are upper figures.
      - bounded, depths 12 and 15
      - 483 s summed over the runs, 38 to 160 s each
 
-Each fault run uses one solver process, so with ``JOBS=2`` the faults add
-about six minutes to ``make formal`` at that load.
+Each fault run uses one solver process. ``make formal PROOFS="mrb_dedup
+mrb_qsched mrb_rowlock" JOBS=3``, with the ten faults of those proofs, took
+5.5 min of wall time and 3.3 min of CPU time at a load of about 45, so the
+faults add roughly 3 CPU minutes to the target.
