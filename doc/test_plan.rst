@@ -632,12 +632,10 @@ in progress, and an optimizer command within the same bound. The bound is
 Every property that is stated at a unit's ports is also written as a
 concurrent assertion in a checker module (``formal/mrb_qsched_props.sv``,
 ``formal/mrb_dedup_props.sv``, ``formal/mrb_tblver_props.sv``,
-``formal/mrb_rowlock_props.sv``). ``dv/tb/mrb_binds.sv`` binds the first
-three checkers to every instance of their unit in both top-level testbenches
-and in the unit benches of ``mrb_qsched`` and ``mrb_tblver``. The
-``mrb_rowlock`` checker is not bound yet, because no testbench run with it
-has finished, so its assertions run in the proof only. The checkers track
-the unit at full size, and the ``mrb_tblver`` checker counts bags per
+``formal/mrb_rowlock_props.sv``). ``dv/tb/mrb_binds.sv`` binds the checkers
+to every instance of their unit in both top-level testbenches and in the unit
+benches of ``mrb_qsched``, ``mrb_tblver`` and ``mrb_rowlock``. The checkers
+track the unit at full size, and the ``mrb_tblver`` checker counts bags per
 count entry from the snapshot and release ports. A checker also asserts the
 contract that the proof assumes of the unit's neighbours where the ports
 show it (one descriptor read per queue, a take only of an open read, a lock

@@ -46,3 +46,32 @@ bind mrb_dedup mrb_dedup_props #(
     .fill_done      (fill_done),
     .token_pick     ('1)
 );
+
+bind mrb_rowlock mrb_rowlock_props #(
+    .Cfg(Cfg)
+) u_rowlock_props (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lock_cmd_valid (lock_cmd_valid),
+    .lock_cmd       (lock_cmd),
+    .lock_cmd_ready (lock_cmd_ready),
+    .lock_cmd_full  (lock_cmd_full),
+    .lock_ack       (lock_ack),
+    .release_ack    (release_ack),
+    .opt_lock_valid (opt_lock_valid),
+    .opt_lock       (opt_lock),
+    .opt_lock_ready (opt_lock_ready),
+    .opt_ack_valid  (opt_ack_valid),
+    .opt_ack        (opt_ack),
+    .req_valid      (req_valid),
+    .req            (req),
+    .req_ready      (req_ready),
+    .checked_valid  (checked_valid),
+    .checked        (checked),
+    .checked_ready  (checked_ready),
+    .delivered_valid(delivered_valid),
+    .delivered_epoch(delivered_epoch),
+    .inval_valid    (inval_valid),
+    .inval_ready    (inval_ready),
+    .inval_done     (inval_done)
+);
