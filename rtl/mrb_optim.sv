@@ -5,58 +5,56 @@ module mrb_optim
 #(
     parameter mrb_cfg_t Cfg = MrbTrainCfg
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          bag_valid,
-    input  bag_ctx_t                      bag,
-    input  logic                          grad_valid,
-    input  grad_vec_t                     grad,
-    output logic                          grad_ready,
-    input  logic                          grad_beat_valid,
-    input  acc_beat_t                     grad_beat,
-    output logic                          grad_beat_ready,
-    output logic                          lock_valid,
-    output opt_lock_cmd_t                 lock,
-    input  logic                          lock_ready,
-    input  logic                          lock_ack_valid,
-    input  opt_lock_ack_t                 lock_ack,
-    output logic          [NumPorts-1:0]  read_valid,
-    output opt_read_t     [NumPorts-1:0]  read,
-    input  logic          [NumPorts-1:0]  read_ready,
-    input  logic          [NumPorts-1:0]  beat_valid,
-    input  opt_beat_t     [NumPorts-1:0]  beat,
-    output logic          [NumPorts-1:0]  row_run_valid,
-    output write_run_t    [NumPorts-1:0]  row_run,
-    input  logic          [NumPorts-1:0]  row_run_ready,
-    output logic          [NumPorts-1:0]  row_beat_valid,
-    output write_beat_t   [NumPorts-1:0]  row_beat,
-    input  logic          [NumPorts-1:0]  row_beat_ready,
-    input  logic          [NumPorts-1:0]  row_done_valid,
-    input  write_done_t   [NumPorts-1:0]  row_done,
-    output logic          [NumPorts-1:0]  state_run_valid,
-    output write_run_t    [NumPorts-1:0]  state_run,
-    input  logic          [NumPorts-1:0]  state_run_ready,
-    output logic          [NumPorts-1:0]  state_beat_valid,
-    output write_beat_t   [NumPorts-1:0]  state_beat,
-    input  logic          [NumPorts-1:0]  state_beat_ready,
-    input  logic          [NumPorts-1:0]  state_done_valid,
-    input  write_done_t   [NumPorts-1:0]  state_done,
-    output logic                          grad_done_valid,
-    output grad_done_t                    grad_done,
-    output logic                          count_release_valid,
-    output count_idx_t                    count_release_idx
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         bag_valid,
+    input  bag_ctx_t                     bag,
+    input  logic                         grad_valid,
+    input  grad_vec_t                    grad,
+    output logic                         grad_ready,
+    input  logic                         grad_beat_valid,
+    input  acc_beat_t                    grad_beat,
+    output logic                         grad_beat_ready,
+    output logic                         lock_valid,
+    output opt_lock_cmd_t                lock,
+    input  logic                         lock_ready,
+    input  logic                         lock_ack_valid,
+    input  opt_lock_ack_t                lock_ack,
+    output logic          [NumPorts-1:0] read_valid,
+    output opt_read_t     [NumPorts-1:0] read,
+    input  logic          [NumPorts-1:0] read_ready,
+    input  logic          [NumPorts-1:0] beat_valid,
+    input  opt_beat_t     [NumPorts-1:0] beat,
+    output logic          [NumPorts-1:0] row_run_valid,
+    output write_run_t    [NumPorts-1:0] row_run,
+    input  logic          [NumPorts-1:0] row_run_ready,
+    output logic          [NumPorts-1:0] row_beat_valid,
+    output write_beat_t   [NumPorts-1:0] row_beat,
+    input  logic          [NumPorts-1:0] row_beat_ready,
+    input  logic          [NumPorts-1:0] row_done_valid,
+    input  write_done_t   [NumPorts-1:0] row_done,
+    output logic          [NumPorts-1:0] state_run_valid,
+    output write_run_t    [NumPorts-1:0] state_run,
+    input  logic          [NumPorts-1:0] state_run_ready,
+    output logic          [NumPorts-1:0] state_beat_valid,
+    output write_beat_t   [NumPorts-1:0] state_beat,
+    input  logic          [NumPorts-1:0] state_beat_ready,
+    input  logic          [NumPorts-1:0] state_done_valid,
+    input  write_done_t   [NumPorts-1:0] state_done,
+    output logic                         grad_done_valid,
+    output grad_done_t                   grad_done,
+    output logic                         count_release_valid,
+    output count_idx_t                   count_release_idx
 );
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
   localparam int unsigned TicketWidth = $clog2(NumTickets);
-  localparam int unsigned NumSlotCtx = NumPorts * MaxSlotsPerPipe;
   localparam int unsigned GradRingBeats = Cfg.optim_beats / 2;
   localparam int unsigned GradPtrWidth = $clog2(GradRingBeats);
   localparam int unsigned RowRingBeats = Cfg.optim_beats / 4;
   localparam int unsigned RowPtrWidth = $clog2(RowRingBeats);
   localparam int unsigned OutCountWidth = $clog2(2 * MaxRowBeats + 1);
   localparam int unsigned SkipQueueDepth = 4;
-  localparam int unsigned BeatQueueDepth = 2;
   localparam int unsigned ScaleBanks = 2;
   localparam int unsigned LaneCountWidth = $clog2(ScaleBanks * FpAddStages + 1);
 
@@ -73,42 +71,6 @@ module mrb_optim
     fp32_t rate;
     fp32_t epsilon;
   } rates_t;
-
-  // a decided header whose beats are expected
-  typedef struct packed {
-    logic        skip;
-    opt_skip_t   skip_info;
-    opt_ticket_t ticket;
-    logic        adagrad;
-    dim_t        dim;
-    grad_ptr_t   base;
-  } intake_t;
-
-  function automatic opt_ticket_t first_ticket(input ticket_mask_t mask);
-    opt_ticket_t index;
-    index = '0;
-    for (int t = NumTickets - 1; t >= 0; t--) begin
-      if (mask[t]) index = opt_ticket_t'(t);
-    end
-    return index;
-  endfunction
-
-  // gradient context of every slot, written at dispatch
-  optim_ctx_t slot_ctx;
-  logic slot_read;
-
-  mrb_ram_1r1w #(
-      .Width($bits(optim_ctx_t)),
-      .Depth(NumSlotCtx)
-  ) u_slot_ctx (
-      .clk         (clk),
-      .read_enable (slot_read),
-      .read_addr   ({grad.pipe, grad.slot}),
-      .rdata       (slot_ctx),
-      .write_enable(bag_valid && bag.grad),
-      .write_addr  ({bag.pipe, bag.slot}),
-      .wdata       (ctx_of_bag(bag))
-  );
 
   // tickets are taken in order and retired in order; their ring space is
   // freed earlier, in the same order, once the engine has read it
@@ -146,114 +108,72 @@ module mrb_optim
   fp32_t state_word_q[NumTickets];
   fp32_t mean_q[NumTickets];
 
-  assign alloc_ticket = opt_ticket_t'(alloc_q);
+  assign alloc_ticket  = opt_ticket_t'(alloc_q);
   assign retire_ticket = opt_ticket_t'(retire_q);
-  assign free_ticket = opt_ticket_t'(free_q);
+  assign free_ticket   = opt_ticket_t'(free_q);
 
-  // intake: a header is taken with the read of its slot context and decided
-  // in the next cycle, while the beats of earlier headers flow
-  logic header_valid_q;
+  // intake: headers with their slot context, then their gradient beats
+  // verilator lint_off UNUSEDSIGNAL
+  // the skip flag is decided in the intake
+  optim_ctx_t slot_ctx;
+  // verilator lint_on UNUSEDSIGNAL
   logic header_pipe_q;
-  logic header_error_q;
-  logic header_take;
-  logic intake_skip;
-  opt_skip_t intake_skip_info;
   beat_count_t need_grad;
   beat_count_t need_row;
-  logic room;
+  logic space_room;
   logic intake_alloc;
-  logic lane_room;
   lane_count_t free_lanes;
-  lane_count_t lanes_promised_q;
-  logic lane_taken;
   logic lock_queue_room;
-  logic skip_queue_room;
-  skip_count_t skips_promised_q;
-  intake_t intake_in;
-  intake_t beat_head;
-  logic beat_queue_room;
-  logic beat_head_valid;
+  skip_count_t skip_count;
   logic grad_beat_take;
+  logic beat_skip;
+  opt_skip_t beat_skip_info;
+  opt_ticket_t beat_ticket;
+  logic beat_adagrad;
+  dim_t beat_dim;
+  grad_ptr_t beat_base;
   group_idx_t beat_group_q;
   lane_mask_t beat_lanes;
-  logic [9:0] beat_left;
 
-  assign intake_skip = slot_ctx.skip || header_error_q;
-  assign need_grad = beat_count_t'(groups_of(slot_ctx.dim));
-  assign need_row = row_data_beats(slot_ctx.fmt, slot_ctx.dim);
-  assign lane_room = slot_ctx.optimizer != OptAdagrad || free_lanes > lanes_promised_q;
-  assign room = ticket_count_t'(alloc_q - retire_q) < ticket_count_t'(NumTickets) &&
+  assign space_room = ticket_count_t'(alloc_q - retire_q) < ticket_count_t'(NumTickets) &&
       grad_used_q + grad_count_t'(need_grad) <= grad_count_t'(GradRingBeats) &&
       row_used_q[header_pipe_q] + row_count_t'(need_row) <= row_count_t'(RowRingBeats) &&
-      lane_room && lock_queue_room && beat_queue_room;
-  assign header_take = header_valid_q &&
-      (intake_skip ? skip_queue_room && beat_queue_room : room);
-  assign grad_ready = !header_valid_q || header_take;
-  assign slot_read = grad_valid && grad_ready;
-  assign intake_alloc = header_take && !intake_skip;
+      lock_queue_room;
 
-  assign intake_skip_info = '{
-          report: '{
-              queue_id: slot_ctx.queue_id,
-              job: slot_ctx.job,
-              bag: slot_ctx.bag,
-              count_idx: slot_ctx.count_idx
-          },
-          error: header_error_q
-      };
-  assign intake_in = '{
-          skip: intake_skip,
-          skip_info: intake_skip_info,
-          ticket: alloc_ticket,
-          adagrad: slot_ctx.optimizer == OptAdagrad,
-          dim: slot_ctx.dim,
-          base: grad_alloc_q
-      };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      header_valid_q   <= 1'b0;
-      header_pipe_q    <= 1'b0;
-      header_error_q   <= 1'b0;
-      lanes_promised_q <= '0;
-      skips_promised_q <= '0;
-      beat_group_q     <= '0;
-    end else begin
-      if (slot_read) begin
-        header_valid_q <= 1'b1;
-        header_pipe_q  <= grad.pipe;
-        header_error_q <= grad.error;
-      end else if (header_take) begin
-        header_valid_q <= 1'b0;
-      end
-      lanes_promised_q <= lanes_promised_q +
-          lane_count_t'(intake_alloc && slot_ctx.optimizer == OptAdagrad) - lane_count_t'(lane_taken);
-      skips_promised_q <= skips_promised_q + skip_count_t'(header_take && intake_skip) -
-          skip_count_t'(grad_beat_take && beat_head.skip && grad_beat.last);
-      if (grad_beat_take) beat_group_q <= grad_beat.last ? '0 : beat_group_q + 1'b1;
-    end
-  end
-
-  mrb_fifo #(
-      .T    (intake_t),
-      .Depth(BeatQueueDepth)
-  ) u_beat_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (intake_in),
-      .push_valid(header_take),
-      .push_ready(beat_queue_room),
-      .pop_data  (beat_head),
-      .pop_valid (beat_head_valid),
-      .pop_ready (grad_beat_take && grad_beat.last),
-      .count     ()
+  mrb_optim_intake #(
+      .Cfg           (Cfg),
+      .SkipQueueDepth(SkipQueueDepth)
+  ) u_intake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bag_valid      (bag_valid),
+      .bag            (bag),
+      .grad_valid     (grad_valid),
+      .grad           (grad),
+      .grad_ready     (grad_ready),
+      .slot_ctx       (slot_ctx),
+      .header_pipe    (header_pipe_q),
+      .need_grad      (need_grad),
+      .need_row       (need_row),
+      .space_room     (space_room),
+      .free_lanes     (free_lanes),
+      .skip_count     (skip_count),
+      .alloc_ticket   (alloc_ticket),
+      .alloc_grad_base(grad_alloc_q),
+      .alloc_valid    (intake_alloc),
+      .grad_beat_valid(grad_beat_valid),
+      .grad_beat_last (grad_beat.last),
+      .grad_beat_ready(grad_beat_ready),
+      .beat_take      (grad_beat_take),
+      .beat_skip      (beat_skip),
+      .beat_skip_info (beat_skip_info),
+      .beat_ticket    (beat_ticket),
+      .beat_adagrad   (beat_adagrad),
+      .beat_dim       (beat_dim),
+      .beat_base      (beat_base),
+      .beat_group     (beat_group_q),
+      .beat_lanes     (beat_lanes)
   );
-
-  assign grad_beat_ready = beat_head_valid;
-  assign grad_beat_take = grad_beat_valid && grad_beat_ready;
-  assign lane_taken = grad_beat_take && !beat_head.skip && beat_head.adagrad && beat_group_q == '0;
-  assign beat_left = beat_head.dim - {beat_group_q, 4'h0};
-  assign beat_lanes = beat_left >= 10'd16 ? '1 : lane_mask_t'(16'h00ff);
 
   // gradient buffer
   logic grad_read_enable;
@@ -268,8 +188,8 @@ module mrb_optim
       .read_enable (grad_read_enable),
       .read_addr   (grad_read_addr),
       .rdata       (grad_rdata),
-      .write_enable(grad_beat_take && !beat_head.skip),
-      .write_addr  (beat_head.base + grad_ptr_t'(beat_group_q)),
+      .write_enable(grad_beat_take && !beat_skip),
+      .write_addr  (beat_base + grad_ptr_t'(beat_group_q)),
       .wdata       (grad_beat.data)
   );
 
@@ -310,12 +230,12 @@ module mrb_optim
   mrb_optim_scale u_scale (
       .clk          (clk),
       .rst_n        (rst_n),
-      .beat_valid   (grad_beat_take && !beat_head.skip && beat_head.adagrad),
-      .beat_ticket  (beat_head.ticket),
+      .beat_valid   (grad_beat_take && !beat_skip && beat_adagrad),
+      .beat_ticket  (beat_ticket),
       .beat_data    (grad_beat.data),
       .beat_lanes   (beat_lanes),
       .beat_first   (beat_group_q == '0),
-      .beat_dim     (beat_head.dim),
+      .beat_dim     (beat_dim),
       .free_lanes   (free_lanes),
       .mean_valid   (mean_valid),
       .mean_ticket  (mean_ticket),
@@ -457,11 +377,19 @@ module mrb_optim
   assign compute_ready = busy_q & locked_q & row_in_q & state_in_q & grad_in_q & mean_in_q &
       ~picked_q;
   assign pick_fire = compute_ready != '0;
-  assign pick_ticket = first_ticket(compute_ready);
+
+  mrb_prio_enc #(
+      .Width(NumTickets)
+  ) u_pick (
+      .request    (compute_ready),
+      .grant      (),
+      .grant_index(pick_ticket),
+      .grant_valid(),
+      .above      ()
+  );
 
   // locks in ticket order, releases once both writes are done
   opt_report_t alloc_report;
-  skip_count_t skip_count;
   logic finished_valid;
   opt_ticket_t finished_ticket;
 
@@ -491,7 +419,6 @@ module mrb_optim
           bag: slot_ctx.bag,
           count_idx: slot_ctx.count_idx
       };
-  assign skip_queue_room = 32'(skip_count) + 32'(skips_promised_q) < SkipQueueDepth;
 
   mrb_optim_report #(
       .Cfg           (Cfg),
@@ -504,8 +431,8 @@ module mrb_optim
       .alloc_report       (alloc_report),
       .release_valid      (lock_ack_valid && lock_ack.op == LockOpRelease),
       .release_ticket     (lock_ack.ticket),
-      .skip_valid         (grad_beat_take && beat_head.skip && grad_beat.last),
-      .skip               (beat_head.skip_info),
+      .skip_valid         (grad_beat_take && beat_skip && grad_beat.last),
+      .skip               (beat_skip_info),
       .skip_count         (skip_count),
       .error_mask         (read_error_q | write_error_q),
       .finished_valid     (finished_valid),
@@ -590,7 +517,7 @@ module mrb_optim
       end
 
       // progress of each row
-      if (grad_beat_take && !beat_head.skip && grad_beat.last) grad_in_q[beat_head.ticket] <= 1'b1;
+      if (grad_beat_take && !beat_skip && grad_beat.last) grad_in_q[beat_ticket] <= 1'b1;
       for (int b = 0; b < ScaleBanks; b++) begin
         if (mean_valid[b]) begin
           mean_in_q[mean_ticket[b]] <= 1'b1;

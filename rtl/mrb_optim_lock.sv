@@ -26,15 +26,6 @@ module mrb_optim_lock
     opt_key_t    key;
   } lock_req_t;
 
-  function automatic opt_ticket_t first_ticket(input logic [NumTickets-1:0] mask);
-    opt_ticket_t index;
-    index = '0;
-    for (int t = NumTickets - 1; t >= 0; t--) begin
-      if (mask[t]) index = opt_ticket_t'(t);
-    end
-    return index;
-  endfunction
-
   opt_key_t key_rdata;
   lock_req_t lock_in;
   lock_req_t lock_head;
@@ -78,9 +69,19 @@ module mrb_optim_lock
 
   // a release waits a cycle for its key and then goes ahead of the locks
   assign release_pick = !release_stage_q && release_ready != '0;
-  assign release_ticket = first_ticket(release_ready);
+
+  mrb_prio_enc #(
+      .Width(NumTickets)
+  ) u_release_pick (
+      .request    (release_ready),
+      .grant      (),
+      .grant_index(release_ticket),
+      .grant_valid(),
+      .above      ()
+  );
+
   assign lock_load = !lock_valid || lock_ready;
-  assign lock_pop = lock_load && !release_stage_q && lock_head_valid;
+  assign lock_pop  = lock_load && !release_stage_q && lock_head_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

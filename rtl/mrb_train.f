@@ -51,6 +51,7 @@ rtl/mrb_optim_engine.sv
 rtl/mrb_optim_port.sv
 rtl/mrb_optim_lock.sv
 rtl/mrb_optim_report.sv
+rtl/mrb_optim_intake.sv
 rtl/mrb_optim.sv
 rtl/mrb_core.sv
 rtl/mrb_train.sv
