@@ -306,6 +306,47 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        alone in the block, so one pipe and its port serve it
      - read-beat slots used on that port from the first 4,000 beats to
        three quarters of the bag's beats, at least 90%
+   * - ``queue_move``
+     - Queue 0 is disabled in the middle of a job of 400 bags with two more
+       jobs in its ring, then enabled again. Twice more it is disabled once
+       its jobs are done, gets five or six doorbells while disabled, and has
+       its ring moved to new memory with the pending descriptors copied to
+       their new slots, first from 8 to 16 entries and then from 16 to 8
+       across the wrap of the ring index, before it is enabled and gets
+       three more jobs. Queue 1 runs throughout. In ``mrb_train`` the
+       completion ring moves with the job ring, once every record has been
+       read back.
+     - ``STATUS.idle`` 0 and no new vector while the job is cut, 1 once the
+       disabled queue is done and after doorbells, ``CONSUMER`` still while
+       disabled, no read of a ring that is disabled or left behind, every
+       job exactly once with its vectors and record, ``CONSUMER`` and
+       ``CPL_COUNT`` at 20 jobs
+   * - ``sched_wait_full``
+     - Eight level 0 queues hold every slot with deterministic bags of 48
+       one-beat rows (memory latency 200 to 216 cycles). On level 3, queue 0
+       (weight 255) has three jobs pending while the memory holds the
+       offsets read of its first, so it has credit and its next bag is late.
+       Queue 1 (weight 1) has bags of exactly its quantum, 32 distinct rows
+       each, so every grant spends its credit.
+     - In each of four rounds, queue 1's next bag must have its first row
+       read before ``L + J + 100`` cycles after the third level 0 vector
+       that follows the wait bound. The bound is 64 cycles after the first
+       level 0 vector (a freed slot, so a decision) after the first row read
+       of queue 1's previous bag. At least 120 bags must be in flight
+       (``COUNTER[0]`` less the vectors seen) at the start of each round.
+   * - ``lock_full``
+     - Software locks 32 rows while lookups of other rows run, then asks
+       for a 33rd, relocks a held row, asks for the 33rd again, releases
+       one lock and, right after reading its acknowledge, locks the 33rd
+       row. A job that needs a locked row is posted while the locks are
+       held.
+     - The 33rd ``LOCK_CMD`` write completes within 16 cycles of its setup
+       phase with PSLVERR, sets ``LOCK_STATUS[3]`` and leaves bits [2:0]
+       clear, a job of that row
+       completes while 32 locks are held, the next command taken clears the
+       flag, the lock after the release is acknowledged, no locked row is
+       read, and the job of a locked row completes only after its release.
+       Every wait of the host is bounded and fails the run.
 
 The bound of ``job_stream`` follows from the order of reads that a job
 needs. Its bag can be formed only once its offsets have been read, and its
@@ -359,6 +400,9 @@ first working cycle after a reset, which begins at the third rising edge
 after the release (as ``reset_first`` and ``reset_mid`` drive it).
 ``cov_slverr_commit`` counts a SLVERR beat inside a burst within eight
 cycles of a commit acknowledge, before or after it.
+``cov_queue_idle`` counts a ``STATUS`` read of a queue with the idle bit
+set, and ``cov_ring_move_pending`` a run in which the host has moved a ring
+with descriptors pending in it (both from ``queue_move``).
 
 Every top-level run writes its coverage data when it ends, failed or not.
 A run that stops on a failed assertion or ``$fatal`` writes it too, from an
@@ -489,6 +533,16 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        elements in [1, 2), a sixteenth of an ulp each
      - every step bit for bit, at least half the elements moved, and the
        statistical bound below
+   * - ``optim_rate``
+     - Gradient jobs of 920 segments, one gradient entry each, on tables of
+       dimension 128 in FP32 SGD, FP32 Adagrad, BF16 SGD and BF16 Adagrad,
+       with a read and write latency of 400 to 416 cycles and full write
+       ready. Lookups of four bags of eight BF16 rows run on another table
+       every 500 cycles.
+     - Rows written back per cycle over 4,000 cycles after the first 80
+       rows, from the table's write beats answered OKAY, at least 0.0819,
+       0.0801, 0.0927 and 0.0918 (the rates of ``tb_mrb_optim`` less 10%);
+       every updated row and state word bit for bit
 
 The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
 16 bits, one rounding of x to BF16 has mean x and an error of less than one

@@ -417,6 +417,7 @@ package mrb_mem_pkg;
     longint unsigned write_beats_total;
     longint unsigned write_errors_sent;
     wr_event_t events[$];
+    beat_range_t write_ranges[$];
 
     function new(int port);
       this.port = port;
@@ -519,6 +520,16 @@ package mrb_mem_pkg;
       range.beats = 0;
       beat_ranges.push_back(range);
       return beat_ranges.size() - 1;
+    endfunction
+
+    // write beats answered OKAY whose burst starts in [lo, lo + bytes)
+    function int count_write_beats(longint unsigned lo, longint unsigned bytes);
+      beat_range_t range;
+      range.lo = lo;
+      range.hi = lo + bytes;
+      range.beats = 0;
+      write_ranges.push_back(range);
+      return write_ranges.size() - 1;
     endfunction
 
     // called at every rising edge with the values just before it, returns the next outputs
@@ -740,6 +751,8 @@ package mrb_mem_pkg;
             for (int beat = 0; beat < txn.beats; beat++)
               for (int b = 0; b < 64; b++)
                 if (txn.strb[beat][b]) store.write_byte(txn.addr + 64 * beat + b, txn.data[beat][8*b+:8]);
+            foreach (write_ranges[i])
+              if (txn.addr >= write_ranges[i].lo && txn.addr < write_ranges[i].hi) write_ranges[i].beats += txn.beats;
           end else begin
             write_errors_sent++;
           end

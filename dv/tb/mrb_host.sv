@@ -50,6 +50,7 @@ module mrb_host
   localparam logic [15:0] QCplBaseHi = 16'h2c;
   localparam logic [15:0] QCplProducer = 16'h30;
   localparam logic [15:0] QCplConsumer = 16'h34;
+  localparam logic [15:0] QStatus = 16'h38;
 
   localparam logic [15:0] TVersion = 16'h00;
   localparam logic [15:0] TRetired = 16'h04;
@@ -82,6 +83,9 @@ module mrb_host
   bit [15:0] cpl_consumed[16];
   bit auto_consume[16];
   bit grad_as_patch;
+
+  // rings moved with descriptors pending in them
+  int ring_moves_pending;
 
   function automatic logic [15:0] queue_reg(int q, logic [15:0] offset);
     return QueueBase + 16'(q * 'h40) + offset;
@@ -375,6 +379,64 @@ module mrb_host
 
   task automatic queue_pause(input int q, input bit pause, input int level = 0, input int weight = 1);
     reg_write(queue_reg(q, QConfig), 32'h1 | (32'(pause) << 1) | (32'(level) << 2) | (32'(weight) << 8));
+  endtask
+
+  task automatic queue_config(input int q, input bit enable, input int level = 0, input int weight = 1,
+                              input int cap = 0);
+    reg_write(queue_reg(q, QConfig), 32'(enable) | (32'(level) << 2) | (32'(weight) << 8) | (32'(cap) << 16));
+  endtask
+
+  task automatic wait_idle(input int q, input longint unsigned limit, output bit idle);
+    logic [31:0] value;
+    longint unsigned start = cycle;
+    do reg_read(queue_reg(q, QStatus), value); while (!value[0] && cycle - start < limit);
+    idle = value[0];
+  endtask
+
+  // Move a disabled queue's ring to new memory of 2^log2_entries entries. The pending descriptors are copied
+  // to the slots that their ring indices take in the new ring.
+  task automatic ring_move(input int q, input int log2_entries, output longint unsigned old_base);
+    logic [31:0] consumer;
+    longint unsigned base;
+    int pending;
+    reg_read(queue_reg(q, QConsumer), consumer);
+    pending = int'(16'(producer[q] - consumer[15:0]));
+    if (pending > (1 << log2_entries))
+      tb_error($sformatf("queue %0d: %0d descriptors pending do not fit a ring of %0d", q, pending, 1 << log2_entries));
+    base = alloc((128 << log2_entries) + 128, 128);
+    base = (base + 127) & ~64'h7f;
+    heap = base + (128 << log2_entries) + 64;
+    for (int k = 0; k < pending; k++) begin
+      bit [15:0] index = consumer[15:0] + 16'(k);
+      longint unsigned from = ring_base[q] + longint'(index % (1 << ring_log2[q])) * 128;
+      longint unsigned to = base + longint'(index % (1 << log2_entries)) * 128;
+      for (int i = 0; i < 128; i += 4) store.write32(to + i, store.read32(from + i));
+    end
+    old_base = ring_base[q];
+    ring_base[q] = base;
+    ring_log2[q] = log2_entries;
+    reg_write(queue_reg(q, QRingBaseLo), base[31:0]);
+    reg_write(queue_reg(q, QRingBaseHi), {16'h0, base[47:32]});
+    reg_write(queue_reg(q, QRingSize), 32'(log2_entries));
+    if (pending != 0) ring_moves_pending++;
+  endtask
+
+  // one LOCK_CMD write, with its PSLVERR and the cycles from its setup phase to its completion
+  task automatic lock_command(input int t, input longint unsigned row, input int op, output bit slverr,
+                              output int cycles);
+    logic [31:0] unused;
+    longint unsigned start;
+    reg_write(RegLockRow, row[31:0]);
+    start = cycle;
+    apb_access(1, RegLockCmd, (32'(op) << 8) | 32'(t), 4'hf, unused, slverr);
+    cycles = int'(cycle - start);
+  endtask
+
+  task automatic wait_lock_status(input int bit_index, input longint unsigned limit, output bit seen);
+    logic [31:0] value;
+    longint unsigned start = cycle;
+    do reg_read(RegLockStatus, value); while (!value[bit_index] && cycle - start < limit);
+    seen = value[bit_index];
   endtask
 
   // job arrays, descriptor and doorbell

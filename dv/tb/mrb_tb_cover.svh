@@ -218,3 +218,16 @@
   cov_dedup_merge :
   cover property (@(posedge clk) disable iff (!rst_n)
       dut.u_core.count_inc[CntDedupMerges] != '0);
+
+  // queue control
+  logic queue_idle_read;
+
+  assign queue_idle_read = apb_req.psel && apb_req.penable && !apb_req.pwrite && apb_rsp.pready === 1'b1 &&
+      apb_req.paddr >= 16'h0400 && apb_req.paddr < 16'h0800 && apb_req.paddr[5:0] == 6'h38 && apb_rsp.prdata[0];
+
+  cov_queue_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      queue_idle_read);
+  cov_ring_move_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_host.ring_moves_pending != 0);

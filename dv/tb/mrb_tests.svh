@@ -916,6 +916,10 @@
         "slverr_commit": test_slverr_commit();
         "job_stream": test_job_stream();
         "lone_bag": test_lone_bag();
-        default: tb_error($sformatf("unknown test %s", name));
+        default: begin
+          bit known;
+          run_ctrl_test(name, known);
+          if (!known) tb_error($sformatf("unknown test %s", name));
+        end
       endcase
     endtask

@@ -62,6 +62,7 @@ module tb_mrb_infer;
   class mrb_suite;
 `include "mrb_tests.svh"
 `include "mrb_tests_load.svh"
+`include "mrb_tests_ctrl.svh"
   endclass
 
   mrb_suite suite;

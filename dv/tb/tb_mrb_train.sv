@@ -98,10 +98,12 @@ module tb_mrb_train;
   cover property (@(posedge clk) disable iff (!rst_n)
       dut.u_core.count_inc[CntLockHolds] != '0);
 
+`define MRB_TB_TRAIN
   class mrb_suite;
 `include "mrb_tests.svh"
 `include "mrb_tests_load.svh"
 `include "mrb_tests_train.svh"
+`include "mrb_tests_ctrl.svh"
   endclass
 
   mrb_suite suite;
