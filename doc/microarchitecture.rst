@@ -452,8 +452,9 @@ writes the row on client ``WriteOptRow`` and the state word on
 ``WriteOptState``. When both ``wr_done`` have arrived (or the read failed)
 the lock is released, and its acknowledge produces ``grad_done`` and
 ``count_release``. Tickets and ring space are retired in ticket order.
-Lock and release commands are issued by ``mrb_optim_lock`` and the
-completions by ``mrb_optim_report``.
+Headers and their slot contexts are taken by ``mrb_optim_intake``, lock and
+release commands are issued by ``mrb_optim_lock`` and the completions by
+``mrb_optim_report``.
 
 Ring space is allocated contiguously and freed in ticket order once the
 engine has read it. A row that waits for its lock therefore holds its own
@@ -580,7 +581,52 @@ without allocation.
 
 ``inval`` drops the lines of one row in every version. ``inval_done`` is
 pulsed when no line of the row is valid and no fill of it in flight can still
-install.
+install. One release is taken at a time, and the next can be taken in the
+cycle after ``inval_done``.
+
+``mrb_cache_inval`` keeps for each table the largest line count of any row
+that the cache has allocated for it since reset, and a release looks up that
+many lines of the row. The count is never lowered, so after a commit to
+smaller rows a release still looks up the lines of the larger ones. Line
+``l`` of a row is in set ``base ^ l``, so up to eight lines fall in eight
+different banks, and each bank has an invalidation read lane of its own. A
+release reads a round of up to eight lines in one cycle, and a row of more
+than eight lines takes a second round. Each lane compares the table, row and
+line of all ways, whatever their version, and the matching ways are cleared
+two cycles after the read. ``inval_done`` follows one cycle after the last
+clear.
+
+In the first cycle of the walk every fill record of the row is marked. A
+marked fill still delivers to its own requester, but its lines are written
+as invalid and ``fill_done`` reports it as not installed, so its followers
+are replayed as misses. A lookup of the row that is in the pipe while the
+walk is active is decided as a miss and does not allocate. A tag write and a
+clear of the same way in one cycle leave the written tag, because the clear
+was matched on the tag that the write replaces.
+
+An invalidation lane takes its bank ahead of both lookup pipes, for one
+cycle per round, and waits while a tag write is pending in its bank. A tag
+write holds the lookups of its bank for two cycles (the cycle it waits for
+the bank to be free of reads and the write), so no release holds a bank
+longer than a fill does. With no tag write pending in the row's banks, a
+release takes the cycles below from the cycle it is accepted to
+``inval_done``, both counted. ``tb_mrb_cache`` fails above them.
+
+.. list-table:: Release cost
+   :header-rows: 1
+
+   * - Largest row of the table
+     - Rounds
+     - Cycles
+     - Cycles a bank is held
+   * - 1 to 8 lines
+     - 1
+     - 5
+     - 1
+   * - 9 to 16 lines
+     - 2
+     - 6
+     - 2
 
 Memory ports
 ------------

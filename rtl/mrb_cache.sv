@@ -36,9 +36,9 @@ module mrb_cache
   localparam int unsigned WayWidth = $clog2(Cfg.cache_ways);
   localparam int unsigned Ways = Cfg.cache_ways;
   localparam int unsigned Banks = Cfg.cache_banks;
+  localparam int unsigned BankSetWidth = $clog2(Cfg.cache_sets / Cfg.cache_banks);
   localparam int unsigned Filters = Cfg.miss_filter;
   localparam int unsigned FilterWidth = $clog2(Filters);
-  localparam int unsigned InvalClient = NumPorts;
   localparam int unsigned SweepWidth = TableWidth - $clog2(NumPorts);
 
   // tag banks
@@ -54,9 +54,14 @@ module mrb_cache
   logic [DrainPorts-1:0][WayWidth-1:0] drain_way;
   line_tag_t [DrainPorts-1:0] drain_tag;
   logic [DrainPorts-1:0] drain_install;
-  logic clear_valid;
-  logic [SetWidth-1:0] clear_set;
-  logic [Ways-1:0] clear_ways;
+  logic [Banks-1:0] inval_tag_valid;
+  logic [Banks-1:0][BankSetWidth-1:0] inval_tag_addr;
+  logic [Banks-1:0] inval_tag_grant;
+  line_tag_t [Banks-1:0][Ways-1:0] inval_tag_line;
+  logic [Banks-1:0][Ways-1:0] inval_tag_line_valid;
+  logic [Banks-1:0] clear_valid;
+  logic [Banks-1:0][BankSetWidth-1:0] clear_addr;
+  logic [Banks-1:0][Ways-1:0] clear_ways;
 
   // line state
   logic [NumPorts-1:0][SetWidth-1:0] query_set;
@@ -106,6 +111,7 @@ module mrb_cache
   table_t inval_table;
   row_t inval_row;
   logic mark_valid;
+  line_count_t [NumPorts-1:0] alloc_lines;
 
   // data banks
   logic [NumPorts-1:0] write_valid;
@@ -180,6 +186,7 @@ module mrb_cache
         .release_slot      (release_slot[p]),
         .alloc_valid       (alloc_valid[p]),
         .alloc             (alloc[p]),
+        .alloc_lines       (alloc_lines[p]),
         .inval_active      (inval_active),
         .inval_table       (inval_table),
         .inval_row         (inval_row),
@@ -203,23 +210,28 @@ module mrb_cache
   mrb_cache_tags #(
       .Cfg(Cfg)
   ) u_tags (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_valid     (tag_valid),
-      .rd_set       (tag_set),
-      .rd_grant     (tag_grant),
-      .rd_tag       (tag_line),
-      .rd_line_valid(tag_line_valid),
-      .block        (drain_pending),
-      .bank_free    (bank_free),
-      .wr_valid     (drain_valid),
-      .wr_set       (drain_set),
-      .wr_way       (drain_way),
-      .wr_tag       (drain_tag),
-      .wr_line_valid(drain_install),
-      .clr_valid    (clear_valid),
-      .clr_set      (clear_set),
-      .clr_ways     (clear_ways)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_valid        (tag_valid),
+      .rd_set          (tag_set),
+      .rd_grant        (tag_grant),
+      .rd_tag          (tag_line),
+      .rd_line_valid   (tag_line_valid),
+      .inval_valid     (inval_tag_valid),
+      .inval_addr      (inval_tag_addr),
+      .inval_grant     (inval_tag_grant),
+      .inval_tag       (inval_tag_line),
+      .inval_line_valid(inval_tag_line_valid),
+      .block           (drain_pending),
+      .bank_free       (bank_free),
+      .wr_valid        (drain_valid),
+      .wr_set          (drain_set),
+      .wr_way          (drain_way),
+      .wr_tag          (drain_tag),
+      .wr_line_valid   (drain_install),
+      .clr_valid       (clear_valid),
+      .clr_addr        (clear_addr),
+      .clr_ways        (clear_ways)
   );
 
   mrb_cache_mshr #(
@@ -286,6 +298,12 @@ module mrb_cache
       .read_data  (data_rdata)
   );
 
+  table_t [NumPorts-1:0] install_table;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_install
+    assign install_table[p] = alloc[p].table_id;
+  end
+
   mrb_cache_inval #(
       .Cfg(Cfg)
   ) u_inval (
@@ -299,13 +317,16 @@ module mrb_cache
       .active_table  (inval_table),
       .active_row    (inval_row),
       .mark_valid    (mark_valid),
-      .tag_valid     (tag_valid[InvalClient]),
-      .tag_set       (tag_set[InvalClient]),
-      .tag_grant     (tag_grant[InvalClient]),
-      .tag_line      (tag_line[InvalClient]),
-      .tag_line_valid(tag_line_valid[InvalClient]),
+      .install_valid (alloc_valid),
+      .install_table (install_table),
+      .install_lines (alloc_lines),
+      .tag_valid     (inval_tag_valid),
+      .tag_addr      (inval_tag_addr),
+      .tag_grant     (inval_tag_grant),
+      .tag_line      (inval_tag_line),
+      .tag_line_valid(inval_tag_line_valid),
       .clear_valid   (clear_valid),
-      .clear_set     (clear_set),
+      .clear_addr    (clear_addr),
       .clear_ways    (clear_ways)
   );
 

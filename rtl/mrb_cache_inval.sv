@@ -3,7 +3,8 @@ module mrb_cache_inval
   import mrb_cache_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbDefaultCfg,
-    localparam int unsigned SetWidth = $clog2(Cfg.cache_sets)
+    localparam int unsigned SetWidth = $clog2(Cfg.cache_sets),
+    localparam int unsigned BankSetWidth = $clog2(Cfg.cache_sets / Cfg.cache_banks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,22 +16,32 @@ module mrb_cache_inval
     output table_t active_table,
     output row_t active_row,
     output logic mark_valid,
-    output logic tag_valid,
-    output logic [SetWidth-1:0] tag_set,
-    input logic tag_grant,
-    input line_tag_t [Cfg.cache_ways-1:0] tag_line,
-    input logic [Cfg.cache_ways-1:0] tag_line_valid,
-    output logic clear_valid,
-    output logic [SetWidth-1:0] clear_set,
-    output logic [Cfg.cache_ways-1:0] clear_ways
+
+    // allocations, for the line count of each table
+    input logic [NumPorts-1:0] install_valid,
+    input table_t [NumPorts-1:0] install_table,
+    input line_count_t [NumPorts-1:0] install_lines,
+
+    // one tag read lane per bank
+    output logic [Cfg.cache_banks-1:0] tag_valid,
+    output logic [Cfg.cache_banks-1:0][BankSetWidth-1:0] tag_addr,
+    input logic [Cfg.cache_banks-1:0] tag_grant,
+    input line_tag_t [Cfg.cache_banks-1:0][Cfg.cache_ways-1:0] tag_line,
+    input logic [Cfg.cache_banks-1:0][Cfg.cache_ways-1:0] tag_line_valid,
+    output logic [Cfg.cache_banks-1:0] clear_valid,
+    output logic [Cfg.cache_banks-1:0][BankSetWidth-1:0] clear_addr,
+    output logic [Cfg.cache_banks-1:0][Cfg.cache_ways-1:0] clear_ways
 );
 
   localparam int unsigned Ways = Cfg.cache_ways;
+  localparam int unsigned Banks = Cfg.cache_banks;
+  localparam int unsigned BankWidth = $clog2(Banks);
+  localparam int unsigned Rounds = (MaxRowLines + Banks - 1) / Banks;
+  localparam int unsigned RoundWidth = Rounds > 1 ? $clog2(Rounds) : 1;
   localparam int unsigned SettleCycles = 3;
 
   typedef enum logic [1:0] {
     InvalIdle,
-    InvalMark,
     InvalWalk,
     InvalSettle
   } inval_state_e;
@@ -38,27 +49,57 @@ module mrb_cache_inval
   inval_state_e state_q;
   row_inval_t target_q;
   logic [SetWidth-1:0] base_q;
-  line_idx_t line_q;
+  line_count_t lines_q;
+  logic [RoundWidth-1:0] round_q;
+  logic [Banks-1:0] granted_q;
   logic [1:0] settle_q;
-  logic s1_valid_q;
-  line_idx_t s1_line_q;
-  logic [SetWidth-1:0] s1_set_q;
-  logic [Ways-1:0] s1_match;
+  line_count_t [MaxTables-1:0] table_lines_q;
+  logic [NumPorts-1:0] install_valid_q;
+  table_t [NumPorts-1:0] install_table_q;
+  line_count_t [NumPorts-1:0] install_lines_q;
+
+  logic [Banks-1:0][31:0] lane_line;
+  logic [Banks-1:0][SetWidth-1:0] lane_set;
+  logic [Banks-1:0] lane_need;
+  logic last_round;
+  logic round_done;
+
+  logic [Banks-1:0] s1_valid_q;
+  line_idx_t [Banks-1:0] s1_line_q;
+  logic [Banks-1:0][SetWidth-1:0] s1_set_q;
+  logic [Banks-1:0][Ways-1:0] s1_match;
 
   assign inval_ready = state_q == InvalIdle;
   assign active = state_q != InvalIdle;
   assign active_table = target_q.table_id;
   assign active_row = target_q.row;
-  assign mark_valid = state_q == InvalMark;
-  assign tag_valid = state_q == InvalWalk;
-  assign tag_set = base_q ^ SetWidth'(line_q);
   assign inval_done = state_q == InvalSettle && settle_q == 2'(SettleCycles - 1);
+
+  // Records of the row are dropped in every walk cycle. No record of the row
+  // can be created while the walk is active, so only the first mark counts.
+  assign mark_valid = state_q == InvalWalk;
+
+  // Line l of a row is in set base ^ l, so the lines of one round fall in
+  // distinct banks and each bank reads its own line.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      lane_line[b] = 32'(round_q) * Banks + (32'(b) ^ 32'(base_q[BankWidth-1:0]));
+      lane_set[b]  = base_q ^ SetWidth'(lane_line[b]);
+      lane_need[b] = state_q == InvalWalk && lane_line[b] < 32'(lines_q) && !granted_q[b];
+      tag_valid[b] = lane_need[b];
+      tag_addr[b]  = lane_set[b][SetWidth-1:BankWidth];
+    end
+    last_round = (32'(round_q) + 1) * Banks >= 32'(lines_q);
+    round_done = (lane_need & ~tag_grant) == '0;
+  end
 
   // every version of the line sits in the one set
   always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      s1_match[w] = tag_line_valid[w] && tag_line[w].table_id == target_q.table_id &&
-          tag_line[w].row == target_q.row && tag_line[w].line == s1_line_q;
+    for (int b = 0; b < Banks; b++) begin
+      for (int w = 0; w < Ways; w++) begin
+        s1_match[b][w] = tag_line_valid[b][w] && tag_line[b][w].table_id == target_q.table_id &&
+            tag_line[b][w].row == target_q.row && tag_line[b][w].line == s1_line_q[b];
+      end
     end
   end
 
@@ -67,40 +108,46 @@ module mrb_cache_inval
       state_q <= InvalIdle;
       target_q <= '0;
       base_q <= '0;
-      line_q <= '0;
+      lines_q <= '0;
+      round_q <= '0;
+      granted_q <= '0;
       settle_q <= '0;
-      s1_valid_q <= 1'b0;
+      s1_valid_q <= '0;
       s1_line_q <= '0;
       s1_set_q <= '0;
-      clear_valid <= 1'b0;
-      clear_set <= '0;
+      clear_valid <= '0;
+      clear_addr <= '0;
       clear_ways <= '0;
     end else begin
-      s1_valid_q <= tag_valid && tag_grant;
-      s1_line_q <= line_q;
-      s1_set_q <= tag_set;
-      clear_valid <= s1_valid_q && s1_match != '0;
-      clear_set <= s1_set_q;
-      clear_ways <= s1_match;
+      for (int b = 0; b < Banks; b++) begin
+        s1_valid_q[b]  <= lane_need[b] && tag_grant[b];
+        s1_line_q[b]   <= line_idx_t'(lane_line[b]);
+        s1_set_q[b]    <= lane_set[b];
+        clear_valid[b] <= s1_valid_q[b] && s1_match[b] != '0;
+        clear_addr[b]  <= s1_set_q[b][SetWidth-1:BankWidth];
+        clear_ways[b]  <= s1_match[b];
+      end
       case (state_q)
         InvalIdle: begin
           if (inval_valid) begin
-            state_q  <= InvalMark;
-            target_q <= inval;
-            base_q   <= SetWidth'(base_set(inval.table_id, inval.row, SetWidth));
+            state_q   <= InvalWalk;
+            target_q  <= inval;
+            base_q    <= SetWidth'(base_set(inval.table_id, inval.row, SetWidth));
+            lines_q   <= table_lines_q[inval.table_id];
+            round_q   <= '0;
+            granted_q <= '0;
           end
         end
-        InvalMark: begin
-          state_q <= InvalWalk;
-          line_q  <= '0;
-        end
         InvalWalk: begin
-          if (tag_grant) begin
-            line_q <= line_q + 1'b1;
-            if (line_q == line_idx_t'(MaxRowLines - 1)) begin
+          if (round_done) begin
+            granted_q <= '0;
+            round_q   <= round_q + 1'b1;
+            if (last_round) begin
               state_q  <= InvalSettle;
               settle_q <= '0;
             end
+          end else begin
+            granted_q <= granted_q | (lane_need & tag_grant);
           end
         end
         default: begin
@@ -111,11 +158,47 @@ module mrb_cache_inval
     end
   end
 
+  // Each table keeps the most lines that any of its allocated rows has, over
+  // every version since reset. A release walks that many lines. The count is
+  // taken a cycle after the allocation, and a release accepted before it is
+  // seen still marks the allocation's record, so that fill never installs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_lines_q   <= '0;
+      install_valid_q <= '0;
+      install_table_q <= '0;
+      install_lines_q <= '0;
+    end else begin
+      install_valid_q <= install_valid;
+      install_table_q <= install_table;
+      install_lines_q <= install_lines;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (install_valid_q[p] && install_lines_q[p] > table_lines_q[install_table_q[p]] &&
+            !(p == 1 && install_valid_q[0] && install_table_q[0] == install_table_q[1] &&
+              install_lines_q[0] > install_lines_q[1])) begin
+          table_lines_q[install_table_q[p]] <= install_lines_q[p];
+        end
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   mrb_cache_inval_known :
   assert property (@(posedge clk) disable iff (!rst_n) inval_valid |-> !$isunknown(inval));
   mrb_cache_inval_clear_before_done :
-  assert property (@(posedge clk) disable iff (!rst_n) inval_done |-> !s1_valid_q && !clear_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) inval_done |-> s1_valid_q == '0 && clear_valid == '0);
+  for (genvar b = 0; b < Banks; b++) begin : g_check
+    mrb_cache_inval_lane_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_valid[b] |-> lane_set[b][BankWidth-1:0] == BankWidth'(b) && lane_line[b] < MaxRowLines);
+  end
+  for (genvar p = 0; p < NumPorts; p++) begin : g_install_check
+    mrb_cache_inval_install_lines :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        install_valid_q[p] |-> install_lines_q[p] != '0 && install_lines_q[p] <= line_count_t'(MaxRowLines));
+  end
+  mrb_cache_inval_geometry :
+  assert property (@(posedge clk) Banks > 1 && (Banks & (Banks - 1)) == 0 && Cfg.cache_sets > Banks);
 `endif
 
 endmodule

@@ -72,6 +72,7 @@ module mrb_cache_pipe
     output row_slot_t release_slot,
     output logic alloc_valid,
     output dedup_alloc_t alloc,
+    output line_count_t alloc_lines,
     input logic inval_active,
     input table_t inval_table,
     input row_t inval_row,
@@ -271,7 +272,7 @@ module mrb_cache_pipe
 
   // line issue
   assign tag_valid = to_issue_q != '0;
-  assign tag_set = slot_q[issue_q].base ^ SetWidth'(issue_line_q);
+  assign tag_set   = slot_q[issue_q].base ^ SetWidth'(issue_line_q);
 
   // tag compare, lines of retired versions preferred as victims
   always_comb begin
@@ -373,6 +374,7 @@ module mrb_cache_pipe
           version: decide_entry.req.version,
           row: decide_entry.req.row
       };
+  assign alloc_lines = decide_entry.lines;
   assign filter_insert = decide_miss && !decide_alloc && !decide_entry.replay && !decide_entry.candidate;
   assign filter_insert_key = decide_key;
   assign hit_event = decide_hit;
@@ -606,11 +608,15 @@ module mrb_cache_pipe
   mrb_cache_pipe_victim_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !pinned_ways(
       s2_set_q, pin_valid, pin_base, pin_lines, pin_ways
-  )[reserve_way] && !pinned_ways(
+  ) [reserve_way] && !pinned_ways(
       s2_set_q, other_pin_valid, other_pin_base, other_pin_lines, other_pin_ways
-  )[reserve_way]);
+  ) [reserve_way]);
   mrb_cache_pipe_victim_unowned :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !query_owned[$clog2(DataGroups)'(reserve_way >> $clog2(GroupWays))]);
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !query_owned[$clog2(
+      DataGroups
+  )'(reserve_way>>$clog2(
+      GroupWays
+  ))]);
   mrb_cache_pipe_direct_no_slot :
   assert property (@(posedge clk) disable iff (!rst_n) direct_take |-> !intake && !decide_miss);
   mrb_cache_pipe_hit_unbusy :

@@ -11,8 +11,7 @@ package mrb_cache_pkg;
 
   localparam int unsigned BeatsPerLine = LineBytes / DataBytes;
   localparam int unsigned MaxSetWidth = 16;
-  localparam int unsigned InvalClients = 1;
-  localparam int unsigned TagClients = NumPorts + InvalClients;
+  localparam int unsigned TagClients = NumPorts;
   localparam int unsigned DrainPorts = 2;
   localparam int unsigned DataGroups = 2;
 

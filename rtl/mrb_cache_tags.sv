@@ -4,7 +4,8 @@ module mrb_cache_tags
 #(
     parameter mrb_cfg_t Cfg = MrbDefaultCfg,
     localparam int unsigned SetWidth = $clog2(Cfg.cache_sets),
-    localparam int unsigned WayWidth = $clog2(Cfg.cache_ways)
+    localparam int unsigned WayWidth = $clog2(Cfg.cache_ways),
+    localparam int unsigned BankSetWidth = $clog2(Cfg.cache_sets / Cfg.cache_banks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,11 @@ module mrb_cache_tags
     output logic [TagClients-1:0] rd_grant,
     output line_tag_t [TagClients-1:0][Cfg.cache_ways-1:0] rd_tag,
     output logic [TagClients-1:0][Cfg.cache_ways-1:0] rd_line_valid,
+    input logic [Cfg.cache_banks-1:0] inval_valid,
+    input logic [Cfg.cache_banks-1:0][BankSetWidth-1:0] inval_addr,
+    output logic [Cfg.cache_banks-1:0] inval_grant,
+    output line_tag_t [Cfg.cache_banks-1:0][Cfg.cache_ways-1:0] inval_tag,
+    output logic [Cfg.cache_banks-1:0][Cfg.cache_ways-1:0] inval_line_valid,
     input logic [Cfg.cache_banks-1:0] block,
     output logic [Cfg.cache_banks-1:0] bank_free,
     input logic [DrainPorts-1:0] wr_valid,
@@ -20,21 +26,20 @@ module mrb_cache_tags
     input logic [DrainPorts-1:0][WayWidth-1:0] wr_way,
     input line_tag_t [DrainPorts-1:0] wr_tag,
     input logic [DrainPorts-1:0] wr_line_valid,
-    input logic clr_valid,
-    input logic [SetWidth-1:0] clr_set,
-    input logic [Cfg.cache_ways-1:0] clr_ways
+    input logic [Cfg.cache_banks-1:0] clr_valid,
+    input logic [Cfg.cache_banks-1:0][BankSetWidth-1:0] clr_addr,
+    input logic [Cfg.cache_banks-1:0][Cfg.cache_ways-1:0] clr_ways
 );
 
   localparam int unsigned Ways = Cfg.cache_ways;
   localparam int unsigned Banks = Cfg.cache_banks;
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned BankSets = Cfg.cache_sets / Banks;
-  localparam int unsigned BankSetWidth = $clog2(BankSets);
-  localparam int unsigned InvalClient = NumPorts;
 
   logic [Cfg.cache_sets-1:0][Ways-1:0] line_valid_q;
   logic [TagClients-1:0][Ways-1:0] s1_valid_q;
   logic [TagClients-1:0][BankWidth-1:0] s1_bank_q;
+  logic [Banks-1:0][Ways-1:0] s1_inval_valid_q;
   logic [Banks-1:0] read_now;
   logic [Banks-1:0] read_last_q;
   logic [Banks-1:0][BankSetWidth-1:0] read_addr;
@@ -45,15 +50,15 @@ module mrb_cache_tags
   logic pipe_priority_q;
   logic pipe_conflict;
 
-  // bank arbitration, invalidation walk first, pipes alternate on a clash
+  // bank arbitration, invalidation lanes first, pipes alternate on a clash
   assign pipe_conflict = rd_valid[0] && rd_valid[1] && rd_set[0][BankWidth-1:0] == rd_set[1][BankWidth-1:0];
+  assign inval_grant = inval_valid & ~block;
 
   always_comb begin
     rd_grant = '0;
-    rd_grant[InvalClient] = rd_valid[InvalClient] && !block[rd_set[InvalClient][BankWidth-1:0]];
     for (int p = 0; p < NumPorts; p++) begin
       rd_grant[p] = rd_valid[p] && !block[rd_set[p][BankWidth-1:0]] &&
-          !(rd_grant[InvalClient] && rd_set[InvalClient][BankWidth-1:0] == rd_set[p][BankWidth-1:0]);
+          !inval_grant[rd_set[p][BankWidth-1:0]];
     end
     if (pipe_conflict) begin
       if (pipe_priority_q) rd_grant[0] = 1'b0;
@@ -62,8 +67,8 @@ module mrb_cache_tags
   end
 
   always_comb begin
-    read_now  = '0;
-    read_addr = '0;
+    read_now  = inval_grant;
+    read_addr = inval_addr;
     for (int c = 0; c < TagClients; c++) begin
       if (rd_grant[c]) begin
         read_now[rd_set[c][BankWidth-1:0]]  = 1'b1;
@@ -112,12 +117,17 @@ module mrb_cache_tags
         rd_tag[c][w] = line_tag_t'(ram_rdata[s1_bank_q[c]][w]);
       end
     end
+    for (int b = 0; b < Banks; b++) begin
+      inval_line_valid[b] = s1_inval_valid_q[b];
+      for (int w = 0; w < Ways; w++) inval_tag[b][w] = line_tag_t'(ram_rdata[b][w]);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= '0;
       s1_bank_q <= '0;
+      s1_inval_valid_q <= '0;
       read_last_q <= '0;
       pipe_priority_q <= 1'b0;
     end else begin
@@ -127,19 +137,26 @@ module mrb_cache_tags
         s1_bank_q[c]  <= rd_set[c][BankWidth-1:0];
         s1_valid_q[c] <= line_valid_q[rd_set[c]];
       end
+      for (int b = 0; b < Banks; b++) begin
+        s1_inval_valid_q[b] <= line_valid_q[{inval_addr[b], BankWidth'(b)}];
+      end
     end
   end
 
-  // valid bits live in flops so that reset clears them
+  // Valid bits live in flops so that reset clears them. A tag write of the
+  // cycle wins over a clear, because the clear was matched on the tag that
+  // the write replaces.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_q <= '0;
     end else begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int w = 0; w < Ways; w++) begin
+          if (clr_valid[b] && clr_ways[b][w]) line_valid_q[{clr_addr[b], BankWidth'(b)}][w] <= 1'b0;
+        end
+      end
       for (int d = 0; d < DrainPorts; d++) begin
         if (wr_valid[d]) line_valid_q[wr_set[d]][wr_way[d]] <= wr_line_valid[d];
-      end
-      for (int w = 0; w < Ways; w++) begin
-        if (clr_valid && clr_ways[w]) line_valid_q[clr_set][w] <= 1'b0;
       end
     end
   end

@@ -1,6 +1,7 @@
 module tb_mrb_cache;
   import mrb_pkg::*;
   import mrb_cache_pkg::base_set;
+  import mrb_cache_pkg::line_tag_t;
 
   // a small cache so that hot rows collide, evict and merge
   localparam mrb_cfg_t Cfg = '{
@@ -47,6 +48,10 @@ module tb_mrb_cache;
   // eight ways hold the hot set, so only the first touches and allocations
   // of its rows may miss
   localparam int unsigned HotSetMinPercent = 95;
+  // a release of a row of L lines, from its accepting cycle to inval_done
+  localparam int unsigned InvalFixedCycles = 4;
+  localparam int unsigned Banks = Cfg.cache_banks;
+  localparam int unsigned BankSets = Cfg.cache_sets / Cfg.cache_banks;
 
   typedef struct {
     int       id;
@@ -129,6 +134,23 @@ module tb_mrb_cache;
   int count_reserved_hits;
 
   int seed;
+
+  // release figures
+  int inval_cycles_max;
+  int inval_cycles_sum;
+  int inval_count;
+  longint patch_accepted;
+
+  // tag state, for the line check of a release
+  line_tag_t tag_copy[Banks][Cfg.cache_ways][BankSets];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_tag_copy
+    for (genvar w = 0; w < Cfg.cache_ways; w++) begin : g_way
+      for (genvar a = 0; a < BankSets; a++) begin : g_addr
+        assign tag_copy[b][w][a] = line_tag_t'(u_cache.u_tags.g_bank[b].g_way[w].u_ram.g_flops.memory_q[a]);
+      end
+    end
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_mark
     assign mark_version[p] = watermark[mark_table[p]%Tables];
@@ -463,6 +485,7 @@ module tb_mrb_cache;
       PatchSend: begin
         if (inval_valid && inval_ready) begin
           inval_valid <= 1'b0;
+          patch_accepted = cycle;
           patch_state = PatchDone;
         end
       end
@@ -470,6 +493,11 @@ module tb_mrb_cache;
         if (inval_done) begin
           locked[patch_table][patch_row] = 1'b0;
           count_patches++;
+          inval_count++;
+          inval_cycles_sum += int'(cycle - patch_accepted + 1);
+          if (int'(cycle - patch_accepted + 1) > inval_cycles_max) begin
+            inval_cycles_max = int'(cycle - patch_accepted + 1);
+          end
           patch_state = PatchIdle;
         end
       end
@@ -739,6 +767,170 @@ module tb_mrb_cache;
     inject_errors = 1'b1;
   endtask
 
+  // a request of an older, still live version
+  task automatic directed_request_at(int p, table_t table_id, row_t row, version_t version,
+                                     output bit hit);
+    version_t now;
+    now = current[table_id];
+    current[table_id] = version;
+    directed_request(p, table_id, row, hit);
+    current[table_id] = now;
+  endtask
+
+  function automatic int rounds_of(int lines);
+    return (lines + Banks - 1) / Banks;
+  endfunction
+
+  // Releases one row and checks the cost and the lines. Every valid line of
+  // the row, in any version, must be cleared, every other line must stay,
+  // and the cleared count must be what the directed installs put there.
+  task automatic directed_release(table_t table_id, row_t row, int table_lines, int installed_lines);
+    bit valid_before[Cfg.cache_sets][Cfg.cache_ways];
+    line_tag_t tag_before[Cfg.cache_sets][Cfg.cache_ways];
+    int bank_taken[Banks];
+    int cycles;
+    int bound;
+    int cleared;
+    longint accepted;
+    longint start;
+    gen[table_id][row]++;
+    inval_valid <= 1'b1;
+    inval <= '{table_id: table_id, row: row};
+    start = cycle;
+    do begin
+      directed_cycle();
+      if (cycle - start > DirectedLimit) fail("directed release never accepted");
+    end while (!(inval_valid && inval_ready));
+    inval_valid <= 1'b0;
+    accepted = cycle;
+    for (int set = 0; set < Cfg.cache_sets; set++) begin
+      for (int w = 0; w < Cfg.cache_ways; w++) begin
+        valid_before[set][w] = u_cache.u_tags.line_valid_q[set][w];
+        tag_before[set][w]   = tag_copy[set%Banks][w][set/Banks];
+      end
+    end
+    for (int b = 0; b < Banks; b++) bank_taken[b] = 0;
+    while (!inval_done) begin
+      directed_cycle();
+      for (int b = 0; b < Banks; b++) bank_taken[b] += int'(u_cache.u_tags.inval_grant[b]);
+      if (cycle - accepted > DirectedLimit) fail("directed release never done");
+    end
+    cycles = int'(cycle - accepted + 1);
+    bound = InvalFixedCycles + rounds_of(table_lines);
+    $display("tb_mrb_cache: release of t%0d r%0d, %0d lines walked, %0d cycles (bound %0d)", table_id,
+             row, table_lines, cycles, bound);
+    if (cycles > bound) begin
+      fail($sformatf("release of t%0d r%0d took %0d cycles, bound %0d", table_id, row, cycles, bound));
+    end
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_taken[b] > rounds_of(table_lines)) begin
+        fail($sformatf("release held tag bank %0d for %0d cycles", b, bank_taken[b]));
+      end
+    end
+
+    cleared = 0;
+    for (int set = 0; set < Cfg.cache_sets; set++) begin
+      for (int w = 0; w < Cfg.cache_ways; w++) begin
+        bit of_row;
+        bit expect_valid;
+        of_row = tag_before[set][w].table_id == table_id && tag_before[set][w].row == row;
+        expect_valid = valid_before[set][w] && !of_row;
+        if (u_cache.u_tags.line_valid_q[set][w] != expect_valid) begin
+          fail($sformatf("release of t%0d r%0d left set %0d way %0d (t%0d r%0d line %0d) valid %0d",
+                         table_id, row, set, w, tag_before[set][w].table_id, tag_before[set][w].row,
+                         tag_before[set][w].line, u_cache.u_tags.line_valid_q[set][w]));
+        end
+        if (valid_before[set][w] && of_row) begin
+          cleared++;
+          if (set != (int'(SetWidth'(base_set(table_id, row, SetWidth))) ^ int'(tag_before[set][w].line))) begin
+            fail($sformatf("line %0d of t%0d r%0d found in set %0d", tag_before[set][w].line, table_id,
+                           row, set));
+          end
+        end
+      end
+    end
+    if (cleared != installed_lines) begin
+      fail($sformatf("release of t%0d r%0d cleared %0d lines, %0d were installed", table_id, row, cleared,
+                     installed_lines));
+    end
+  endtask
+
+  // Row releases after a reset, so the line counts of the tables are known.
+  // Table 0 has a live FP32 version of 4 lines and a current BF16 version of
+  // 2 lines, table 2 has FP32 rows of 9 lines and table 3 BF16 rows of 2.
+  // Rows that share the sets of the released row, and the same row number of
+  // another table, must still hit afterwards.
+  task automatic directed_row_release();
+    row_t rows[$];
+    row_t wide_rows[$];
+    row_t small_rows[$];
+    row_t released;
+    version_t old_version;
+    int base;
+    bit hit;
+    inject_errors = 1'b0;
+    rst_n <= 1'b0;
+    req_valid <= '0;
+    inval_valid <= 1'b0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    hit_ready <= '1;
+    miss_ready <= '1;
+    repeat (4) directed_cycle();
+
+    set_shape(0, FmtFp32, dim_t'(128));
+    set_shape(1, FmtFp32, dim_t'(128));
+    old_version = current[0];
+    live[0][vindex(0, old_version)]++;
+    released = row_t'(5);
+    base = int'(SetWidth'(base_set(0, released, SetWidth)));
+    rows_in_set(0, base ^ 1, 1, rows);
+    rows_in_set(0, base ^ 2, 2, wide_rows);
+    rows.push_back(wide_rows[1]);
+    install(0, 0, released);
+    foreach (rows[i]) install(i % NumPorts, 0, rows[i]);
+    install(1, 1, released);
+    current[0] = current[0] + 1;
+    set_shape(0, FmtBf16, dim_t'(128));
+    install(1, 0, released);
+    directed_release(0, released, 4, 4 + 2);
+    foreach (rows[i]) begin
+      directed_request_at(i % NumPorts, 0, rows[i], old_version, hit);
+      if (!hit) fail($sformatf("t0 r%0d missed after the release of a row in its sets", rows[i]));
+    end
+    directed_request(0, 1, released, hit);
+    if (!hit) fail("the released row number of another table missed");
+    directed_request_at(0, 0, released, old_version, hit);
+    if (hit) fail("the released row hit in its older live version");
+    directed_request(1, 0, released, hit);
+    if (hit) fail("the released row hit in its current version");
+    install(1, 0, released);
+    live[0][vindex(0, old_version)]--;
+
+    set_shape(2, FmtFp32, dim_t'(288));
+    rows_in_set(2, 7, 1, wide_rows);
+    rows_in_set(2, 7 ^ 9, 1, rows);
+    install(0, 2, wide_rows[0]);
+    install(1, 2, rows[0]);
+    directed_release(2, wide_rows[0], 9, 9);
+    directed_request(1, 2, rows[0], hit);
+    if (!hit) fail("a wide row in the sets of the released row missed");
+    directed_request(0, 2, wide_rows[0], hit);
+    if (hit) fail("the released wide row hit");
+
+    set_shape(3, FmtBf16, dim_t'(128));
+    rows_in_set(3, 12, 2, small_rows);
+    install(0, 3, small_rows[0]);
+    install(1, 3, small_rows[1]);
+    directed_release(3, small_rows[0], 2, 2);
+    directed_request(0, 3, small_rows[1], hit);
+    if (!hit) fail("a row in the set of the released row missed");
+    directed_request(1, 3, small_rows[0], hit);
+    if (hit) fail("the released row hit");
+    inject_errors = 1'b1;
+  endtask
+
   // directed start, then random traffic with one reset in the middle
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -749,6 +941,9 @@ module tb_mrb_cache;
     resets_done = 0;
     accepted_misses = 0;
     inject_errors = 1'b1;
+    inval_cycles_max = 0;
+    inval_cycles_sum = 0;
+    inval_count = 0;
     for (int t = 0; t < Tables; t++) begin
       current[t]   = FirstVersion + version_t'(t);
       watermark[t] = current[t];
@@ -775,6 +970,7 @@ module tb_mrb_cache;
     directed_direct();
     directed_hot_set();
     directed_retired_victim();
+    directed_row_release();
 
     forever begin
       @(posedge clk);
@@ -823,6 +1019,9 @@ module tb_mrb_cache;
         resets_done, count_followers, count_merged, count_replays, count_patches, count_commits,
         count_errors);
     $display("tb_mrb_cache: direct %0d, reserved hits %0d", count_direct, count_reserved_hits);
+    $display("tb_mrb_cache: releases under traffic %0d, cycles per release mean %0.2f, max %0d",
+             inval_count, real'(inval_cycles_sum) / real'(inval_count > 0 ? inval_count : 1),
+             inval_cycles_max);
     if (count_hits == 0 || count_fills == 0 || count_followers == 0 || count_replays == 0 ||
         count_patches == 0 || count_merged == 0 || count_direct == 0 || count_reserved_hits == 0) begin
       fail("a main path was never exercised");
