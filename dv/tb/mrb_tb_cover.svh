@@ -1,5 +1,6 @@
   localparam int unsigned CoverRecords = MrbDefaultCfg.dedup_entries;
   localparam int unsigned CoverMshrs = MrbDefaultCfg.mshrs;
+  localparam int unsigned CoverBanks = MrbDefaultCfg.cache_banks;
 
   logic bag_valid;
   bag_ctx_t bag;
@@ -89,12 +90,13 @@
     end
     commit_meets_fill = commit_meets_fill && dut.u_core.commit_valid && dut.u_core.commit_ready;
     patch_meets_evict = 1'b0;
-    for (int m = 0; m < CoverMshrs; m++) begin
-      if (dut.u_core.u_cache.u_mshr.mshr_q[m].state != '0 &&
-          dut.u_core.u_cache.u_mshr.mshr_q[m].set == dut.u_core.u_cache.u_inval.s1_set_q)
-        patch_meets_evict = 1'b1;
+    for (int b = 0; b < CoverBanks; b++) begin
+      for (int m = 0; m < CoverMshrs; m++) begin
+        if (dut.u_core.u_cache.u_inval.s1_valid_q[b] && dut.u_core.u_cache.u_mshr.mshr_q[m].state != '0 &&
+            dut.u_core.u_cache.u_mshr.mshr_q[m].set == dut.u_core.u_cache.u_inval.s1_set_q[b])
+          patch_meets_evict = 1'b1;
+      end
     end
-    patch_meets_evict = patch_meets_evict && dut.u_core.u_cache.u_inval.s1_valid_q;
   end
 
   // traffic
