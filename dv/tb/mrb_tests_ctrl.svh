@@ -415,6 +415,7 @@
       real rates[4];
       mrb_tbl_desc look;
       int pacing;
+      int progress_case;
       max_cycles = 4_000_000;
       if (!u_host.train) begin
         tb_error("optim_rate needs mrb_train");
@@ -462,6 +463,19 @@
           end
         join_none
 
+        // progress
+        fork
+          begin
+            automatic int mine = c + 1;
+            while (pacing == mine || (pacing == 0 && progress_case == mine)) begin
+              repeat (1000) @(posedge clk);
+              $display("optim_rate %s: cycle %0d, %0d of %0d rows written", names[mine-1], cycle,
+                       optim_rows(ranges, beats_per_row), segments);
+            end
+          end
+        join_none
+        progress_case = c + 1;
+
         start = cycle;
         while (optim_rows(ranges, beats_per_row) < Warm && cycle - start < 400_000) @(posedge clk);
         rows_before = optim_rows(ranges, beats_per_row);
@@ -471,7 +485,9 @@
         rates[c] = real'(rows_after - rows_before) / real'(Window);
         if (rows_before < Warm) tb_error($sformatf("%s: %0d rows written in the warm-up", names[c], rows_before));
         if (segments - rows_after < 20) tb_error($sformatf("%s: the job ran out of segments in the window", names[c]));
+        $display("optim_rate %s: window done at cycle %0d, draining", names[c], cycle);
         drain(2_000_000);
+        progress_case = 0;
       end
       check_completion_counts();
       check_cpl_producers();
