@@ -408,15 +408,18 @@
 `ifdef MRB_TB_TRAIN
     // optimizer rows per cycle at dimension 128 with 400-cycle memory while lookups run on another table
     task test_optim_rate();
-      localparam int Window = 4000;
       localparam int Warm = 80;
+      localparam int WindowRows = 320;
+      // more rows than tickets follow the window, so the optimizer is still full when it closes
+      localparam int Tail = 160;
+      localparam longint unsigned CaseLimit = 60_000;
       string names[4] = '{"fp32_sgd", "fp32_adagrad", "bf16_sgd", "bf16_adagrad"};
       real floors[4] = '{0.0819, 0.0801, 0.0927, 0.0918};
       real rates[4];
       mrb_tbl_desc look;
       int pacing;
       int progress_case;
-      max_cycles = 4_000_000;
+      max_cycles = 400_000;
       if (!u_host.train) begin
         tb_error("optim_rate needs mrb_train");
         return;
@@ -437,11 +440,10 @@
         longint rows[$];
         mrb_job grad;
         int ranges[2];
-        int segments = Warm + Window / 5 + 40;
+        int segments = Warm + WindowRows + Tail;
         int beats_per_row;
-        int rows_before;
-        int rows_after;
         longint unsigned start;
+        longint unsigned window_start;
         make_table(10 + c, c < 2 ? TbFmtFp32 : TbFmtBf16, 128, 1 << 16, 0, d, 0);
         beats_per_row = row_beat_count(d.fmt, d.dim);
         for (int p = 0; p < 2; p++) ranges[p] = mem[p].count_write_beats(d.base, d.rows * longint'(d.stride));
@@ -476,23 +478,25 @@
         join_none
         progress_case = c + 1;
 
+        // cycles taken by the rows after the warm-up
         start = cycle;
-        while (optim_rows(ranges, beats_per_row) < Warm && cycle - start < 400_000) @(posedge clk);
-        rows_before = optim_rows(ranges, beats_per_row);
-        repeat (Window) @(posedge clk);
-        rows_after = optim_rows(ranges, beats_per_row);
+        while (optim_rows(ranges, beats_per_row) < Warm && cycle - start < CaseLimit) @(posedge clk);
+        window_start = cycle;
+        while (optim_rows(ranges, beats_per_row) < Warm + WindowRows && cycle - start < CaseLimit) @(posedge clk);
         pacing = 0;
-        rates[c] = real'(rows_after - rows_before) / real'(Window);
-        if (rows_before < Warm) tb_error($sformatf("%s: %0d rows written in the warm-up", names[c], rows_before));
-        if (segments - rows_after < 20) tb_error($sformatf("%s: the job ran out of segments in the window", names[c]));
-        $display("optim_rate %s: window done at cycle %0d, draining", names[c], cycle);
-        drain(2_000_000);
+        if (optim_rows(ranges, beats_per_row) < Warm + WindowRows)
+          tb_fatal($sformatf("%s: %0d of %0d rows written after %0d cycles", names[c],
+                             optim_rows(ranges, beats_per_row), segments, CaseLimit));
+        rates[c] = real'(WindowRows) / real'(cycle - window_start);
+        $display("optim_rate %s: %0d rows in %0d cycles from cycle %0d", names[c], WindowRows, cycle - window_start,
+                 window_start);
+        drain(CaseLimit);
         progress_case = 0;
       end
       check_completion_counts();
       check_cpl_producers();
-      $display("optim_rate %s=%0.4f %s=%0.4f %s=%0.4f %s=%0.4f rows per cycle (window %0d cycles)", names[0], rates[0],
-               names[1], rates[1], names[2], rates[2], names[3], rates[3], Window);
+      $display("optim_rate %s=%0.4f %s=%0.4f %s=%0.4f %s=%0.4f rows per cycle (window of %0d rows)", names[0],
+               rates[0], names[1], rates[1], names[2], rates[2], names[3], rates[3], WindowRows);
       foreach (rates[c])
         if (rates[c] < floors[c])
           tb_error($sformatf("%s: %0.4f rows per cycle, floor %0.4f", names[c], rates[c], floors[c]));
