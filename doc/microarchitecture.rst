@@ -495,9 +495,10 @@ per cycle, so at dimension 128 the optimizer finishes at most one row every
 eight cycles. With a 400-cycle memory a row holds its ticket, and at the top
 level its lock entry, across a read and a write latency. The 128 tickets and
 the 96 optimizer lock entries then bound the rate near 0.1 rows per cycle.
-The rates below were measured by ``tb_mrb_optim`` at dimension 128, with
-headers sent while the beats of the last one flow unless noted, and are
-counted between the first and the last completion of 1,000 rows.
+The rates below were measured by ``make test TEST=tb_mrb_optim`` (seed 1)
+at dimension 128, with headers sent while the beats of the last one flow
+unless noted, and are counted between the first and the last completion of
+1,000 rows.
 
 .. list-table:: Optimizer update rate
    :header-rows: 1
@@ -509,15 +510,15 @@ counted between the first and the last completion of 1,000 rows.
    * - FP32
      - SGD
      - 400
-     - 0.091
+     - 0.092
    * - FP32
      - Adagrad
      - 400
-     - 0.089
+     - 0.092
    * - BF16
      - SGD
      - 400
-     - 0.103
+     - 0.102
    * - BF16
      - Adagrad
      - 400
@@ -529,7 +530,7 @@ counted between the first and the last completion of 1,000 rows.
    * - FP32
      - Adagrad
      - 100
-     - 0.126
+     - 0.125
    * - BF16
      - SGD
      - 100
