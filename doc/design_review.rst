@@ -330,8 +330,7 @@ Row lock engine
        locks go on), in ``tb_mrb_rowlock_share``. Top-level ``lock_full``
        (a 33rd lock refused within 16 cycles with ``LOCK_FULL``, a relock
        and a release taken at the share, and a lock taken right after a
-       release acknowledge), not yet run on this RTL and still a known
-       failure
+       release acknowledge), passing on both variants
    * - Software locks row 91, then writes a lock of row 92 and reads
        ``LOCK_STATUS`` at once. If ``LOCK_ACK`` still shows the first
        acknowledge, software writes row 92 during the optimizer's update. A
