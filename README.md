@@ -57,7 +57,9 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   `mrb_train`), retire watermark per table.
 - A row lock table shared by host patches and the optimizer, with locks of
   one row granted in order, a lock pipeline that takes one lock per cycle,
-  a hold queue, parking of the bag, and the two-epoch drain.
+  held reads on a list per lock, parking of the bag, the two-epoch drain,
+  and a refusal with PSLVERR of a software lock beyond the 32 of the host
+  share.
 - A 64-entry dedup window, a 256 KiB 8-way cache banked by set with version
   tags, second-touch allocation into any way from either pipe, retired lines
   preferred as victims, 64 MSHRs with merging, and row invalidation.
@@ -192,6 +194,8 @@ simulation speed was not measured, so it was not taken.
 | `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | -55.9 ps (`snap_table` to `snap`, input to output), `commit_ready` -22.5 ps, register to register +343.4 ps, 140,430 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
 | `mrb_dequant` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 47.7 ps (`reading_q` to `stored_q`), 308,659 cells | `make synth UNIT=mrb_dequant ABC_AREA=1` |
 | `mrb_fetch_slots` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 71.9 ps (`seq_q` to the read address `req`, register to output), register to register +358.7 ps, 248,276 cells (-573.7 ps before the one-hot address select) | `make synth UNIT=mrb_fetch_slots ABC_AREA=1` |
+| `mrb_fetch_slots` at the `mrb_infer` parameters, WC corner, synthesis only, default ABC script | >= 0 ps at 2,500 ps | -395.4 ps (`seq_q` to `req`, register to output), register to register -327.5 ps, hold +36.3 ps, 229,895 cells, 30,538 um2 (missed) | `make synth VARIANT=infer` (its unit run; the variant run did not finish) |
+| `mrb_out` worst setup slack at the `mrb_infer` parameters, WC corner, synthesis only | >= 0 ps at 2,500 ps | 160.0 ps (`acc` to the output multipliers, input to register), register to register +452.3 ps, hold +30.8 ps, 237,748 cells, before the one-hot MEAN pick | `make synth UNIT=mrb_out` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 2 bounded at depth 10 (`mrb_dedup`, `mrb_tblver_bounded`), 65 s in all | `make formal` |
@@ -227,12 +231,12 @@ every top-level test.
   wall-clock limit of each test.
 - `reset_apb` failed at seed 1 on `mrb_infer` before the accumulator copies
   were merged. The assertion `mrb_pool_head_row` of the port 1 pool failed
-  at about cycle 9,495, after the third of three resets in mid-traffic,
-  while the four jobs posted after that reset ran. With the copies it passes
-  at seed 1, as do seeds 2 to 9 and `reset_mid` at seeds 1 to 5 before
-  them. The cause was not found, because a traced build did not fit in the
-  memory left on the machine, so a fault of the reset path may still be
-  hidden.
+  at about cycle 9,495, after the third of three resets in mid-traffic. It
+  passes at seed 1 on the present RTL, as do seeds 2 to 9
+  and `reset_mid` at seeds 1 to 5 before. Its cause is still not known. The
+  copies did not change the head, window or stage logic that the assertion
+  watches, so the fault may still be present, and the old commit has not
+  been run again (its run waited for a testbench slot and was stopped).
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
@@ -263,19 +267,14 @@ every top-level test.
   `tb_mrb_fetch` and were taken out, the second on the 70,000-entry gradient
   segment, whose rows were not all issued. Reading one descriptor ahead only
   would have brought two jobs to about three memory latencies, not one.
-- `mrb_rowlock` picks the next release to invalidate, and the next grant, as
-  the lowest entry that waits. While optimizer releases of lower entries keep
-  arriving faster than the cache takes them (one release occupies the
-  invalidation for about 21 cycles), a host release at a higher entry has no
-  bound on its wait. A unit bench of a reworked lock table showed this
-  starvation with the same lowest-first pick, and a round-robin pick cured it
-  there. The pick in the current RTL has not been changed or tested for it.
+- `mrb_rowlock` picks the next release to invalidate round robin, so at most
+  127 other invalidations go ahead of a pending release, but no unit case of
+  its own drives the traffic that starved a release under the old
+  lowest-first pick, and no check counts the invalidations ahead of a
+  release. The grant pick is still lowest entry first, with no stated or
+  tested bound.
 - Optimizer tickets and the gradient ring retire in order, so a row held by a
   long host lock stalls new updates once the ring or the 128 tickets run out.
-- Software may hold at most 32 row locks. A 33rd lock command stalls the APB
-  write until one is freed, which hangs a driver that must write to free one.
-  `lock_full` checks the refusal with PSLVERR that is wanted instead, and is
-  a known failure.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
@@ -289,88 +288,77 @@ every top-level test.
   VARIANT=infer` were stopped before: two at 90 minutes on a loaded machine,
   one in its second coarse pass after 50 minutes, one by the out-of-memory
   killer after 23 minutes while testbenches were compiling, and one with
-  `ABC_AREA=1` after 100 minutes in ABC at the 33rd of the shared modules
-  (`mrb_pool`). A sixth flat run (`make synth UNIT=mrb_infer ABC_AREA=1`)
-  was stopped after 39 minutes of wall time in its coarse passes, holding
-  4.3 GB, to free memory for testbench builds. `make synth VARIANT=infer` now runs bottom up, one flow
-  run per unit with its parameters from the variant, and times the stitched
-  netlist in OpenSTA. Its first run, on a machine loaded to about 70 jobs on
-  8 cores, had three units in ABC and eleven waiting when it was stopped,
-  and `VARIANT=train` has not been run. The stitched-timing script was
-  checked only on a hand-written two-module netlist. There is no
-  full-design slack, cell count or area, and no layout.
-- Unit synthesis of `mrb_tblver` misses timing after two attempts, on
-  paths from an input to an output only: -55.9 ps on the snapshot
-  (`snap_table` to `snap`) and -22.5 ps from the count releases to
-  `commit_ready`, which had +18.9 ps in the run before with the same logic.
-  Register to register it meets timing. The first one-hot table reads
-  accumulated their OR in a loop, which mapped to a chain 64 gates deep
-  (-1,180.1 ps), and each bit is now one reduction over its column. Both
-  paths are real at the top level. `mrb_fetch` drives `snap_table` from the
-  scheduler's grant register through a 16-way select of the queue's table
-  and takes the snapshot into its own registers and the bag context, and
-  `mrb_regs` takes `commit_ready` into the APB ready and its commit
-  registers. The lookup count releases come from registers in `mrb_out`.
-  The parts outside `mrb_tblver` are short, but only a full-design run can
-  time them. Registering the snapshot needs `mrb_fetch` to build the bag
-  context a cycle after the grant.
-- The pool's multiplier operands now load every cycle, so the hazard check
-  no longer reaches them. The input also picks one of up to four accumulator
-  copies in the cycle of the hazard check, and the drain has two levels of
-  sixteen adders. `mrb_pool_in_fifo` now reads ahead without the pool's take.
-  Neither `mrb_pool_acc` nor `mrb_pool_in_fifo` has been synthesized since.
-- The 64 active descriptors of `mrb_tblver` (6,976 bits) are in flops, above
-  the 4,096-bit limit for arrays outside the RAM wrappers. A version with two
-  1R1W copies and a registered snapshot failed `tb_mrb_fetch`, whose slot
-  model marks a lookup slot busy only when its bag context arrives, a cycle
-  after the grant, and was not landed. `mrb_fetch` and
-  `mrb_regs` read a descriptor in the cycle that they present its table, and
-  the 1R1W wrapper answers a cycle later on one read port. Two copies of the
-  wrapper and a cycle more at both readers would be needed.
-- Paths not timed yet: the MEAN and head-update pickers in `mrb_pool` and
-  `mrb_out` (now on the shared encoder), the share counters of
-  `mrb_rowlock`, the record address of `mrb_out_record`, the copy pick of
-  `mrb_pool_acc`, the fold of `mrb_pool_fold` and `mrb_pool_in_fifo`.
+  `ABC_AREA=1` after 100 minutes in ABC at `mrb_pool`. A sixth flat run was
+  stopped after 39 minutes in its coarse passes, holding 4.3 GB. The
+  bottom-up flow (`make synth VARIANT=infer`, one flow run per unit with its
+  parameters from the variant, then the stitched netlist timed in OpenSTA)
+  was run once more with three units at a time, beside six testbench
+  builders on a machine whose memory was full for most of an hour. Only
+  `mrb_fetch_slots` finished, after 75 minutes: -395.4 ps from `seq_q` to
+  the read request `req` (register to output, against the 40% output delay),
+  -327.5 ps register to register, +36.3 ps hold, 229,895 cells, 30,538 um2.
+  `mrb_rowlock` (the old hold queue) was stopped in ABC, `mrb_cache` was
+  stopped in its timing run, and the other eleven units never started.
+  `VARIANT=train` has not been run. There is no full-design slack, cell
+  count or area, and no layout.
+- Unit synthesis of `mrb_tblver` missed timing after two attempts, on paths
+  from an input to an output only: -55.9 ps on the snapshot (`snap_table` to
+  `snap`) and -22.5 ps from the count releases to `commit_ready`. Register
+  to register it met timing. The snapshot and `commit_ready` now leave the
+  unit from registers, with the descriptors in two 1R1W RAM copies, and
+  `mrb_fetch` builds the bag context a cycle after the grant. The unit has
+  not been synthesized since.
+- The pool's input now holds two beats in a skid ahead of the copy pick, so
+  `in_ready` is a count compare, and the head, run, done and MEAN picks of
+  `mrb_pool` and `mrb_out` read through their one-hot grants. The training
+  record of `mrb_out_record` is built in the cycle after its pick. These
+  depths were estimated by reading. `mrb_pool`, `mrb_dequant`,
+  `mrb_pool_in_fifo` and the training build of `mrb_out` have not been
+  synthesized since, and neither have the share counters of `mrb_rowlock` or
+  the list tables of `mrb_rowlock_hold`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_fetch_job.sv` (about 720 lines of logic), `mrb_rowlock.sv`,
-  `mrb_regs.sv` and `mrb_optim.sv` are over the 600-line guideline.
-  `mrb_core.sv` is over it by count, but nearly all of it is port
-  connections and declarations. The record writer of `mrb_out` and the fold
-  of `mrb_pool_acc` now have files of their own.
+- `mrb_fetch_job.sv` (718 lines of logic), `mrb_rowlock.sv` (613) and
+  `mrb_optim.sv` (616) are over the 600-line guideline. A split of
+  `mrb_fetch_job` that moves the descriptor reads into a module of their own
+  passed lint, elaboration and `tb_mrb_fetch_slots`, but its other tests did
+  not finish and it was not landed. `mrb_core.sv` is over it by count, but
+  nearly all of it is port connections and declarations.
 - A test stopped by the wall-clock limit writes no coverage data. A unit
   bench stopped by `$fatal` writes none either (the top-level testbench
   writes its data from an exit callback). `make coverage` fails on missing
   data, except for a known failure, which it names and leaves out.
-- The proofs cover `mrb_qsched` (open descriptor reads now counted from its
+- The proofs cover `mrb_qsched` (open descriptor reads counted from its
   ports), the write side of `mrb_axim`, `mrb_tblver` (two release lanes, one
-  version per snapshot) and `mrb_rr_arb` (grant held until it advances), by
-  induction, with reset in the first cycle only. `mrb_dedup` (each request
-  leaves once, intact, and within a bound) and the `mrb_tblver` snapshot
-  descriptor and retire-at-zero properties are bounded at depth 10, not
-  proved. No planted fault has yet been shown to fail the `mrb_dedup`
-  properties, `entry_of_version`, `snap_one_desc` or `retire_zero`. The row
-  lock table and weighted fairness have no proof.
-- The hold queue of `mrb_rowlock_check` has 516 entries so that reads of
-  unlocked rows never wait on it. Its free-entry pick and its round-robin
-  re-entry pick are priority loops over all 516 entries in one cycle, which
-  cannot be expected to close at 400 MHz, and they are not timed yet. The
-  bound of four held reads per slot rests on the three-read lag of
-  `mrb_fetch`, which only the assertion `mrb_rowlock_slot_bound` checks.
+  version per snapshot, snapshot descriptor, with the descriptor RAMs
+  modelled in the harness) and `mrb_rr_arb`, by induction, with reset in the
+  first cycle only. `mrb_dedup` (each request leaves once, intact, within a
+  bound) and the `mrb_tblver` retire-at-zero property are bounded at depth
+  10. The row lock table (`mrb_rowlock` with its check, hold and order
+  units, at a small configuration) is bounded at depth 12, which reaches the
+  first lock acknowledges and the holds after them but no release and no
+  re-entry. Faults f11, f12 and f15 of the lock table are caught only at
+  depth 15. No planted fault fails the drain-before-acknowledge assertions
+  first, and a fault that stops counting pipe 1 in the epoch count survived
+  at depth 12. The dedup fault for a follower that outlives its leader timed
+  out at depths 13 and 14 and was left out. `entry_of_version` and
+  `entry_of_landing` of `mrb_tblver` have no fault of their own. Weighted
+  fairness has no proof.
+- Each pipe keeps its held reads in `mrb_rowlock_hold` (258 entries, a list
+  per lock and a free list). The bound of four held reads per slot rests on
+  the three-read lag of `mrb_fetch`, which only the assertion
+  `mrb_rowlock_slot_bound` checks, and the lock proof does not assume it.
+  The park and unpark outputs are not checked by the proof. The host share
+  of 32 locks is fixed inside `mrb_rowlock_order`, so the smallest lock
+  table that can be proved has 34 entries.
 - `sched_wait_full` holds every accumulator slot with long bags, so its
   bound on the level wait is checked with few decisions. It passed on
   `mrb_infer` with the count that runs while every slot is in use, and
   failed without it.
-- `mrb_rowlock` flips the host's turn in an acknowledge cycle in which the
-  host command is held back, so the host loses one placement cycle after
-  each acknowledge while the optimizer offers locks. A fix failed its own
-  new case in `tb_mrb_rowlock` (too few host locks waited through an
-  acknowledge at seed 1) and was not landed.
 - Lowest-set-bit picks use the shared encoder `mrb_prio_enc` in
-  `mrb_rr_arb`, `mrb_qsched`, `mrb_tblver`, `mrb_pool` and `mrb_out`. The
-  `first_lock` and `first_hold` loops of the row lock units and the
-  `first_ticket` functions of the optimizer remain, and lack its prefix-OR
-  depth.
+  `mrb_rr_arb`, `mrb_qsched`, `mrb_tblver`, `mrb_pool`, `mrb_out` and the
+  row lock units. The `first_ticket` functions of the optimizer remain and
+  lack its prefix-OR depth.
 - The Murphi row protocol model still models one lock at a time. It took
   26 s on 8 threads, and 587 s once on a loaded machine, over the 300 s
   limit of `make model`. The lock
@@ -380,15 +368,15 @@ every top-level test.
 - `patch_evict` locks the row only while the memory holds a read of another
   row of the same full set, which makes an eviction likely, but the ports
   cannot show which line is the victim.
+- The dedup checker bound into the testbenches no longer checks that a token
+  leaves on its own pipe, which the earlier harness did.
 - No gate-level reset check yet.
 - A review of the lock engine and the accumulator copies from the documents
-  alone left six cases open (design review, Review of the lock engine and
-  the copies): a lone deterministic row holding a non-canonical NaN is not
-  yet tested, two copies can overflow where the specification's infinity
-  wording does not allow it, the documents give two optimizer rate bounds,
-  the interface says a parked bag issues no further rows where up to three
-  more do, the RTL's parked count has not been checked against the reading
-  that re-parks a read, and an APB transfer spanning a reset is unspecified.
+  alone left cases that are settled only in the documents (design review,
+  Review of the lock engine and the copies): a MAX bag under the zero policy
+  has not been run as a directed case, and the microarchitecture does not
+  yet spell out the fold's handling of a lone word and of a zero row, or
+  that `done` follows the last written beat.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
 - `.ci/run` misses its aims. The last full run, on a clean clone on 8 cores
