@@ -183,7 +183,9 @@ simulation speed was not measured, so it was not taken.
 | read-beat slots of its port used by that bag at the top level, BF16 | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,660 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
-| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.091 / 0.089 / 0.103 / 0.102 (missed; 0.064 to 0.091 before) | `make test TEST=tb_mrb_optim` |
+| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.092 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
+| the same at the top level while lookups run on another table, window of 320 rows after 80 | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.042 / 0.026 / 0.034 (missed) | `make test TEST=optim_rate VARIANT=train` |
+| cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 10 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 48 of 49 pass, 1 known failure (`lock_full`), in the last full run | `make test` |
 | top-level tests of `mrb_train` | pass | 65 of 67 pass, 2 known failures (`lock_full`, `optim_rate`), in the last full run | `make test VARIANT=train` |
@@ -241,22 +243,26 @@ every top-level test.
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
   formed.
-- The optimizer misses its rate after two attempts: 0.09 to 0.10 rows per
-  cycle at dimension 128 with 400-cycle memory in `tb_mrb_optim` (0.064
-  before), against about 0.25 (FP32) and 0.5 (BF16) that two ports carry. The
-  gradient channel and the engine take 16 elements per cycle (0.125 rows per
-  cycle at dimension 128), 128 tickets and 96 lock entries held across a
-  read and a write latency bound it near 0.1, and at the top level the cache
-  walks all 16 lines of a row for each release, about 21 cycles, which caps
-  the optimizer near 0.045 rows per cycle.
-  `optim_rate` measures the four update kinds at the top level while lookups
-  run, against floors of the unit bench's figures less 10%. In its only full
-  run it reached the 1,800 s wall-clock limit without a result, so whether
-  the optimizer stalls at the top level under lookups, or the test is only
-  too long, is not known. It is a known failure. A release that invalidates
-  only the lines of its row, one tag read lane per bank (about 6 cycles a
-  row in `tb_mrb_cache`), passed its unit benches but ran no top-level test
-  and was not landed.
+- The optimizer misses its rate after two attempts: 0.092 / 0.092 / 0.102 /
+  0.102 rows per cycle (FP32 SGD, FP32 Adagrad, BF16 SGD, BF16 Adagrad) at
+  dimension 128 with 400-cycle memory in `tb_mrb_optim`, against about 0.25
+  (FP32) and 0.5 (BF16) that two ports carry. The gradient channel and the
+  engine take 16 elements per cycle (0.125 rows per cycle at dimension 128),
+  and 128 tickets and 96 lock entries held across the lock wait, a read and
+  a write bound it near 0.1. A release now invalidates only the lines of its
+  row, one tag read lane per bank (5 cycles for rows of 2 and 4 lines and
+  5.9 on average under traffic in `tb_mrb_cache`, 21 before). At the top
+  level `optim_rate` measures a window of 320 rows per case after 80 rows of
+  warm-up while lookups run on another table, and reaches 0.047 / 0.042 /
+  0.026 / 0.034 against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
+  figures less 10%). It is a known failure. The lookups posted beside the
+  optimizer stay pending for the 60,000 cycles the test waits after each
+  window (26 jobs after the first case), although every optimizer row has
+  been written. Whether this is a hang of the RTL, for example the gradient
+  job's `job_end` held in `mrb_out` until its record's B response and with
+  it the fetch unit's single `job_end` register, or a fault of the test, is
+  not known, so a hang under mixed gradient and lookup traffic is not ruled
+  out. `grad_race` and `grad_patch`, which mix the two, pass.
 - Gradient bags of one queue are dispatched one at a time, 0.125 bags per
   cycle against 0.25 for lookup bags (`tb_mrb_fetch`). A pipelined version
   failed the unit test and was not landed.
@@ -318,12 +324,12 @@ every top-level test.
   the list tables of `mrb_rowlock_hold`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_fetch_job.sv` (718 lines of logic), `mrb_rowlock.sv` (613) and
-  `mrb_optim.sv` (616) are over the 600-line guideline. A split of
-  `mrb_fetch_job` that moves the descriptor reads into a module of their own
-  passed lint, elaboration and `tb_mrb_fetch_slots`, but its other tests did
-  not finish and it was not landed. `mrb_core.sv` is over it by count, but
-  nearly all of it is port connections and declarations.
+- `mrb_fetch_job.sv` (718 lines of logic) and `mrb_rowlock.sv` (613) are
+  over the 600-line guideline. A split of `mrb_fetch_job` that moves the
+  descriptor reads into a module of their own passed lint, elaboration and
+  `tb_mrb_fetch_slots`, but its other tests did not finish and it was not
+  landed. `mrb_core.sv` is over it by count, but nearly all of it is port
+  connections and declarations.
 - A test stopped by the wall-clock limit writes no coverage data. A unit
   bench stopped by `$fatal` writes none either (the top-level testbench
   writes its data from an exit callback). `make coverage` fails on missing
@@ -356,9 +362,8 @@ every top-level test.
   `mrb_infer` with the count that runs while every slot is in use, and
   failed without it.
 - Lowest-set-bit picks use the shared encoder `mrb_prio_enc` in
-  `mrb_rr_arb`, `mrb_qsched`, `mrb_tblver`, `mrb_pool`, `mrb_out` and the
-  row lock units. The `first_ticket` functions of the optimizer remain and
-  lack its prefix-OR depth.
+  `mrb_rr_arb`, `mrb_qsched`, `mrb_tblver`, `mrb_pool`, `mrb_out`, the row
+  lock units and the optimizer's ticket picks.
 - The Murphi row protocol model still models one lock at a time. It took
   26 s on 8 threads, and 587 s once on a loaded machine, over the 300 s
   limit of `make model`. The lock
