@@ -61,7 +61,10 @@ descriptors read, and returns it on ``queue_consumer``. In ``mrb_train``,
 ``mrb_regs`` also keeps ``CPL_PRODUCER`` (incremented with ``job_done``) and
 ``CPL_CONSUMER`` per queue, and raises ``queue_intake_hold[q]`` while
 ``queue_consumer[q] - CPL_CONSUMER`` (modulo 2^16) is at least
-``2^ring_log2``. In ``mrb_infer`` the hold is always low.
+``2^ring_log2``. In ``mrb_infer`` the hold is always low. The per-queue
+registers, completion counts, first errors, idle bits and the intake hold are
+kept in ``mrb_regs_queue``, which ``mrb_regs`` instantiates beside its APB
+decode, lock command path and table registers.
 
 ``job_pending[q]`` is registered. It is high while queue ``q`` is enabled,
 ``queue_intake_hold[q]`` is low and the producer differs from the consumer,
