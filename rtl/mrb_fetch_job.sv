@@ -75,10 +75,6 @@ module mrb_fetch_job
   // the scheduler's cost of a gradient segment saturates
   localparam logic [OfferWidth-1:0] OfferRowsMax = '1;
 
-  localparam int unsigned DescDepth = MaxQueues / NumPorts;
-  localparam int unsigned DescAddrWidth = $clog2(DescDepth);
-  localparam int unsigned DescHighWidth = 128 + AddrWidth;
-
   typedef enum logic [2:0] {
     JobIdle  = 3'd0,
     JobLoad  = 3'd1,
@@ -87,130 +83,103 @@ module mrb_fetch_job
     JobEnd   = 3'd4
   } job_state_e;
 
-  // the next descriptor of a queue, read while its current job runs
-  typedef enum logic [1:0] {
-    NextEmpty = 2'd0,
-    NextWait  = 2'd1,
-    NextTake  = 2'd2,
-    NextReady = 2'd3
-  } next_state_e;
-
   typedef logic [InIssueWidth-1:0] in_issue_t;
   typedef logic [HeaderCountWidth-1:0] header_count_t;
-  typedef logic [DescAddrWidth-1:0] desc_addr_t;
-  typedef logic [DescHighWidth-1:0] desc_high_t;
 
   // per-queue job
-  job_state_e      [  MaxQueues-1:0]                state_q;
-  job_id_t         [  MaxQueues-1:0]                job_id_q;
-  ring_idx_t       [  MaxQueues-1:0]                ring_index_q;
-  job_op_e         [  MaxQueues-1:0]                op_q;
-  pool_mode_e      [  MaxQueues-1:0]                pool_q;
-  order_e          [  MaxQueues-1:0]                order_q;
-  oor_policy_e     [  MaxQueues-1:0]                oor_q;
-  logic            [  MaxQueues-1:0]                idx64_q;
-  logic            [  MaxQueues-1:0]                off64_q;
-  out_fmt_e        [  MaxQueues-1:0]                out_fmt_q;
-  table_t          [  MaxQueues-1:0]                table_q;
-  bag_count_t      [  MaxQueues-1:0]                num_bags_q;
-  logic            [  MaxQueues-1:0][         31:0] tag_q;
-  addr_t           [  MaxQueues-1:0]                offsets_addr_q;
-  addr_t           [  MaxQueues-1:0]                indices_addr_q;
-  addr_t           [  MaxQueues-1:0]                weights_addr_q;
-  addr_t           [  MaxQueues-1:0]                output_addr_q;
-  logic            [  MaxQueues-1:0]                desc_error_q;
-  logic            [  MaxQueues-1:0]                desc_bad_q;
-
-  // per-queue prefetched descriptor
-  next_state_e     [  MaxQueues-1:0]                next_state_q;
-  ring_idx_t       [  MaxQueues-1:0]                next_ring_index_q;
-  logic            [  MaxQueues-1:0]                next_error_q;
+  job_state_e      [  MaxQueues-1:0]       state_q;
+  job_id_t         [  MaxQueues-1:0]       job_id_q;
+  ring_idx_t       [  MaxQueues-1:0]       ring_index_q;
+  job_op_e         [  MaxQueues-1:0]       op_q;
+  pool_mode_e      [  MaxQueues-1:0]       pool_q;
+  order_e          [  MaxQueues-1:0]       order_q;
+  oor_policy_e     [  MaxQueues-1:0]       oor_q;
+  logic            [  MaxQueues-1:0]       idx64_q;
+  logic            [  MaxQueues-1:0]       off64_q;
+  out_fmt_e        [  MaxQueues-1:0]       out_fmt_q;
+  table_t          [  MaxQueues-1:0]       table_q;
+  bag_count_t      [  MaxQueues-1:0]       num_bags_q;
+  logic            [  MaxQueues-1:0][31:0] tag_q;
+  addr_t           [  MaxQueues-1:0]       offsets_addr_q;
+  addr_t           [  MaxQueues-1:0]       indices_addr_q;
+  addr_t           [  MaxQueues-1:0]       weights_addr_q;
+  addr_t           [  MaxQueues-1:0]       output_addr_q;
+  logic            [  MaxQueues-1:0]       desc_error_q;
+  logic            [  MaxQueues-1:0]       desc_bad_q;
 
   // per-queue gradient job fields
-  optimizer_e      [  MaxQueues-1:0]                optimizer_q;
-  fp32_t           [  MaxQueues-1:0]                learning_rate_q;
-  fp32_t           [  MaxQueues-1:0]                epsilon_q;
-  logic            [  MaxQueues-1:0][         31:0] seed_q;
-  addr_t           [  MaxQueues-1:0]                grads_addr_q;
-  addr_t           [  MaxQueues-1:0]                rows_addr_q;
-  addr_t           [  MaxQueues-1:0]                state_addr_q;
+  optimizer_e      [  MaxQueues-1:0]       optimizer_q;
+  fp32_t           [  MaxQueues-1:0]       learning_rate_q;
+  fp32_t           [  MaxQueues-1:0]       epsilon_q;
+  logic            [  MaxQueues-1:0][31:0] seed_q;
+  addr_t           [  MaxQueues-1:0]       grads_addr_q;
+  addr_t           [  MaxQueues-1:0]       rows_addr_q;
+  addr_t           [  MaxQueues-1:0]       state_addr_q;
 
   // per-queue dispatch progress
-  bag_count_t      [  MaxQueues-1:0]                dispatched_q;
-  in_issue_t       [  MaxQueues-1:0]                in_issue_q;
-  logic            [  MaxQueues-1:0]                stopped_q;
-  err_code_e       [  MaxQueues-1:0]                error_q;
-  logic            [  MaxQueues-1:0][         31:0] first_bad_q;
-  version_t        [  MaxQueues-1:0]                version_q;
-  dim_t            [  MaxQueues-1:0]                dim_q;
-  row_fmt_e        [  MaxQueues-1:0]                fmt_q;
-  header_count_t   [  MaxQueues-1:0]                headers_q;
-  addr_t           [  MaxQueues-1:0]                target_q;
-  logic            [  MaxQueues-1:0][          5:0] units_q;
+  bag_count_t      [  MaxQueues-1:0]       dispatched_q;
+  in_issue_t       [  MaxQueues-1:0]       in_issue_q;
+  logic            [  MaxQueues-1:0]       stopped_q;
+  err_code_e       [  MaxQueues-1:0]       error_q;
+  logic            [  MaxQueues-1:0][31:0] first_bad_q;
+  version_t        [  MaxQueues-1:0]       version_q;
+  dim_t            [  MaxQueues-1:0]       dim_q;
+  row_fmt_e        [  MaxQueues-1:0]       fmt_q;
+  header_count_t   [  MaxQueues-1:0]       headers_q;
+  addr_t           [  MaxQueues-1:0]       target_q;
+  logic            [  MaxQueues-1:0][ 5:0] units_q;
 
   // dispatch check stage
-  logic                                             d1_valid_q;
-  logic                                             d1_first_q;
-  dispatch_grant_t                                  d1_grant_q;
-  tbl_desc_t                                        d1_desc;
-  version_t                                         d1_version;
-  bag_idx_t                                         d1_bag_q;
-  row_count_t                                       d1_rows_q;
-  addr_t                                            d1_index_addr_q;
-  addr_t                                            d1_weight_addr_q;
-  dim_t                                             d1_job_dim_q;
-  row_fmt_e                                         d1_job_fmt_q;
-  count_idx_t                                       d1_count_idx;
-  row_t                                             d1_row_q;
-  logic                                             d1_row_wide_bad_q;
-  addr_t                                            d1_state_addr_q;
-  logic                                             d1_grad;
-  logic                                             d1_bad_desc;
-  logic                                             d1_shape;
-  logic                                             d1_row_bad;
-  logic                                             d1_range_stop;
-  logic                                             d1_poison;
-  logic            [                5:0]            d1_units;
+  logic                                    d1_valid_q;
+  logic                                    d1_first_q;
+  dispatch_grant_t                         d1_grant_q;
+  tbl_desc_t                               d1_desc;
+  version_t                                d1_version;
+  bag_idx_t                                d1_bag_q;
+  row_count_t                              d1_rows_q;
+  addr_t                                   d1_index_addr_q;
+  addr_t                                   d1_weight_addr_q;
+  dim_t                                    d1_job_dim_q;
+  row_fmt_e                                d1_job_fmt_q;
+  count_idx_t                              d1_count_idx;
+  row_t                                    d1_row_q;
+  logic                                    d1_row_wide_bad_q;
+  addr_t                                   d1_state_addr_q;
+  logic                                    d1_grad;
+  logic                                    d1_bad_desc;
+  logic                                    d1_shape;
+  logic                                    d1_row_bad;
+  logic                                    d1_range_stop;
+  logic                                    d1_poison;
+  logic            [            5:0]       d1_units;
 
-  logic                                             ready_q;
-  logic                                             grant_fire;
-  queue_t                                           grant_queue;
-  logic                                             grant_grad;
+  logic                                    ready_q;
+  logic                                    grant_fire;
+  queue_t                                  grant_queue;
+  logic                                    grant_grad;
 
-  logic            [   NumPorts-1:0][MaxQueues-1:0] desc_request;
-  queue_t          [   NumPorts-1:0]                desc_queue;
-  logic            [   NumPorts-1:0]                desc_any;
+  logic            [  MaxQueues-1:0]       queue_idle;
+  logic                                    load_any;
+  queue_t                                  load_pick;
+  ring_idx_t                               load_ring_index;
+  logic                                    load_error;
+  logic                                    l1_valid_q;
+  queue_t                                  l1_queue_q;
+  job_desc_t                               load_desc;
+  logic                                    load_bad;
 
-  logic            [  MaxQueues-1:0]                load_request;
-  queue_t                                           load_pick;
-  logic                                             load_any;
-  logic                                             l1_valid_q;
-  queue_t                                           l1_queue_q;
-  logic            [   NumPorts-1:0]                desc_low_write;
-  desc_addr_t      [   NumPorts-1:0]                desc_write_addr;
-  data_t           [   NumPorts-1:0]                desc_low_rdata;
-  desc_high_t      [   NumPorts-1:0]                desc_high_rdata;
-  logic            [2*DataWidth-1:0]                load_raw;
-  job_desc_t                                        load_desc;
-  logic                                             load_op_ok;
-  logic                                             load_bad;
+  logic            [  MaxQueues-1:0]       end_request;
+  queue_t                                  end_pick;
+  logic                                    end_any;
+  logic                                    end_load;
 
-  logic            [  MaxQueues-1:0]                take_request;
-  queue_t                                           take_pick;
-  logic                                             take_any;
+  queue_t                                  check_queue;
+  logic            [  MaxQueues-1:0]       check_vector;
+  logic                                    check_valid;
 
-  logic            [  MaxQueues-1:0]                end_request;
-  queue_t                                           end_pick;
-  logic                                             end_any;
-  logic                                             end_load;
-
-  queue_t                                           check_queue;
-  logic            [  MaxQueues-1:0]                check_vector;
-  logic                                             check_valid;
-
-  logic            [StopSources-1:0]                source_valid;
-  stop_event_t     [StopSources-1:0]                source;
-  logic            [  MaxQueues-1:0]                stop_now;
+  logic            [StopSources-1:0]       source_valid;
+  stop_event_t     [StopSources-1:0]       source;
+  logic            [  MaxQueues-1:0]       stop_now;
 
   function automatic logic desc_usable(input row_fmt_e fmt, input dim_t dim, input stride_t stride);
     logic dim_ok;
@@ -222,120 +191,40 @@ module mrb_fetch_job
     return dim_ok && fmt_ok && stride_ok;
   endfunction
 
-  // descriptor reads, queue q on port q mod 2
-  for (genvar p = 0; p < NumPorts; p++) begin : g_desc
-    always_comb begin
-      for (int q = 0; q < MaxQueues; q++) begin
-        desc_request[p][q] = (q % NumPorts == p) && next_state_q[q] == NextEmpty &&
-            job_pending[q] && !(job_take_valid && job_take_queue == queue_t'(q));
-      end
-    end
+  // descriptor reads, takes and loads
+  mrb_fetch_desc #(
+      .Cfg  (Cfg),
+      .Train(Train)
+  ) u_desc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .queue_cfg       (queue_cfg),
+      .queue_consumer  (queue_consumer),
+      .job_pending     (job_pending),
+      .job_take_valid  (job_take_valid),
+      .job_take_queue  (job_take_queue),
+      .req_valid       (req_valid),
+      .req             (req),
+      .req_take        (req_take),
+      .beat_valid      (beat_valid),
+      .beat            (beat),
+      .queue_idle      (queue_idle),
+      .load_start      (load_any),
+      .load_start_queue(load_pick),
+      .load_ring_index (load_ring_index),
+      .load_error      (load_error),
+      .load_valid      (l1_valid_q),
+      .load_queue      (l1_queue_q),
+      .load_desc       (load_desc),
+      .load_bad        (load_bad)
+  );
 
-    mrb_rr_arb #(
-        .Width(MaxQueues)
-    ) u_desc_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (desc_request[p]),
-        .advance    (req_take[p]),
-        .grant      (),
-        .grant_index(desc_queue[p]),
-        .grant_valid(desc_any[p])
-    );
-
-    always_comb begin
-      logic [AddrWidth-1:0] slot_offset;
-      logic [15:0] ring_mask;
-      ring_mask = 16'((32'd1 << queue_cfg[desc_queue[p]].ring_log2) - 1);
-      slot_offset = AddrWidth'(queue_consumer[desc_queue[p]] & ring_mask) << 7;
-      req_valid[p] = desc_any[p];
-      req[p].addr = {queue_cfg[desc_queue[p]].ring_base[AddrWidth-1:7], 7'h00} + slot_offset;
-      req[p].beats = 3'd2;
-      req[p].tag = job_tag(TagDesc, 1'b0, desc_queue[p]);
-    end
-  end
-
-  // descriptor store, one line pair per queue on its own port
-  for (genvar p = 0; p < NumPorts; p++) begin : g_store
-    assign desc_write_addr[p] = desc_addr_t'(beat[p].tag[QueueWidth-1:1]);
-    assign desc_low_write[p]  = beat_valid[p] && beat[p].beat == 2'd0;
-
-    mrb_ram_1r1w #(
-        .Width(DataWidth),
-        .Depth(DescDepth)
-    ) u_desc_low (
-        .clk         (clk),
-        .read_enable (load_any && load_pick[0] == 1'(p)),
-        .read_addr   (desc_addr_t'(load_pick[QueueWidth-1:1])),
-        .rdata       (desc_low_rdata[p]),
-        .write_enable(desc_low_write[p]),
-        .write_addr  (desc_write_addr[p]),
-        .wdata       (beat[p].data)
-    );
-
-    if (Train) begin : g_high
-      mrb_ram_1r1w #(
-          .Width(DescHighWidth),
-          .Depth(DescDepth)
-      ) u_desc_high (
-          .clk         (clk),
-          .read_enable (load_any && load_pick[0] == 1'(p)),
-          .read_addr   (desc_addr_t'(load_pick[QueueWidth-1:1])),
-          .rdata       (desc_high_rdata[p]),
-          .write_enable(beat_valid[p] && beat[p].beat == 2'd1),
-          .write_addr  (desc_write_addr[p]),
-          .wdata       (beat[p].data[DescHighWidth-1:0])
-      );
-    end else begin : g_no_high
-      assign desc_high_rdata[p] = '0;
-    end
-  end
-
-  // job take pulses, and loads of taken descriptors into idle queues
   always_comb begin
     for (int q = 0; q < MaxQueues; q++) begin
-      take_request[q] = next_state_q[q] == NextTake;
-      load_request[q] = next_state_q[q] == NextReady && state_q[q] == JobIdle;
-      end_request[q]  = state_q[q] == JobEnd;
+      queue_idle[q]  = state_q[q] == JobIdle;
+      end_request[q] = state_q[q] == JobEnd;
     end
   end
-
-  mrb_rr_arb #(
-      .Width(MaxQueues)
-  ) u_load_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (load_request),
-      .advance    (1'b1),
-      .grant      (),
-      .grant_index(load_pick),
-      .grant_valid(load_any)
-  );
-
-  // descriptor fields, one cycle after the load
-  always_comb begin
-    load_raw = '0;
-    load_raw[DataWidth-1:0] = desc_low_rdata[l1_queue_q[0]];
-    load_raw[DataWidth+:DescHighWidth] = desc_high_rdata[l1_queue_q[0]];
-    load_desc = job_desc_decode(load_raw);
-    load_op_ok = load_desc.op == OpLookup || (Train && load_desc.op == OpGrad);
-    load_bad = !load_op_ok || 32'(load_desc.table_id) >= Cfg.num_tables ||
-        load_raw[63:32] > 32'(MaxBags) || load_desc.oor == 2'd3 ||
-        (load_desc.op == OpLookup && load_desc.out_fmt == 2'd3) ||
-        (load_desc.op == OpGrad && load_desc.pool == PoolMax);
-  end
-
-  mrb_rr_arb #(
-      .Width(MaxQueues)
-  ) u_take_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (take_request),
-      .advance    (1'b1),
-      .grant      (),
-      .grant_index(take_pick),
-      .grant_valid(take_any)
-  );
 
   mrb_rr_arb #(
       .Width(MaxQueues)
@@ -568,11 +457,6 @@ module mrb_fetch_job
       headers_q <= '0;
       target_q <= '0;
       units_q <= '0;
-      next_state_q <= '{default: NextEmpty};
-      next_ring_index_q <= '0;
-      next_error_q <= '0;
-      l1_valid_q <= 1'b0;
-      l1_queue_q <= '0;
       d1_valid_q <= 1'b0;
       d1_first_q <= 1'b0;
       d1_grant_q <= '0;
@@ -585,40 +469,16 @@ module mrb_fetch_job
       d1_row_q <= '0;
       d1_row_wide_bad_q <= 1'b0;
       d1_state_addr_q <= '0;
-      job_take_valid <= 1'b0;
-      job_take_queue <= '0;
       job_end_valid <= 1'b0;
       job_end <= '0;
     end else begin
       ready_q <= 1'b1;
 
-      // descriptor read issue and return
-      for (int p = 0; p < NumPorts; p++) begin
-        if (req_valid[p] && req_take[p]) begin
-          next_state_q[desc_queue[p]] <= NextWait;
-          next_ring_index_q[desc_queue[p]] <= queue_consumer[desc_queue[p]];
-        end
-        if (beat_valid[p]) begin
-          automatic queue_t q = beat[p].tag[QueueWidth-1:0];
-          if (beat[p].beat == 2'd0) next_error_q[q] <= beat[p].error;
-          else next_error_q[q] <= next_error_q[q] || beat[p].error;
-          if (beat[p].last) next_state_q[q] <= NextTake;
-        end
-      end
-
-      // take, which advances the consumer
-      job_take_valid <= take_any;
-      job_take_queue <= take_pick;
-      if (take_any) next_state_q[take_pick] <= NextReady;
-
       // load into an idle queue, then check
-      l1_valid_q <= load_any;
       if (load_any) begin
-        l1_queue_q <= load_pick;
         state_q[load_pick] <= JobLoad;
-        next_state_q[load_pick] <= NextEmpty;
-        ring_index_q[load_pick] <= next_ring_index_q[load_pick];
-        desc_error_q[load_pick] <= next_error_q[load_pick];
+        ring_index_q[load_pick] <= load_ring_index;
+        desc_error_q[load_pick] <= load_error;
       end
 
       if (l1_valid_q) begin
@@ -796,9 +656,6 @@ module mrb_fetch_job
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_fire && grant_grad |-> headers_q[grant_queue] != '1);
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
-    mrb_fetch_job_desc_beat_waiting :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        beat_valid[p] |-> next_state_q[beat[p].tag[QueueWidth-1:0]] == NextWait);
     mrb_fetch_job_issued_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
         issued_valid[p] |-> in_issue_q[issued_queue[p]] != '0);

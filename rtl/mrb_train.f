@@ -20,6 +20,7 @@ rtl/mrb_regs_queue.sv
 rtl/mrb_regs.sv
 rtl/mrb_qsched.sv
 rtl/mrb_fetch_bags.sv
+rtl/mrb_fetch_desc.sv
 rtl/mrb_fetch_job.sv
 rtl/mrb_fetch_index_pool.sv
 rtl/mrb_fetch_slots.sv
