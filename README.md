@@ -324,11 +324,8 @@ every top-level test.
   the list tables of `mrb_rowlock_hold`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_fetch_job.sv` (718 lines of logic) and `mrb_rowlock.sv` (613) are
-  over the 600-line guideline. A split of `mrb_fetch_job` that moves the
-  descriptor reads into a module of their own passed lint, elaboration and
-  `tb_mrb_fetch_slots`, but its other tests did not finish and it was not
-  landed. `mrb_core.sv` is over it by count, but nearly all of it is port
+- `mrb_rowlock.sv` (613 lines of logic) is over the 600-line guideline.
+  `mrb_core.sv` is over it by count, but nearly all of it is port
   connections and declarations.
 - A test stopped by the wall-clock limit writes no coverage data. A unit
   bench stopped by `$fatal` writes none either (the top-level testbench
