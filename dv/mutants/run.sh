@@ -33,7 +33,7 @@ run_mutant() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$copy/"
+  cp -r "$root/rtl" "$root/dv" "$root/formal" "$copy/"
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$copy/$file" "$line" "$old" "$new"; then
     echo -e "$id\tline gone" >"$work/$id.result"
     return
