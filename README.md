@@ -202,7 +202,7 @@ simulation speed was not measured, so it was not taken.
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 3 bounded (`mrb_dedup` and `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 12, missed), 354 s with two jobs in the last full run | `make formal` |
 | planted faults of the proofs | each fails its proof | 15 of 15 killed (5 of `mrb_dedup`, 5 of the row lock table, 5 of `mrb_tblver`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 29.0 minutes / 168.5 CPU minutes (9,736 s user, 376 s system) | `bash .ci/run` under `/usr/bin/time -v` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 25.7 minutes / 157.3 CPU minutes (9,070 s user, 368 s system) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
@@ -381,16 +381,14 @@ every top-level test.
   that `done` follows the last written beat.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
-- `.ci/run` took 1,740 s of wall time and 9,736 s of user and 376 s of
-  system time (168.5 CPU minutes) in its last full run, on a clean clone on
-  8 cores with nothing else running. Its steps took: lint 284 s, elab 85 s,
-  proofs and their planted faults 354 s, unit tests 561 s, `mrb_infer` tests
-  1,033 s, `mrb_train` tests 1,033 s, mutants 1,179 s and coverage 3 s, all
-  from one pool of eight slots. On a 2-core machine that CPU time alone is
-  about 85 minutes, under CI's 120-minute limit, but this was not run on 2
-  cores. In that run m09 and m48 failed to build, because the mutant runner
-  did not copy `formal/`, whose checkers the row lock benches now bind. The
-  runner was fixed and both were killed in a run of those two rows. The perf
-  and commit tests now measure over shorter jobs (64 bags per queue, a
-  40,000-cycle commit window, a lone bag of 16,384 rows, 64 one-bag jobs),
-  and the mutant builds and four large unit benches compile at -O0.
+- `.ci/run` took 1,542 s of wall time and 9,070 s of user and 368 s of
+  system time (157.3 CPU minutes) in its last full run, on a clean clone on
+  8 cores with nothing else running. Its steps took: lint 153 s, elab 91 s,
+  proofs and their planted faults 108 s, unit tests 498 s, `mrb_infer` tests
+  955 s, `mrb_train` tests 956 s, mutants 1,044 s and coverage 3 s, all from
+  one pool of eight slots. On a 2-core machine that CPU time alone is about
+  79 minutes, under CI's 120-minute limit, but it was not run on 2 cores.
+  The perf and commit tests measure over shorter jobs than before (64 bags
+  per queue, a 40,000-cycle commit window, a lone bag of 16,384 rows, 64
+  one-bag jobs), and the mutant builds and four large unit benches compile
+  at -O0.
