@@ -229,7 +229,7 @@ every top-level test.
 
 - `sched_change` and `sched_weights` simulate about 290,000 to 390,000
   cycles of their measuring windows and are the longest runs. In the last
-  full run `sched_change` took 408 s on `mrb_train`, under the 1,800 s
+  full run `sched_change` took 396 s on `mrb_train`, under the 1,800 s
   wall-clock limit of each test.
 - `reset_apb` failed at seed 1 on `mrb_infer` before the accumulator copies
   were merged. The assertion `mrb_pool_head_row` of the port 1 pool failed
