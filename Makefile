@@ -94,8 +94,7 @@ model:
 formal:
 	@JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/run.sh; proofs=$$?; \
 	JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/faults.sh; faults=$$?; \
-	JOBS=$(JOBS) BUILD=$(BUILD) bash formal/faults_tblver.sh; tblver_faults=$$?; \
-	[ $$proofs -eq 0 ] && [ $$faults -eq 0 ] && [ $$tblver_faults -eq 0 ]
+	[ $$proofs -eq 0 ] && [ $$faults -eq 0 ]
 
 FLOW_HOME ?= /opt/orfs/flow
 UNIT ?=

@@ -930,8 +930,11 @@ proof, a depth, an RTL file and the old and new text. The text is replaced,
 exactly once, in a copy of ``rtl/`` and ``formal/`` under
 ``build/formal/faults/``, and the proof's ``.sby`` is run on the copy as a
 bounded check at the row's depth with the proof's own engine (abc bmc3 in
-place of abc pdr). A fault is killed only when the run reports a failed
-assertion. A run that passes, times out (600 s, ``FAULT_TIMEOUT``), or stops
+place of abc pdr). A row may name a define for the proof's ``read_slang``
+(the ``mrb_tblver`` faults turn off the harness invariants with
+``TBLVER_PROPERTIES_ONLY``) and the assertion that must fail. A fault is
+killed only when the run reports a failed assertion, and the named one where
+the row gives it. A run that passes, times out (600 s, ``FAULT_TIMEOUT``), or stops
 on a tool error fails the target, and so does old text that is not found
 exactly once. ``PROOFS`` selects the faults of the named proofs as well.
 

@@ -15,19 +15,20 @@ work=$(realpath "$work")
 
 # the copy's proof runs as a bounded check at the fault's depth with the proof's own engine
 bounded_config() {
-  local source=$1 depth=$2
-  awk -v depth="$depth" '
+  local source=$1 depth=$2 define=$3
+  awk -v depth="$depth" -v define="$define" '
     /^\[/ { section = $0 }
     section == "[options]" && $1 == "mode" { print "mode bmc"; next }
     section == "[options]" && $1 == "depth" { next }
     section == "[options]" && /^$/ && !done { print "depth " depth; done = 1 }
     section == "[engines]" && $1 == "abc" && $2 == "pdr" { print "abc bmc3"; next }
+    section == "[script]" && $1 == "read_slang" && define != "-" { sub(/^read_slang/, "read_slang -D " define) }
     { print }
   ' "$source"
 }
 
 run_fault() {
-  local id=$1 proof=$2 depth=$3 file=$4 old=$5 new=$6
+  local id=$1 proof=$2 depth=$3 file=$4 old=$5 new=$6 assertion=$7 define=$8
   local copy=$work/$id
   local config=formal/sby/$proof.sby
   local result=$work/$id.result
@@ -51,7 +52,7 @@ EOF
     return
   fi
   # the proof reads its sources from the copy, and awk gives the last line its own newline
-  bounded_config "$config" "$depth" >"$copy/fault.sby"
+  bounded_config "$config" "$depth" "$define" >"$copy/fault.sby"
   grep -q '^depth ' "$copy/fault.sby" || sed -i "/^\[options\]/a depth $depth" "$copy/fault.sby"
 
   (cd "$copy" && timeout "$limit" sby -f -d run fault.sby >"$work/$id.log" 2>&1)
@@ -60,6 +61,12 @@ EOF
   status=$(cut -d' ' -f1 "$copy/run/status" 2>/dev/null)
   if [ $code -eq 124 ]; then
     echo "failed $id: time-out after $limit s" >"$result"
+  elif [ "$status" = FAIL ] && [ "$assertion" != - ] && grep -q "Assert failed.*\b$assertion\b" "$work/$id.log"; then
+    echo "killed $id ($proof, depth $depth) by $assertion" >"$result"
+  elif [ "$status" = FAIL ] && [ "$assertion" != - ] && grep -q "Assert failed" "$work/$id.log"; then
+    local seen
+    seen=$(grep -m1 "Assert failed" "$work/$id.log" | sed 's/^SBY *[0-9:]* *//')
+    echo "failed $id: $proof failed, but not on $assertion (${seen})" >"$result"
   elif [ "$status" = FAIL ] && grep -q "Assert failed" "$work/$id.log"; then
     local where
     where=$(grep -m1 "failed assertion" "$work/$id.log" |
@@ -80,13 +87,13 @@ if [ ! -f "$table" ]; then
 fi
 
 rows=()
-while IFS=$'\t' read -r id proof depth file old new description; do
+while IFS=$'\t' read -r id proof depth file old new assertion define description; do
   [ -n "$id" ] && [ "$id" != id ] || continue
   [[ "$id" == \#* ]] && continue
   if [ -n "$only" ] && ! [[ " $only " == *" $proof "* ]]; then
     continue
   fi
-  rows+=("$id"$'\t'"$proof"$'\t'"$depth"$'\t'"$file"$'\t'"$old"$'\t'"$new")
+  rows+=("$id"$'\t'"$proof"$'\t'"$depth"$'\t'"$file"$'\t'"$old"$'\t'"$new"$'\t'"$assertion"$'\t'"$define")
 done <"$table"
 
 if [ ${#rows[@]} -eq 0 ]; then
@@ -96,8 +103,8 @@ fi
 
 running=0
 for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id proof depth file old new <<<"$row"
-  run_fault "$id" "$proof" "$depth" "$file" "$old" "$new" &
+  IFS=$'\t' read -r id proof depth file old new assertion define <<<"$row"
+  run_fault "$id" "$proof" "$depth" "$file" "$old" "$new" "$assertion" "$define" &
   running=$((running + 1))
   if [ $running -ge "$jobs" ]; then
     wait -n
