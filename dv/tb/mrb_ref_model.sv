@@ -852,7 +852,7 @@ package mrb_ref_pkg;
       end
 
       // a NaN taken unchanged from a lone row leaves in its canonical form too
-      foreach (r.acc[i]) if (r.acc[i][30:23] == 8'hff && r.acc[i][22:0] != 0) r.acc[i] = TbFp32QNaN;
+      foreach (r.acc[i]) if (fp_unpack(64'(r.acc[i]), 8, 23).cls == ClsNaN) r.acc[i] = TbFp32QNaN;
       return r;
     endfunction
 
