@@ -53,7 +53,7 @@ build_unit() {
   [ -z "$opt" ] && [[ $unoptimized_units == *" $name "* ]] && opt=-O0
   [ -n "$opt" ] && flags=(-MAKEFLAGS "OPT_FAST=$opt")
   mkdir -p "$dir"
-  verilator "${vflags[@]}" "${flags[@]}" -j 2 "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
+  verilator "${vflags[@]}" "${flags[@]}" -j "${UNIT_BUILD_JOBS:-2}" "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }
 
 run_one() {

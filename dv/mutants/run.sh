@@ -16,6 +16,10 @@ coverage=${COVERAGE:-1}
 # unit benches that file takes minutes at the default -Os. Killed mutants stop within seconds, so
 # the benches are compiled without optimization here.
 opt=${MUTANT_OPT:--O0}
+
+# One compiler job per mutant build. A large bench takes about 2 GB per g++ job at -O0, and the
+# followers of one bench start together once their leader has a result, so two jobs each can
+# overrun the memory of an 8-core machine and leave them as build errors.
 poll=0.5
 # shellcheck source=dv/slots.sh
 source dv/slots.sh
@@ -38,8 +42,8 @@ run_mutant() {
     echo -e "$id\tline gone" >"$work/$id.result"
     return
   fi
-  (cd "$copy" && SLOT_POOL= TEST=$test JOBS=1 BUILD=build COVERAGE=$coverage UNIT_OPT=$opt bash dv/run_tests.sh \
-    >"$work/$id.log" 2>&1)
+  (cd "$copy" && SLOT_POOL= TEST=$test JOBS=1 UNIT_BUILD_JOBS=1 BUILD=build COVERAGE=$coverage UNIT_OPT=$opt \
+    bash dv/run_tests.sh >"$work/$id.log" 2>&1)
   if grep -q "^FAIL $test.*no binary" "$work/$id.log"; then
     echo -e "$id\tbuild error" >"$work/$id.result"
   elif grep -q "^PASS $test" "$work/$id.log"; then
@@ -50,6 +54,11 @@ run_mutant() {
     echo -e "$id\tkilled" >"$work/$id.result"
   else
     echo -e "$id\tno result" >"$work/$id.result"
+  fi
+
+  # a killed mutant's tree is of no further use, and forty of them fill gigabytes
+  if [ "$(cut -f2 "$work/$id.result")" = killed ]; then
+    rm -rf "$copy"
   fi
 }
 
@@ -105,6 +114,10 @@ killed=0 proved=0 waived=0 other=0
 for result in "$work"/*.result; do
   [ -e "$result" ] || continue
   cat "$result"
+  case "$(cut -f2 "$result")" in
+    killed | "proved equivalent" | waived) ;;
+    *) tail -5 "${result%.result}.log" 2>/dev/null | sed 's/^/  /' ;;
+  esac
   case "$(cut -f2 "$result")" in
     killed) killed=$((killed + 1)) ;;
     "proved equivalent") proved=$((proved + 1)) ;;
