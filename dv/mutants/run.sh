@@ -8,7 +8,7 @@ only=${MUTANTS:-}
 root=$(pwd)
 work=$root/build/mutants
 mkdir -p "$work"
-rm -f "$work"/*.result
+rm -f "$work"/*.result "$work"/*.large
 
 coverage=${COVERAGE:-1}
 
@@ -17,9 +17,20 @@ coverage=${COVERAGE:-1}
 # the benches are compiled without optimization here.
 opt=${MUTANT_OPT:--O0}
 
-# One compiler job per mutant build. A large bench takes about 2 GB per g++ job at -O0, and the
-# followers of one bench start together once their leader has a result, so two jobs each can
-# overrun the memory of an 8-core machine and leave them as build errors.
+# One compiler job per mutant build, and at most half the jobs on the large benches at once. Such a
+# build holds about 1 GB in Verilator and 2 GB per g++ job at -O0, and the followers of one bench
+# start together once their leader has a result, so eight of them with two g++ jobs each overran the
+# 24 GB of an 8-core machine and were left as build errors.
+large_benches=" tb_mrb_cache tb_mrb_fetch tb_mrb_fetch_slots tb_mrb_rowlock "
+large_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
+
+# marks a large build when fewer than large_jobs run, else fails
+claim_large() {
+  local test=$1 id=$2
+  [[ $large_benches == *" $test "* ]] || return 0
+  [ "$(find "$work" -maxdepth 1 -name '*.large' | wc -l)" -lt "$large_jobs" ] || return 1
+  : >"$work/$id.large"
+}
 poll=0.5
 # shellcheck source=dv/slots.sh
 source dv/slots.sh
@@ -40,6 +51,7 @@ run_mutant() {
   cp -r "$root/rtl" "$root/dv" "$root/formal" "$copy/"
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$copy/$file" "$line" "$old" "$new"; then
     echo -e "$id\tline gone" >"$work/$id.result"
+    rm -f "$work/$id.large"
     return
   fi
   (cd "$copy" && SLOT_POOL= TEST=$test JOBS=1 UNIT_BUILD_JOBS=1 BUILD=build COVERAGE=$coverage UNIT_OPT=$opt \
@@ -57,6 +69,7 @@ run_mutant() {
   fi
 
   # a killed mutant's tree is of no further use, and forty of them fill gigabytes
+  rm -f "$work/$id.large"
   if [ "$(cut -f2 "$work/$id.result")" = killed ]; then
     rm -rf "$copy"
   fi
@@ -84,6 +97,7 @@ while IFS=$'\t' read -r id file line kind old new test; do
     release_slots
   elif [ -z "${leader[$test]:-}" ]; then
     leader[$test]=$id
+    until claim_large "$test" "$id"; do sleep "$poll"; done
     take_slot
     run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
     release_slots
@@ -97,7 +111,7 @@ while [ ${#followers[@]} -gt 0 ]; do
   waiting=()
   for row in "${followers[@]}"; do
     IFS=$'\t' read -r id file line old new test <<<"$row"
-    if [ -e "$work/${leader[$test]}.result" ]; then
+    if [ -e "$work/${leader[$test]}.result" ] && claim_large "$test" "$id"; then
       take_slot
       run_mutant "$id" "$file" "$line" "$old" "$new" "$test" &
       release_slots
