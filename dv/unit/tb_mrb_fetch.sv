@@ -516,6 +516,12 @@ module tb_mrb_fetch;
       job.offsets[b+1] = job.offsets[b] - 1 - $urandom % 3;
       for (int i = b + 2; i < job.offsets.size(); i++)
       job.offsets[i] = job.offsets[i-1] + $urandom % 5;
+      // The entries are unsigned, so an end below zero would wrap to a large end above the
+      // start, which is a legal gradient segment. Shift the array up instead.
+      if (job.offsets[b+1] < 0) begin
+        longint shift = -job.offsets[b+1];
+        foreach (job.offsets[i]) job.offsets[i] += shift;
+      end
     end
     w = job.off64 ? 8 : 4;
     job.offsets_addr = alloc(job.offsets.size() * w, w);
