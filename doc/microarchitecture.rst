@@ -268,9 +268,17 @@ Index buffer
 
 Each pipe reads the index and weight arrays of its bags as single 64-byte
 beats into two chunk pools of ``Cfg.index_chunks / 2`` chunks, one for index
-words and one for weights. A slot takes a chunk from the pool's free list when
-its read is issued, and the read's tag names the pool and the chunk. The
-chunks of a slot are linked in issue order, so rows are picked in index order
+words and one for weights. A round-robin arbiter over both pools chooses one
+read per cycle, and the choice is held for a cycle in a select register. As a
+read leaves that register, its slot takes a chunk from the pool's free list,
+its address and beat count step, and the read is loaded into the register that
+drives ``req``. The read's tag names the pool and the chunk. One skid entry
+sits behind ``req``, so the select register never waits on ``req_take`` and
+``req`` is driven straight from a register. A slot in the select register is
+left out of arbitration until its counts have moved, so a slot can issue a
+read every other cycle while the pipe issues one per cycle. A poisoned bag is
+not retired while one of its reads is in the select register. The chunks of a
+slot are linked in issue order, so rows are picked in index order
 while reads return in any order. A chunk goes back to the free list when the
 pick leaves it or takes the bag's last row. A poisoned bag returns all its
 chunks with the run that retires its remaining rows, after its reads in
@@ -288,9 +296,10 @@ holds at least eight rows, and a bag that leaves two chunks on consecutive
 picks has just taken its last row, so one chunk of lookahead is enough.
 
 A slot that holds no chunk of a pool may always take one. A slot that already
-holds one takes another only while the pool has more free chunks than there
-are slots holding none. The free count therefore never falls below the number
-of empty slots, so a large bag cannot starve a new bag of its first chunk.
+holds one takes another only while the pool has at least two more free chunks
+than there are slots holding none. The second chunk of margin covers the read
+in the select register, whose take has not landed when the next read is
+chosen. The free count therefore never falls below the number of empty slots, so a large bag cannot starve a new bag of its first chunk.
 A slot that waits for a chunk holds none and is granted within one round of
 the request arbiter, and a slot that holds one waits only for its oldest read
 to return, so no slot can deadlock on the pool.
@@ -303,12 +312,12 @@ to return, so no slot can deadlock on the pool.
    * - A power of two, at least ``2 * Cfg.slots_per_pipe`` and at most 256.
      - Every slot has a floor of one chunk in each pool, and a read tag
        carries seven bits of chunk number.
-   * - ``8 * (Cfg.index_chunks / 2 - Cfg.slots_per_pipe + 1)`` is at least
+   * - ``8 * (Cfg.index_chunks / 2 - Cfg.slots_per_pipe)`` is at least
        the index read latency in cycles.
      - A lone bag of int64 indices then has enough reads in flight to issue
-       one row per cycle. The default of 256 chunks with 64 slots leaves 65
-       chunks to one bag, 520 int64 or 1,040 int32 indices, against a memory
-       latency of 400 cycles.
+       one row per cycle. The default of 256 chunks with 64 slots leaves at
+       least 64 chunks to one bag, 512 int64 or 1,024 int32 indices, against
+       a memory latency of 400 cycles.
 
 Row locks
 ---------

@@ -73,9 +73,10 @@ module mrb_fetch_index_pool #(
   logic became_holding;
 
   // A slot that holds no chunk may always take one, because the free count never falls below
-  // the number of such slots. Any other slot takes only the chunks above that floor. The
+  // the number of such slots. Any other slot takes only while two chunks stand above that
+  // floor, because the read selected a cycle earlier may not have taken its chunk yet. The
   // comparison is registered from the next counts, because it starts the path through the
-  // read arbiter to the request address.
+  // read arbiter.
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       may_take[s] = held_q[s] == '0 || spare_q;
@@ -126,7 +127,7 @@ module mrb_fetch_index_pool #(
       free_head_q <= '0;
       free_count_q <= count_t'(Chunks);
       empty_slots_q <= SlotCountWidth'(Slots);
-      spare_q <= Chunks > Slots;
+      spare_q <= Chunks > Slots + 1;
       head_q <= '0;
       tail_q <= '0;
       held_q <= '0;
@@ -160,7 +161,7 @@ module mrb_fetch_index_pool #(
       end
       free_count_q <= free_count_d;
       empty_slots_q <= empty_slots_d;
-      spare_q <= 32'(free_count_d) > 32'(empty_slots_d);
+      spare_q <= 32'(free_count_d) > 32'(empty_slots_d) + 1;
 
       // link a taken chunk behind the tail of its slot
       if (take_valid && !take_fresh) next_q[tail_q[take_slot]] <= take_chunk;
@@ -237,12 +238,13 @@ module mrb_fetch_index_pool #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count_q) >= 32'(empty_slots_q));
   mrb_fetch_index_pool_spare :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spare_q == (32'(free_count_q) > 32'(empty_slots_q)));
+      spare_q == (32'(free_count_q) > 32'(empty_slots_q) + 1));
   mrb_fetch_index_pool_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) held_total + 32'(free_count_q) == Chunks);
   mrb_fetch_index_pool_take_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_valid |-> may_take[take_slot] && free_count_q != '0);
+      take_valid |-> free_count_q != '0 &&
+      (held_q[take_slot] == '0 || 32'(free_count_q) > 32'(empty_slots_q)));
   mrb_fetch_index_pool_release_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> head_ready_q[release_slot] && !flush_valid);

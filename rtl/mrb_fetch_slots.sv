@@ -79,8 +79,8 @@ module mrb_fetch_slots
   logic        [ RowCreditWidth-1:0]      row_credit_q;
   logic        [BeatCreditWidth-1:0]      beat_credit_q;
   logic        [ OutCreditWidth-1:0]      out_credit_q;
+  logic        [          Slots-1:0]      live_q;
 
-  logic        [          Slots-1:0]      live;
   logic        [          Slots-1:0]      issuable;
   logic        [          Slots-1:0]      row_request;
   logic        [          Slots-1:0]      first_request;
@@ -112,6 +112,17 @@ module mrb_fetch_slots
   logic                                   fetch_weight;
   chunk_t                                 fetch_chunk;
   aux_tag_t                               fetch_tag;
+  logic        [          Slots-1:0]      fetch_busy;
+
+  // read select stage and skid register behind it
+  logic                                   select_valid_q;
+  logic        [        2*Slots-1:0]      select_grant_q;
+  logic        [   SlotIndexWidth:0]      select_index_q;
+  logic                                   select_load;
+  logic                                   select_advance;
+  aux_req_t                               select_req;
+  logic                                   skid_valid_q;
+  aux_req_t                               skid_q;
 
   // shared chunk pools, index words in one and weights in the other
   logic        [          Slots-1:0]      index_may_take;
@@ -178,18 +189,18 @@ module mrb_fetch_slots
       logic have_weight;
       logic window_ok;
       logic pending;
-      live[s] = seq_q[s] != rows_q[s];
+      fetch_busy[s] = select_grant_q[s] || select_grant_q[Slots+s];
       is_head[s] = seq_q[s][SeqWidth-1:0] == head_q[s];
       have_index = index_ready[s];
       have_weight = !wsum_q[s] || weight_ready[s];
       window_ok = !determ_q[s] || is_head[s] ||
           (row_credit_q != '0 && 32'(beats_q[s]) <= 32'(beat_credit_q));
       pending = index_pending[s] || weight_pending[s];
-      issuable[s] = live[s] && !hold_q[s] && !poisoned_q[s] && !skip_q[s] && !parked_q[s] &&
+      issuable[s] = live_q[s] && !hold_q[s] && !poisoned_q[s] && !skip_q[s] && !parked_q[s] &&
           have_index && have_weight;
       row_request[s] = issuable[s] && window_ok;
-      poison_request[s] = live[s] && !hold_q[s] && poisoned_q[s] && !pending;
-      skip_request[s] = live[s] && !hold_q[s] && !poisoned_q[s] && skip_q[s] && !parked_q[s];
+      poison_request[s] = live_q[s] && !hold_q[s] && poisoned_q[s] && !pending && !fetch_busy[s];
+      skip_request[s] = live_q[s] && !hold_q[s] && !poisoned_q[s] && skip_q[s] && !parked_q[s];
       first_request[s] = poison_request[s] || skip_request[s] ||
           (row_request[s] && determ_q[s] && is_head[s]);
       reserve[s] = determ_q[s] && !is_head[s] && !poisoned_q[s] && !skip_q[s];
@@ -203,9 +214,10 @@ module mrb_fetch_slots
       weight_leave[s] = !run[s] && wsum_q[s] &&
           (last_row[s] || weight_step[s][6] != weight_pos_q[s][6]);
 
-      fetch_request[s] = live[s] && !poisoned_q[s] && index_left_q[s] != '0 && index_may_take[s];
-      fetch_request[Slots+s] = live[s] && !poisoned_q[s] && weight_left_q[s] != '0 &&
-          weight_may_take[s];
+      fetch_request[s] = live_q[s] && !poisoned_q[s] && index_left_q[s] != '0 &&
+          index_may_take[s] && !select_grant_q[s];
+      fetch_request[Slots+s] = live_q[s] && !poisoned_q[s] && weight_left_q[s] != '0 &&
+          weight_may_take[s] && !select_grant_q[Slots+s];
     end
   end
 
@@ -241,22 +253,27 @@ module mrb_fetch_slots
   assign pick_fire   = pick_enable && (first_ready || any_ready);
   assign pick_index  = first_ready ? first_index : any_index;
 
-  // index and weight reads
+  // Index and weight reads pass a select register and then the request register, and the
+  // pool take and address step are applied as a read leaves the select register. A slot in
+  // the select register is kept out of arbitration until its counts have moved.
   mrb_rr_arb #(
       .Width(2 * Slots)
   ) u_fetch_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (fetch_request),
-      .advance    (req_take),
+      .advance    (select_load),
       .grant      (fetch_grant),
       .grant_index(fetch_index),
       .grant_valid(fetch_any)
   );
 
-  assign fetch_weight = fetch_index[SlotIndexWidth];
-  assign fetch_slot   = slot_t'(fetch_index[SlotIndexWidth-1:0]);
-  assign fetch_chunk  = fetch_weight ? weight_take_chunk : index_take_chunk;
+  assign select_advance = select_valid_q && !skid_valid_q;
+  assign select_load = !select_valid_q || select_advance;
+
+  assign fetch_weight = select_index_q[SlotIndexWidth];
+  assign fetch_slot = slot_t'(select_index_q[SlotIndexWidth-1:0]);
+  assign fetch_chunk = fetch_weight ? weight_take_chunk : index_take_chunk;
 
   always_comb begin
     fetch_tag = '0;
@@ -270,15 +287,50 @@ module mrb_fetch_slots
   always_comb begin
     fetch_addr = '0;
     for (int s = 0; s < Slots; s++) begin
-      fetch_addr |= index_addr_q[s] & {$bits(beat_addr_t) {fetch_grant[s]}};
-      fetch_addr |= weight_addr_q[s] & {$bits(beat_addr_t) {fetch_grant[Slots+s]}};
+      fetch_addr |= index_addr_q[s] & {$bits(beat_addr_t) {select_grant_q[s]}};
+      fetch_addr |= weight_addr_q[s] & {$bits(beat_addr_t) {select_grant_q[Slots+s]}};
     end
   end
 
-  assign req_valid = fetch_any;
-  assign req.addr = {fetch_addr, 6'b0};
-  assign req.beats = 3'd1;
-  assign req.tag = fetch_tag;
+  always_comb begin
+    select_req = '0;
+    select_req.addr = {fetch_addr, 6'b0};
+    select_req.beats = 3'd1;
+    select_req.tag = fetch_tag;
+  end
+
+  // request register with a skid entry, so the select stage never waits on req_take
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+      select_grant_q <= '0;
+      select_index_q <= '0;
+      req_valid <= 1'b0;
+      req <= '0;
+      skid_valid_q <= 1'b0;
+      skid_q <= '0;
+    end else begin
+      if (select_load) begin
+        select_valid_q <= fetch_any;
+        select_grant_q <= fetch_any ? fetch_grant : '0;
+        select_index_q <= fetch_index;
+      end
+
+      if (!req_valid || req_take) begin
+        if (skid_valid_q) begin
+          req_valid <= 1'b1;
+          req <= skid_q;
+          skid_valid_q <= 1'b0;
+        end else begin
+          req_valid <= select_advance;
+          if (select_advance) req <= select_req;
+        end
+      end else if (select_advance) begin
+        skid_valid_q <= 1'b1;
+        skid_q <= select_req;
+      end
+    end
+  end
 
   // chunk pools
   assign fill_weight = beat_payload[WeightPoolBit];
@@ -289,7 +341,7 @@ module mrb_fetch_slots
   ) u_index_pool (
       .clk          (clk),
       .rst_n        (rst_n),
-      .take_valid   (req_valid && req_take && !fetch_weight),
+      .take_valid   (select_advance && !fetch_weight),
       .take_slot    (fetch_slot[SlotIndexWidth-1:0]),
       .take_chunk   (index_take_chunk),
       .may_take     (index_may_take),
@@ -316,7 +368,7 @@ module mrb_fetch_slots
   ) u_weight_pool (
       .clk          (clk),
       .rst_n        (rst_n),
-      .take_valid   (req_valid && req_take && fetch_weight),
+      .take_valid   (select_advance && fetch_weight),
       .take_slot    (fetch_slot[SlotIndexWidth-1:0]),
       .take_chunk   (weight_take_chunk),
       .may_take     (weight_may_take),
@@ -380,6 +432,7 @@ module mrb_fetch_slots
       row_credit_q <= RowCreditWidth'(Cfg.window_rows);
       beat_credit_q <= BeatCreditWidth'(Cfg.window_beats);
       out_credit_q <= OutCreditWidth'(OutEntries);
+      live_q <= '0;
       pick_valid <= 1'b0;
       pick <= '0;
       index_release_q <= 1'b0;
@@ -389,11 +442,11 @@ module mrb_fetch_slots
     end else begin
       // poison reaches only slots that still have rows to account for
       for (int s = 0; s < Slots; s++) begin
-        if (poison_hit[s] && live[s]) poisoned_q[s] <= 1'b1;
+        if (poison_hit[s] && live_q[s]) poisoned_q[s] <= 1'b1;
       end
 
       // index and weight reads
-      if (req_valid && req_take) begin
+      if (select_advance) begin
         if (fetch_weight) begin
           weight_left_q[fetch_slot] <= weight_left_q[fetch_slot] - 1'b1;
           weight_addr_q[fetch_slot] <= weight_addr_q[fetch_slot] + 1'b1;
@@ -425,6 +478,7 @@ module mrb_fetch_slots
 
       for (int s = 0; s < Slots; s++) begin
         if (pick_fire && pick_index == SlotIndexWidth'(s)) begin
+          if (run[s] || last_row[s]) live_q[s] <= 1'b0;
           if (run[s]) begin
             seq_q[s] <= rows_q[s];
           end else begin
@@ -473,6 +527,7 @@ module mrb_fetch_slots
         bag_q[init.slot] <= init.bag;
         rows_q[init.slot] <= init.rows;
         seq_q[init.slot] <= '0;
+        live_q[init.slot] <= init.rows != '0;
         head_q[init.slot] <= '0;
         idx64_q[init.slot] <= init.idx64;
         wsum_q[init.slot] <= init.wsum;
@@ -500,8 +555,29 @@ module mrb_fetch_slots
   end
 
 `ifndef SYNTHESIS
+  logic [Slots-1:0] rows_left;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) rows_left[s] = seq_q[s] != rows_q[s];
+  end
+
+  mrb_fetch_slots_live :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q == rows_left);
+  mrb_fetch_slots_select_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !select_valid_q |-> select_grant_q == '0);
+  mrb_fetch_slots_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) select_valid_q |-> $onehot(select_grant_q));
+  mrb_fetch_slots_select_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_valid_q |->
+      (fetch_weight ? weight_left_q[fetch_slot] : index_left_q[fetch_slot]) != '0);
+  mrb_fetch_slots_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_take |=> req_valid && $stable(
+      req
+  ));
   mrb_fetch_slots_init_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> !live[init.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> !live_q[init.slot]);
   mrb_fetch_slots_init_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_valid |-> !index_holding[init.slot[SlotIndexWidth-1:0]] &&
