@@ -460,8 +460,10 @@ been measured.
 The check stages, the skid and the per-epoch counts of requests in flight
 are in ``mrb_rowlock_check``, and the held reads in ``mrb_rowlock_hold``. The
 order queue, the optimizer intake, the turn between the clients and the share
-and entry counts are in ``mrb_rowlock_order``. The entries, the engine, the
-epochs, the grants and the releases are in ``mrb_rowlock``. The lock key and ``key_of`` are in ``mrb_rowlock_pkg``, and
+and entry counts are in ``mrb_rowlock_order``. The release pick and the
+invalidation at the cache are in ``mrb_rowlock_release``, which reports each
+finished release on ``done_valid`` with its entry. The entries, the engine,
+the epochs and the grants are in ``mrb_rowlock``. The lock key and ``key_of`` are in ``mrb_rowlock_pkg``, and
 every pick over the lock entries uses ``mrb_prio_enc``, the release pick
 through ``mrb_rr_arb``.
 

@@ -71,7 +71,6 @@ module mrb_rowlock
   lock_mask_t entry_tail_q;
   lock_mask_t entry_pred_valid_q;
   lock_mask_t entry_release_q;
-  lock_mask_t entry_inval_q;
   lock_key_t [NumLocks-1:0] entry_key_q;
   opt_ticket_t entry_ticket_q[NumLocks];
   lock_idx_t entry_pred_q[NumLocks];
@@ -161,17 +160,9 @@ module mrb_rowlock
   lock_idx_t decide_tail_idx;
   logic decide_pred;
 
-  // release: invalidate, wait for the cache, then unblock
-  lock_mask_t release_candidates;
-  logic inval_pick;
-  lock_idx_t inval_next_idx;
-  logic inval_fire;
-  logic inval_valid_q;
-  lock_idx_t inval_idx_q;
-  logic wait_valid_q;
-  lock_idx_t wait_idx_q;
-  logic done_valid_q;
-  lock_idx_t done_idx_q;
+  // release done at the cache
+  logic done_valid;
+  lock_idx_t done_idx;
 
   // acknowledges
   lock_mask_t grant_pending;
@@ -208,7 +199,7 @@ module mrb_rowlock
   assign host_place = host_accept && lock_cmd.op == LockOpLock;
   assign opt_accept = opt_lock_valid && opt_lock_ready;
 
-  assign host_released = done_valid_q && entry_host_q[done_idx_q];
+  assign host_released = done_valid && entry_host_q[done_idx];
   assign engine_inserts = 2'(read_valid_q) + 2'(lookup_valid_q && !lookup_host_q) +
       2'(decide_valid_q && !decide_host_q);
 
@@ -354,8 +345,8 @@ module mrb_rowlock
       .free_mask      (free_mask),
       .insert_mask    (insert_mask),
       .insert_key     (insert_key),
-      .unblock_valid  (done_valid_q),
-      .unblock_idx    (done_idx_q),
+      .unblock_valid  (done_valid),
+      .unblock_idx    (done_idx),
       .park_fire      (park_fire),
       .park_lock      (park_lock),
       .leave_valid    (leave_valid),
@@ -391,35 +382,26 @@ module mrb_rowlock
       .grant_valid(),
       .above      ()
   );
-  assign release_ack_fire = done_valid_q;
+  assign release_ack_fire = done_valid;
   assign grant_fire = grant_any && (entry_host_q[grant_idx] || !release_ack_fire ||
-                                    entry_host_q[done_idx_q]);
+                                    entry_host_q[done_idx]);
 
   // release: invalidate, stop blocking, then free once the held requests have re-entered
-  assign release_candidates = entry_release_q & ~entry_inval_q;
-  assign inval_valid = inval_valid_q && !wait_valid_q;
-  assign inval = '{
-          table_id: entry_key_q[inval_idx_q].table_id,
-          row: entry_key_q[inval_idx_q].row
-      };
-  assign inval_fire = inval_valid && inval_ready;
-
-  // Releases are picked round robin. A lowest-entry pick let optimizer releases
-  // of low entries, freed and taken again, hold back a higher entry for ever.
-  mrb_rr_arb #(
-      .Width(NumLocks)
-  ) u_inval (
+  mrb_rowlock_release #(
+      .Cfg(Cfg)
+  ) u_release (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (release_candidates),
-      .advance    (inval_pick),
-      .grant      (),
-      .grant_index(inval_next_idx),
-      .grant_valid()
+      .release_req(entry_release_q),
+      .entry_key  (entry_key_q),
+      .entry_held (entry_blocking_q & entry_acked_q),
+      .inval_valid(inval_valid),
+      .inval      (inval),
+      .inval_ready(inval_ready),
+      .inval_done (inval_done),
+      .done_valid (done_valid),
+      .done_idx   (done_idx)
   );
-
-  // the next entry is picked while the cache works on the last one
-  assign inval_pick = (!inval_valid_q || inval_fire) && release_candidates != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,12 +426,6 @@ module mrb_rowlock
       last_insert_q      <= 1'b0;
       last_insert_idx_q  <= '0;
       last_insert_key_q  <= '0;
-      inval_valid_q      <= 1'b0;
-      inval_idx_q        <= '0;
-      wait_valid_q       <= 1'b0;
-      wait_idx_q         <= '0;
-      done_valid_q       <= 1'b0;
-      done_idx_q         <= '0;
       lock_ack_q         <= 1'b0;
       release_ack_q      <= 1'b0;
       opt_ack_valid_q    <= 1'b0;
@@ -467,7 +443,6 @@ module mrb_rowlock
       entry_tail_q       <= '0;
       entry_pred_valid_q <= '0;
       entry_release_q    <= '0;
-      entry_inval_q      <= '0;
       for (int i = 0; i < NumLocks; i++) begin
         entry_key_q[i]    <= '0;
         entry_ticket_q[i] <= '0;
@@ -606,32 +581,17 @@ module mrb_rowlock
         end
       end
 
-      // release pipeline, one invalidation at the cache at a time
-      if (inval_fire) inval_valid_q <= 1'b0;
-      if (inval_pick) begin
-        inval_valid_q                 <= 1'b1;
-        inval_idx_q                   <= inval_next_idx;
-        entry_inval_q[inval_next_idx] <= 1'b1;
-      end
-      if (inval_fire) begin
-        wait_valid_q <= !inval_done;
-        wait_idx_q   <= inval_idx_q;
-      end else if (inval_done) begin
-        wait_valid_q <= 1'b0;
-      end
-      done_valid_q <= inval_done;
-      done_idx_q   <= wait_valid_q ? wait_idx_q : inval_idx_q;
-      if (done_valid_q) begin
-        entry_release_q[done_idx_q]  <= 1'b0;
-        entry_inval_q[done_idx_q]    <= 1'b0;
-        entry_blocking_q[done_idx_q] <= 1'b0;
-        entry_ghost_q[done_idx_q]    <= 1'b1;
-        if (entry_host_q[done_idx_q]) begin
+      // release done
+      if (done_valid) begin
+        entry_release_q[done_idx]  <= 1'b0;
+        entry_blocking_q[done_idx] <= 1'b0;
+        entry_ghost_q[done_idx]    <= 1'b1;
+        if (entry_host_q[done_idx]) begin
           release_ack_q <= 1'b1;
           host_state_q  <= HostIdle;
         end else begin
           opt_ack_valid_q <= 1'b1;
-          opt_ack_q       <= '{op: LockOpRelease, ticket: entry_ticket_q[done_idx_q]};
+          opt_ack_q       <= '{op: LockOpRelease, ticket: entry_ticket_q[done_idx]};
         end
       end
     end
@@ -650,13 +610,6 @@ module mrb_rowlock
 
   mrb_rowlock_drained_before_ack :
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> epoch_empty[!epoch_q]);
-  mrb_rowlock_one_release :
-  assert property (@(posedge clk) disable iff (!rst_n) inval_done |-> wait_valid_q || inval_fire);
-  mrb_rowlock_inval_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      inval_valid && !inval_ready |=> inval_valid && $stable(
-      inval
-  ));
   mrb_rowlock_insert_vacant :
   assert property (@(posedge clk) disable iff (!rst_n) insert_fire |-> !entry_valid_q[insert_idx]);
   mrb_rowlock_decide_vacant :
@@ -682,11 +635,6 @@ module mrb_rowlock
       entry_acked_q[ticket_entry_q[opt_lock.ticket]] &&
       !entry_host_q[ticket_entry_q[opt_lock.ticket]] &&
       entry_ticket_q[ticket_entry_q[opt_lock.ticket]] == opt_lock.ticket);
-  mrb_rowlock_release_blocking :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!inval_valid_q || entry_blocking_q[inval_idx_q] && entry_acked_q[inval_idx_q]) &&
-      (!wait_valid_q || entry_blocking_q[wait_idx_q] && entry_acked_q[wait_idx_q]) &&
-      (!done_valid_q || entry_blocking_q[done_idx_q] && entry_acked_q[done_idx_q]));
   mrb_rowlock_ghost_not_blocking :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_ghost_q & entry_blocking_q) == '0);
   mrb_rowlock_free_order :

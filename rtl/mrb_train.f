@@ -30,6 +30,7 @@ rtl/mrb_tblver.sv
 rtl/mrb_rowlock_hold.sv
 rtl/mrb_rowlock_order.sv
 rtl/mrb_rowlock_check.sv
+rtl/mrb_rowlock_release.sv
 rtl/mrb_rowlock.sv
 rtl/mrb_dedup.sv
 rtl/mrb_cache_tags.sv
