@@ -299,7 +299,8 @@ A slot that holds no chunk of a pool may always take one. A slot that already
 holds one takes another only while the pool has at least two more free chunks
 than there are slots holding none. The second chunk of margin covers the read
 in the select register, whose take has not landed when the next read is
-chosen. The free count therefore never falls below the number of empty slots, so a large bag cannot starve a new bag of its first chunk.
+chosen. The free count therefore never falls below the number of empty
+slots, so a large bag cannot starve a new bag of its first chunk.
 A slot that waits for a chunk holds none and is granted within one round of
 the request arbiter, and a slot that holds one waits only for its oldest read
 to return, so no slot can deadlock on the pool.
