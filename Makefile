@@ -114,11 +114,12 @@ SYN_UNITS_train := $(SYN_UNITS_infer) mrb_optim
 SYN_UNITS ?= $(SYN_UNITS_$(VARIANT))
 
 # with UNIT, one flow run of that module (the variant's top gives the flat
-# run); without it, the whole variant bottom up
+# run); without it, the whole variant bottom up, and SYN_RESUME=1 takes up a
+# bottom-up run that stopped, from the same elaborated design
 synth:
 ifeq ($(UNIT),)
-	@rm -rf $(BUILD)/syn/$(TOP)_bottom_up
-	@FLOW_HOME=$(FLOW_HOME) FILELIST=$(FILELIST) SYN_CORES=$(SYN_CORES) SYN_JOBS=$(SYN_JOBS) \
+	@[ -n "$(SYN_RESUME)" ] || rm -rf $(BUILD)/syn/$(TOP)_bottom_up
+	@FLOW_HOME=$(FLOW_HOME) FILELIST=$(FILELIST) SYN_CORES=$(SYN_CORES) SYN_JOBS=$(SYN_JOBS) SYN_RESUME=$(SYN_RESUME) \
 	  SYN_UNITS="$(SYN_UNITS)" bash syn/bottom_up.sh $(TOP) $(CURDIR)/$(BUILD)/syn/$(TOP)_bottom_up
 else
 	@rm -rf $(SYN_BUILD)

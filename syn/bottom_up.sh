@@ -25,6 +25,10 @@ results() {
 unit() {
   local name=$1 status=0
   local log=$work/$name/flow.log
+  if [ -n "$resume" ] && [ -s "$work/$name/report.txt" ]; then
+    echo "synth: $name kept from the earlier run"
+    return 0
+  fi
   /usr/bin/time -f "$name elapsed_s=%e peak_kib=%M" -o "$work/$name/time.txt" \
     bash -c 'flow "$0" "$1" synth' "$name" "$work/$name" >"$log" 2>&1 || status=$?
   if grep -q synth_canonicalize "$log"; then
@@ -43,15 +47,25 @@ unit() {
   echo "synth: $name done, $(cat "$work/$name/time.txt")"
 }
 
-SECONDS=0
-mkdir -p "$work/split"
-echo "synth: elaborating $top"
-flow "$top" "$work/full" do-yosys-canonicalize >"$work/full.log" 2>&1 ||
-  { tail -20 "$work/full.log"; exit 1; }
+# With SYN_RESUME set, a run stopped part way is taken up again from its split design: the flow's
+# own make skips what is up to date, and a unit with a timing report is kept as it is.
+resume=${SYN_RESUME:-}
+if [ -n "$resume" ] && [ ! -s "$work/split/units.txt" ]; then
+  echo "synth: nothing to resume in $work" >&2
+  exit 1
+fi
 
-DESIGN_NAME=$top SPLIT_INPUT=$(results "$top" full)/1_1_yosys_canonicalize.rtlil SPLIT_DIR=$work/split \
-  SPLIT_UNITS="${bases[*]}" yosys -q -l "$work/split.log" -c syn/split_units.tcl >/dev/null ||
-  { tail -20 "$work/split.log"; exit 1; }
+SECONDS=0
+if [ -z "$resume" ]; then
+  mkdir -p "$work/split"
+  echo "synth: elaborating $top"
+  flow "$top" "$work/full" do-yosys-canonicalize >"$work/full.log" 2>&1 ||
+    { tail -20 "$work/full.log"; exit 1; }
+
+  DESIGN_NAME=$top SPLIT_INPUT=$(results "$top" full)/1_1_yosys_canonicalize.rtlil SPLIT_DIR=$work/split \
+    SPLIT_UNITS="${bases[*]}" yosys -q -l "$work/split.log" -c syn/split_units.tcl >/dev/null ||
+    { tail -20 "$work/split.log"; exit 1; }
+fi
 mapfile -t units <"$work/split/units.txt"
 
 # the split design stands in for the flow's own elaboration, so it is put
@@ -61,15 +75,17 @@ place() {
   flow "$module" "$work/$name" yosys-dependencies >/dev/null
   cp "$work/split/$module/1_1_yosys_canonicalize.rtlil" "$(results "$module" "$name")/"
 }
-for name in "${units[@]}"; do
-  place "$name" "$name"
-done
-place "$top" glue
+if [ -z "$resume" ]; then
+  for name in "${units[@]}"; do
+    place "$name" "$name"
+  done
+  place "$top" glue
+fi
 
 # largest units first, at most $jobs runs at once
 echo "synth: ${#units[@]} units, $jobs at a time"
 export -f flow unit
-export work repo
+export work repo resume
 status=0
 for name in "${units[@]}"; do
   echo "$(stat -c %s "$work/split/$name/1_1_yosys_canonicalize.rtlil") $name"
