@@ -96,10 +96,10 @@ flow "$top" "$work/glue" do-yosys >"$work/glue/flow.log" 2>&1 ||
   { tail -20 "$work/glue/flow.log"; exit 1; }
 ((status == 0)) || { echo "synth: a unit failed, the variant is not timed" >&2; exit 1; }
 
-# the stitched netlist at both corners
+# the stitched netlist at both corners, with each unit as buffered by its timing run
 netlists=$(results "$top" glue)/1_2_yosys.v
 for name in "${units[@]}"; do
-  netlists+=" $(results "$name" "$name")/1_2_yosys.v"
+  netlists+=" $(results "$name" "$name")/1_3_repaired.v"
 done
 wc_libs=$(flow "$top" "$work/glue" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 bc_libs=$(flow "$top" "$work/glue" print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')

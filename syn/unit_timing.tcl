@@ -1,6 +1,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Synthesis leaves high-fanout nets on their mapped drivers, which the flow buffers only after
+# placement. Buffer and size for the library's slew and capacitance limits first, as a synthesis
+# tool would, so the slack is not that of an unbuffered net. No timing-driven repair is done.
+repair_design
+write_verilog [file join $::env(RESULTS_DIR) 1_3_repaired.v]
+
 set report $::env(UNIT_REPORT)
 set unit $::env(DESIGN_NAME)
 set corner WC
