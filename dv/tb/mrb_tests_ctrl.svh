@@ -406,6 +406,12 @@
     endtask
 
 `ifdef MRB_TB_TRAIN
+    // Case flags of the lookup and progress threads of optim_rate. They are members because, as locals
+    // of the task, the forked threads never saw them cleared under Verilator and went on posting lookups.
+    int optim_pacing;
+    int optim_progress;
+    int optim_lookups;
+
     // optimizer rows per cycle at dimension 128 with 400-cycle memory while lookups run on another table
     task test_optim_rate();
       localparam int Warm = 80;
@@ -417,8 +423,7 @@
       real floors[4] = '{0.0819, 0.0801, 0.0927, 0.0918};
       real rates[4];
       mrb_tbl_desc look;
-      int pacing;
-      int progress_case;
+      int vectors_before;
       max_cycles = 400_000;
       if (!u_host.train) begin
         tb_error("optim_rate needs mrb_train");
@@ -434,6 +439,8 @@
       end
       make_table(50, TbFmtBf16, 128, 4_194_304, 0, look, 0);
       setup_queues(3, 5);
+      optim_lookups = 0;
+      vectors_before = sb.vectors_checked;
 
       for (int c = 0; c < 4; c++) begin
         mrb_tbl_desc d;
@@ -452,13 +459,14 @@
         u_host.grad_job(grad);
 
         // lookups of 4 bags of 8 rows every 500 cycles on queues 1 and 2
-        pacing = c + 1;
+        optim_pacing = c + 1;
         fork
           begin
             automatic int mine = c + 1;
             int k = 0;
-            while (pacing == mine) begin
+            while (optim_pacing == mine) begin
               u_host.job(uniform_job(1 + k % 2, 50, look.rows, 4, 8, 8));
+              optim_lookups++;
               k++;
               repeat (500) @(posedge clk);
             end
@@ -469,21 +477,21 @@
         fork
           begin
             automatic int mine = c + 1;
-            while (pacing == mine || (pacing == 0 && progress_case == mine)) begin
+            while (optim_pacing == mine || (optim_pacing == 0 && optim_progress == mine)) begin
               repeat (1000) @(posedge clk);
               $display("optim_rate %s: cycle %0d, %0d of %0d rows written", names[mine-1], cycle,
                        optim_rows(ranges, beats_per_row), segments);
             end
           end
         join_none
-        progress_case = c + 1;
+        optim_progress = c + 1;
 
         // cycles taken by the rows after the warm-up
         start = cycle;
         while (optim_rows(ranges, beats_per_row) < Warm && cycle - start < CaseLimit) @(posedge clk);
         window_start = cycle;
         while (optim_rows(ranges, beats_per_row) < Warm + WindowRows && cycle - start < CaseLimit) @(posedge clk);
-        pacing = 0;
+        optim_pacing = 0;
         if (optim_rows(ranges, beats_per_row) < Warm + WindowRows)
           tb_fatal($sformatf("%s: %0d of %0d rows written after %0d cycles", names[c],
                              optim_rows(ranges, beats_per_row), segments, CaseLimit));
@@ -491,10 +499,20 @@
         $display("optim_rate %s: %0d rows in %0d cycles from cycle %0d", names[c], WindowRows, cycle - window_start,
                  window_start);
         drain(CaseLimit);
-        progress_case = 0;
+        optim_progress = 0;
       end
       check_completion_counts();
       check_cpl_producers();
+
+      // every lookup posted beside the optimizer completes with its vectors checked
+      $display("optim_rate: %0d lookup jobs posted, %0d completed, %0d vectors checked", optim_lookups,
+               sb.jobs_done[1] + sb.jobs_done[2], sb.vectors_checked - vectors_before);
+      if (sb.jobs_done[1] + sb.jobs_done[2] != optim_lookups)
+        tb_error($sformatf("%0d of %0d lookup jobs completed", sb.jobs_done[1] + sb.jobs_done[2], optim_lookups));
+      if (sb.vectors_checked - vectors_before < 4 * optim_lookups)
+        tb_error($sformatf("%0d lookup vectors checked for %0d jobs of 4 bags", sb.vectors_checked - vectors_before,
+                           optim_lookups));
+
       $display("optim_rate %s=%0.4f %s=%0.4f %s=%0.4f %s=%0.4f rows per cycle (window of %0d rows)", names[0],
                rates[0], names[1], rates[1], names[2], rates[2], names[3], rates[3], WindowRows);
       foreach (rates[c])
