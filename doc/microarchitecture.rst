@@ -538,14 +538,6 @@ per cycle, so at dimension 128 the optimizer finishes at most one row every
 eight cycles. With a 400-cycle memory a row holds its ticket, and at the top
 level its lock entry, across a read and a write latency. The 128 tickets and
 the 96 optimizer lock entries then bound the rate near 0.1 rows per cycle.
-
-Ring space is held for a shorter span, from the decision until the engine has
-read the row, but at the top level that span also covers the wait for the
-lock, about one and a half memory latencies (see Row locks). At dimension 128
-the gradient ring holds 64 rows of eight beats, and each FP32 row ring holds
-32 rows. With a 400-cycle memory the rings therefore bound the top-level rate
-near 0.06 rows per cycle, below the bound of the tickets. ``tb_mrb_optim``
-grants each lock 50 cycles after its request, so it does not meet this bound.
 The rates below were measured by ``make test TEST=tb_mrb_optim`` (seed 1)
 at dimension 128, with headers sent while the beats of the last one flow
 unless noted, and are counted between the first and the last completion of
@@ -586,6 +578,14 @@ unless noted, and are counted between the first and the last completion of
      - SGD
      - 100
      - 0.125
+
+At the top level ring space is held for longer, because the span from the
+decision until the engine has read the row also covers the wait for the lock,
+about one and a half memory latencies (see Row locks). At dimension 128 the
+gradient ring holds 64 rows of eight beats, and each FP32 row ring holds 32
+rows. With a 400-cycle memory the rings therefore bound the top-level rate
+near 0.06 rows per cycle, below the bound of the tickets. ``tb_mrb_optim``
+grants each lock 50 cycles after its request and does not meet this bound.
 
 Dedup and cache
 ---------------
