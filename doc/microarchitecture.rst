@@ -591,6 +591,14 @@ unless noted, and are counted between the first and the last completion of
      - 100
      - 0.125
 
+At the top level ring space is held for longer, because the span from the
+decision until the engine has read the row also covers the wait for the lock,
+about one and a half memory latencies (see Row locks). At dimension 128 the
+gradient ring holds 64 rows of eight beats, and each FP32 row ring holds 32
+rows. With a 400-cycle memory the rings therefore bound the top-level rate
+near 0.06 rows per cycle, below the bound of the tickets. ``tb_mrb_optim``
+grants each lock 50 cycles after its request and does not meet this bound.
+
 Dedup and cache
 ---------------
 
