@@ -569,15 +569,16 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
      - every step bit for bit, at least half the elements moved, and the
        statistical bound below
    * - ``optim_rate``
-     - Gradient jobs of 920 segments, one gradient entry each, on tables of
+     - Gradient jobs of 560 segments, one gradient entry each, on tables of
        dimension 128 in FP32 SGD, FP32 Adagrad, BF16 SGD and BF16 Adagrad,
        with a read and write latency of 400 to 416 cycles and full write
        ready. Lookups of four bags of eight BF16 rows run on another table
-       every 500 cycles.
-     - Rows written back per cycle over 4,000 cycles after the first 80
-       rows, from the table's write beats answered OKAY, at least 0.0819,
-       0.0801, 0.0927 and 0.0918 (the rates of ``tb_mrb_optim`` less 10%);
-       every updated row and state word bit for bit
+       every 500 cycles while the optimizer runs.
+     - Rows written back per cycle over a window of 320 rows after the
+       first 80, from the table's write beats answered OKAY, at least
+       0.0819, 0.0801, 0.0927 and 0.0918 (the rates of ``tb_mrb_optim`` less
+       10%); every updated row and state word bit for bit; every lookup job
+       posted beside the optimizer completes, with its vectors checked
 
 The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
 16 bits, one rounding of x to BF16 has mean x and an error of less than one

@@ -184,7 +184,7 @@ simulation speed was not measured, so it was not taken.
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,577 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.092 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
-| the same at the top level while lookups run on another table, window of 320 rows after 80 | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.042 / 0.026 / 0.034 (missed) | `make test TEST=optim_rate VARIANT=train` |
+| the same at the top level while lookups run on another table, window of 320 rows after 80 | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 10 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 50 of 50 pass, in the last full run | `make test` |
@@ -249,20 +249,21 @@ every top-level test.
   (FP32) and 0.5 (BF16) that two ports carry. The gradient channel and the
   engine take 16 elements per cycle (0.125 rows per cycle at dimension 128),
   and 128 tickets and 96 lock entries held across the lock wait, a read and
-  a write bound it near 0.1. A release now invalidates only the lines of its
-  row, one tag read lane per bank (5 cycles for rows of 2 and 4 lines and
-  5.9 on average under traffic in `tb_mrb_cache`, 21 before). At the top
-  level `optim_rate` measures a window of 320 rows per case after 80 rows of
-  warm-up while lookups run on another table, and reaches 0.047 / 0.042 /
-  0.026 / 0.034 against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
-  figures less 10%). It is a known failure. The lookups posted beside the
-  optimizer stay pending for the 60,000 cycles the test waits after each
-  window (26 jobs after the first case), although every optimizer row has
-  been written. Whether this is a hang of the RTL, for example the gradient
-  job's `job_end` held in `mrb_out` until its record's B response and with
-  it the fetch unit's single `job_end` register, or a fault of the test, is
-  not known, so a hang under mixed gradient and lookup traffic is not ruled
-  out. `grad_race` and `grad_patch`, which mix the two, pass.
+  a write bound it near 0.1. At the top level (`make test TEST=optim_rate
+  VARIANT=train`, a window of 320 rows per case after 80 rows of warm-up
+  while lookups run on another table) it reaches 0.047 / 0.030 / 0.044 /
+  0.032 against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit figures
+  less 10%), and is a known failure. Measured on an instrumented run: a lock
+  is acknowledged 640 to 770 cycles after its header, because it waits for
+  every read checked before it to deliver at 400-cycle latency, against
+  about 50 cycles in the unit bench. The 64-row gradient ring and the 32-row
+  FP32 row ring are held across that wait, so the optimizer's intake waits
+  on ring space about half the time in the SGD cases, which caps it near
+  0.05. One gradient queue also gets only one bag per 21 to 33 cycles from
+  fetch (the header in flight, one bag formed at a time per queue). A
+  release invalidates only the lines of its row (5.9 cycles on average in
+  `tb_mrb_cache`, 21 before). Every lookup posted beside the optimizer
+  completes with its vectors checked.
 - Gradient bags of one queue are dispatched one at a time, 0.125 bags per
   cycle against 0.25 for lookup bags (`tb_mrb_fetch`). A pipelined version
   failed the unit test and was not landed.
@@ -285,8 +286,11 @@ every top-level test.
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
   response, which also holds the fetch unit's single `job_end` register for
-  other queues meanwhile. One output buffer serves both ports, so a stalled
-  port stalls the other port's vectors.
+  other queues meanwhile (about 25% of cycles with two lookup queues beside
+  the optimizer in `optim_rate`), so one queue completes about one lookup
+  job per 1,200 cycles there. It slows jobs and does not stop them. One
+  output buffer serves both ports, so a stalled port stalls the other
+  port's vectors.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
