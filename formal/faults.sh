@@ -13,7 +13,9 @@ work=$build/formal/faults
 mkdir -p "$work"
 work=$(realpath "$work")
 
-# the copy's proof runs as a bounded check at the fault's depth with the proof's own engine
+# The copy's proof runs as a bounded check at the fault's depth with the proof's own engine. A proof
+# on abc runs on smtbmc with yices instead, because only smtbmc names the failed assertion and
+# yosys-witness fails to convert the abc trace of the row lock table.
 bounded_config() {
   local source=$1 depth=$2 define=$3
   awk -v depth="$depth" -v define="$define" '
@@ -21,7 +23,7 @@ bounded_config() {
     section == "[options]" && $1 == "mode" { print "mode bmc"; next }
     section == "[options]" && $1 == "depth" { next }
     section == "[options]" && /^$/ && !done { print "depth " depth; done = 1 }
-    section == "[engines]" && $1 == "abc" && $2 == "pdr" { print "abc bmc3"; next }
+    section == "[engines]" && $1 == "abc" { print "smtbmc yices"; next }
     section == "[script]" && $1 == "read_slang" && define != "-" { sub(/^read_slang/, "read_slang -D " define) }
     { print }
   ' "$source"

@@ -22,20 +22,20 @@ module mrb_rowlock_formal
     input logic inval_done
 );
 
-  // The host share is fixed at 32 entries, so the table has 34 and the optimizer two tickets.
-  // Two slots per pipe give the smallest hold pool that the sizing rule allows.
+  // The hold pool of four reads per pipe is below the sizing rule, which serves mrb_fetch only. A read
+  // is taken only with a claim on the pool, so the check itself never overflows it.
   function automatic mrb_cfg_t formal_cfg();
     mrb_cfg_t cfg;
     cfg = MrbDefaultCfg;
-    cfg.row_locks = 34;
+    cfg.row_locks = 4;
     cfg.optim_rows = 2;
     cfg.slots_per_pipe = 2;
-    cfg.hold_entries = 20;
+    cfg.hold_entries = 8;
     return cfg;
   endfunction
 
   localparam mrb_cfg_t Cfg = formal_cfg();
-  localparam int unsigned HostSlots = 2;
+  localparam int unsigned HostLocks = 2;
   localparam int unsigned CountWidth = 5;
   localparam int unsigned LeaveSlack = 8;
   localparam int unsigned CommandBound = 6;
@@ -69,7 +69,8 @@ module mrb_rowlock_formal
   assign rst_n = reset_done_q;
 
   mrb_rowlock #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .HostLocks(HostLocks)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -105,7 +106,7 @@ module mrb_rowlock_formal
 
   mrb_rowlock_props #(
       .Cfg         (Cfg),
-      .HostSlots   (HostSlots),
+      .HostSlots   (HostLocks),
       .CountWidth  (CountWidth),
       .LeaveSlack  (LeaveSlack),
       .CommandBound(CommandBound)
@@ -138,8 +139,7 @@ module mrb_rowlock_formal
 
   // Keys are rows 0 and 1 of table 0, and requests carry their key, slot, sequence number
   // and direct flag only, so that the fields left out are constants the tools remove. A
-  // request is held until it is taken. The host holds at most two rows, and the rest of
-  // the contract is the checker's.
+  // request is held until it is taken, and the rest of the contract is the checker's.
   always_comb begin
     lock_cmd = '{op: lock_cmd_op, table_id: '0, row: row_t'(lock_cmd_row)};
     opt_lock = '{
@@ -158,7 +158,6 @@ module mrb_rowlock_formal
   end
 
   always_comb begin
-    if (lock_cmd_valid) assume (lock_cmd.op == LockOpRelease || u_props.host_slot_free);
     assume (u_props.host_cmd_ok);
     assume (u_props.opt_cmd_ok);
     assume (u_props.delivered_ok);

@@ -83,6 +83,13 @@ module mrb_rowlock_props
   logic [1:0] host_empty_seen_q;
   logic [1:0] ticket_empty_seen_q[NumTickets];
 
+  // the last request of each pipe handed out while followed, until its epoch count is zero
+  logic [NumPorts-1:0] token_sent;
+  lock_key_t [NumPorts-1:0] token_sent_key;
+  logic [NumPorts-1:0] sent_valid_q;
+  lock_key_t [NumPorts-1:0] sent_key_q;
+  logic [NumPorts-1:0] sent_epoch_q;
+
   logic inval_open_q;
   logic host_wait_q;
   lock_cmd_t host_wait_cmd_q;
@@ -155,6 +162,33 @@ module mrb_rowlock_props
   always_comb begin
     epoch_empty[0] = outstanding_q[0] == '0;
     epoch_empty[1] = outstanding_q[1] == '0;
+  end
+
+  function automatic logic sent_open(input lock_key_t key);
+    logic found;
+    found = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (sent_valid_q[p] && !epoch_empty[sent_epoch_q[p]] && sent_key_q[p] == key) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid_q <= '0;
+      sent_key_q   <= '0;
+      sent_epoch_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (token_sent[p]) begin
+          sent_valid_q[p] <= 1'b1;
+          sent_key_q[p]   <= token_sent_key[p];
+          sent_epoch_q[p] <= checked[p].epoch;
+        end else if (epoch_empty[sent_epoch_q[p]]) begin
+          sent_valid_q[p] <= 1'b0;
+        end
+      end
+    end
   end
 
   // requests in flight per epoch
@@ -287,6 +321,8 @@ module mrb_rowlock_props
     assign token_depart = depart && token_inside_q && same_request(checked[p], token_q);
     assign token_key = key_of(token_q.table_id, token_q.row);
     assign checked_key = key_of(checked[p].table_id, checked[p].row);
+    assign token_sent[p] = token_depart && !token_q.direct;
+    assign token_sent_key[p] = token_key;
 
     // a lock of the token's row taken, acknowledged or being released
     always_comb begin
@@ -341,9 +377,10 @@ module mrb_rowlock_props
   assert property (@(posedge clk) disable iff (!rst_n) !opt_grant || !held(opt_grant_key));
   mrb_rowlock_drained_host :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !host_new_grant || (host_empty_seen_q | epoch_empty) == 2'b11);
+      !host_new_grant || (host_empty_seen_q | epoch_empty) == 2'b11 && !sent_open(host_cmd_key_q));
   mrb_rowlock_drained_opt :
-  assert property (@(posedge clk) disable iff (!rst_n) !opt_grant || opt_empty_seen == 2'b11);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !opt_grant || opt_empty_seen == 2'b11 && !sent_open(opt_grant_key));
   mrb_rowlock_host_bound :
   assert property (@(posedge clk) disable iff (!rst_n) host_budget_q != '0);
   mrb_rowlock_opt_bound :

@@ -299,7 +299,8 @@ module mrb_tblver_formal
     u_dut.tail_count_q == u_dut.count_q[u_dut.commit_tail_q]);
 `endif
 
-  // properties, checked as a bag lands with its snapshot
+  // Properties, checked as a bag lands with its snapshot. Bags of one version count on one entry
+  // when each lands on the entry of the bags of its version already in flight.
   for (genvar bag = 0; bag < Bags; bag++) begin : g_bag
     entry_exclusive :
     assert property (@(posedge clk)
@@ -317,11 +318,6 @@ module mrb_tblver_formal
   // a snapshot is the version of its table after the commits of its take cycle
   snap_one_version :
   assert property (@(posedge clk) !rst_n || snap.version == model_version_q[snap_table_q[0]]);
-
-  // bags of one version count on one entry
-  entry_of_version :
-  assert property (@(posedge clk) !rst_n || !(&bag_valid_q) || bag_table_q[0] != bag_table_q[1] ||
-    bag_version_q[0] != bag_version_q[1] || bag_idx_q[0] == bag_idx_q[1]);
 
   // the descriptor of a snapshot is the one its version was committed with
   snap_one_desc :

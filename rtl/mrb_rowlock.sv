@@ -2,7 +2,8 @@ module mrb_rowlock
   import mrb_pkg::*;
   import mrb_rowlock_pkg::*;
 #(
-    parameter mrb_cfg_t Cfg = MrbDefaultCfg
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter int unsigned HostLocks = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -213,7 +214,8 @@ module mrb_rowlock
       2'(decide_valid_q && !decide_host_q);
 
   mrb_rowlock_order #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .HostLocks(HostLocks)
   ) u_order (
       .clk             (clk),
       .rst_n           (rst_n),

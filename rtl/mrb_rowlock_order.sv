@@ -3,6 +3,7 @@ module mrb_rowlock_order
   import mrb_rowlock_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbDefaultCfg,
+    parameter int unsigned HostLocks = 32,
     localparam int unsigned NumLocks = Cfg.row_locks,
     localparam int unsigned VoidWidth = $clog2(Cfg.optim_rows + 2),
     localparam int unsigned ShareWidth = $clog2(NumLocks + 1)
@@ -38,7 +39,6 @@ module mrb_rowlock_order
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
   localparam int unsigned OrderDepth = NumTickets + 1;
-  localparam int unsigned HostLocks = 32;
   localparam int unsigned OptLocks = NumLocks - HostLocks;
 
   typedef logic [ShareWidth-1:0] share_t;

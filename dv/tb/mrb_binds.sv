@@ -48,7 +48,8 @@ bind mrb_dedup mrb_dedup_props #(
 );
 
 bind mrb_rowlock mrb_rowlock_props #(
-    .Cfg(Cfg)
+    .Cfg      (Cfg),
+    .HostSlots(HostLocks)
 ) u_rowlock_props (
     .clk            (clk),
     .rst_n          (rst_n),

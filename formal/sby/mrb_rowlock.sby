@@ -1,9 +1,12 @@
+# Bounded from reset at depth 15 on 4 lock entries (host share 2, optimizer tickets 2), 2 slots and
+# 4 held reads per pipe, rows 0 and 1 of table 0. The optimizer's first release acknowledge needs 16
+# steps, so no release or re-entry is reached.
 [options]
 mode bmc
-depth 12
+depth 15
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang mrb_pkg.sv mrb_prio_enc.sv mrb_fifo.sv mrb_ram_1r1w.sv mrb_rr_arb.sv mrb_rowlock_pkg.sv mrb_rowlock_hold.sv mrb_rowlock_check.sv mrb_rowlock_order.sv mrb_rowlock.sv mrb_rowlock_props.sv mrb_rowlock_formal.sv --top mrb_rowlock_formal
