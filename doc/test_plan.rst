@@ -627,7 +627,7 @@ properties. The arbiter is proved with abc pdr. Three runs are bounded from
 reset: ``mrb_dedup`` (bitwuzla), whose follower lists are not tied to a
 shadow, ``mrb_tblver_bounded`` (bitwuzla), which adds the properties that
 depend on the shadow descriptor RAM and the retire watermark to the
-``mrb_tblver`` harness, and ``mrb_rowlock`` (yices). ``make formal`` runs
+``mrb_tblver`` harness, and ``mrb_rowlock`` (abc bmc3). ``make formal`` runs
 every proof with a limit of 600 s, prints one line per proof (proved,
 bounded depth N or failed) and exits non-zero on anything else, a time-out or
 an undecided induction included. It then runs the planted faults described
@@ -655,13 +655,18 @@ checker counts the requests handed out on ``checked`` and not yet
 delivered, per ``epoch``, and records for each waiting lock whether each
 epoch count has been zero since the lock was taken. It follows one request
 per pipe as the ``mrb_dedup`` checker does, matching it on ``checked`` by
-every field but ``epoch``. The token's row is busy while a lock of it is
+every field but ``epoch``. A token that is not ``direct`` stays on record
+after it is handed out, with its row and epoch, until the count of that
+epoch is zero, so a lock of its row must not be acknowledged before then.
+The token's row is busy while a lock of it is
 waiting, held or being released. Once it is not, the token must leave within
 N + 8 cycles in which ``checked_ready`` of its pipe is high, where N is the
 number of requests its pipe held at that point. A host command must be taken
 within ``CommandBound`` cycles of ``lock_cmd_valid`` while no host command is
 in progress, and an optimizer command within the same bound. The bound is
-4,096 cycles in the testbenches and 12 in the proof.
+4,096 cycles in the testbenches and 6 in the proof. The checker tracks as
+many host rows as the host share of the lock table (32 in the testbenches),
+and a new host grant must find one of them free.
 
 Every property that is stated at a unit's ports is also written as a
 concurrent assertion in a checker module (``formal/mrb_qsched_props.sv``,
@@ -756,10 +761,12 @@ assume these contract terms from the checker instance.
      - as above
      - k-induction, depth 8, proved
      - ``mrb_tblver_snap_acked``
-   * - ``entry_of_version``
-     - Two bags in flight of one table and version count on one entry, so
-       with ``entry_exclusive`` every version has exactly one entry and a
-       release reaches its own version's count.
+   * - ``entry_of_landing``
+     - A bag lands on the entry of the bags of its table and version already
+       in flight, so with ``entry_exclusive`` every version has exactly one
+       entry and a release reaches its own version's count. A check of two
+       bags in flight would fail only a cycle after this one and was
+       dropped.
      - as above
      - k-induction, depth 8, proved
      - ``mrb_tblver_entry_of_version``, ``mrb_tblver_entry_exclusive``,
@@ -802,36 +809,43 @@ assume these contract terms from the checker instance.
      - A lock is acknowledged only while no other lock of its row is held,
        so at most one lock per row key is held and the host and the
        optimizer never hold one row together. The host never holds more
-       rows than the checker tracks (32 in the testbenches).
-     - ``mrb_rowlock``, 34 lock entries (the fixed host share of 32 and 2
-       optimizer tickets), 2 slots and 10 hold entries per pipe, keys of
-       table 0 and rows 0 and 1, at most 2 rows held by the host
-     - bounded, depth 12
+       rows than its share.
+     - ``mrb_rowlock``, 4 lock entries (a host share of 2 and 2 optimizer
+       tickets), 2 slots and 4 hold entries per pipe, keys of table 0 and
+       rows 0 and 1
+     - bounded, depth 15
      - the same assertions
    * - ``mrb_rowlock_held_no_pass``
      - No request of a held row is handed out on ``checked``, except a
        ``direct`` one, from the lock acknowledge until the release
        acknowledge, that cycle excluded.
      - as above
-     - bounded, depth 12
+     - bounded, depth 15
      - the same assertion
    * - ``mrb_rowlock_drained_host``, ``mrb_rowlock_drained_opt``
      - When a lock is acknowledged, the count of requests handed out and
        not yet delivered has been zero in both epochs since the lock was
-       taken, so every request handed out before has delivered.
+       taken, so every request handed out before has delivered, and no
+       followed request of its row is still in flight.
      - as above
-     - bounded, depth 12
+     - bounded, depth 15
      - the same assertions
    * - ``mrb_rowlock_leave_bound``, ``mrb_rowlock_no_phantom``
      - The token leaves within the bound above once its row is no longer
        locked, so a held request re-enters and leaves after the release.
      - as above
-     - bounded, depth 12
+     - bounded, depth 15
      - the same assertions
    * - ``mrb_rowlock_host_bound``, ``mrb_rowlock_opt_bound``
      - A lock command is taken within the command bound above.
      - as above
-     - bounded, depth 12
+     - bounded, depth 15
+     - the same assertions
+   * - ``mrb_rowlock_host_ack_known``, ``mrb_rowlock_opt_ack_known``
+     - An acknowledge answers a command in progress, of its own kind and
+       ticket.
+     - as above
+     - bounded, depth 15
      - the same assertions
    * - ``wait_bound``, ``grant_onehot``, ``grant_requested``
      - A held request is granted before a fourth grant to another
@@ -865,9 +879,8 @@ The assumptions are as follows:
 * ``mrb_rowlock``: requests carry only a key, a slot (0 or 1), a sequence
   number (0 to 3) and ``direct``, and are held until taken. Lock commands
   name rows 0 and 1 of table 0 and tickets 0 and 1, are held until taken, lock
-  only an idle ticket and release only a held one, and the host locks a new
-  row only while it holds fewer than two. ``delivered`` names only an epoch
-  with a request handed out and not yet delivered, and ``inval_done`` comes
+  only an idle ticket and release only a held one. ``delivered`` names only
+  an epoch with a request handed out and not yet delivered, and ``inval_done`` comes
   only for an invalidation taken. ``checked_ready`` and ``inval_ready`` are
   free. The four-read bound per slot that ``mrb_fetch`` keeps is not
   assumed.
@@ -916,8 +929,7 @@ the time.
      - ``idle_nothing_open`` (bounded run, depth 12)
    * - ``mrb_dedup`` lets a follower join an entry whose fill ends in the
        same cycle
-     - not recorded, the bounded run of the copy at depth 16 did not finish
-       within 1,500 s
+     - ``mrb_dedup_leave_bound`` (planted fault f07 below)
    * - ``mrb_tblver`` snapshots the retire watermark as the version
      - ``snap_one_version`` (bounded run, depth 8, failed at step 4)
    * - ``mrb_tblver`` snapshots the head entry of the table's list instead of
@@ -929,8 +941,10 @@ formal`` runs after the proofs (``formal/faults.sh``). Each row names its
 proof, a depth, an RTL file and the old and new text. The text is replaced,
 exactly once, in a copy of ``rtl/`` and ``formal/`` under
 ``build/formal/faults/``, and the proof's ``.sby`` is run on the copy as a
-bounded check at the row's depth with the proof's own engine (abc bmc3 in
-place of abc pdr). A row may name a define for the proof's ``read_slang``
+bounded check at the row's depth with the proof's own engine, except that
+a proof on abc runs on smtbmc with yices. Only smtbmc names the failed
+assertion, and the abc trace of the row lock harness cannot be converted by
+``yosys-witness``. A row may name a define for the proof's ``read_slang``
 (the ``mrb_tblver`` faults turn off the harness invariants with
 ``TBLVER_PROPERTIES_ONLY``) and the assertion that must fail. A fault is
 killed only when the run reports a failed assertion, and the named one where
@@ -948,8 +962,8 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - Failed assertion
    * - f01
      - ``mrb_dedup``, 12
-     - ``lookup`` is loaded while ``lookup_ready`` is low, so a request is
-       lost
+     - ``lookup`` is loaded while ``lookup_ready`` is low, so a request
+       is lost
      - ``mrb_dedup_leave_bound``, step 10
    * - f02
      - ``mrb_dedup``, 8
@@ -970,81 +984,178 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - a fill ended on lane 1 replays the followers of the entry named on
        lane 0
      - ``mrb_dedup_no_phantom``, step 6
+   * - f07
+     - ``mrb_dedup``, 13
+     - a request joins an entry whose fill ends in the same cycle, misses
+       the list that the fill releases and outlives its leader
+     - ``mrb_dedup_leave_bound``, step 12
    * - f11
      - ``mrb_rowlock``, 15
-     - a lock of a row that has an entry heads a new chain, so two locks of
-       the row block and are granted
+     - a lock of a row that has an entry heads a new chain, so two locks
+       of the row block and are granted
      - ``mrb_rowlock_one_holder_opt``, step 13
    * - f12
      - ``mrb_rowlock``, 15
      - the check never holds a request
-     - ``mrb_rowlock_held_no_pass``, step 12
+     - ``mrb_rowlock_drained_opt``, step 11 (a request of the row is
+       handed out after the lock blocks and is still in flight at the
+       acknowledge)
    * - f13
-     - ``mrb_rowlock``, 12
+     - ``mrb_rowlock``, 15
      - a lock is granted without waiting for the older epoch to drain
-     - ``mrb_rowlock_held_no_pass``, step 11 (a request that passed before the lock is handed out after its acknowledge)
+     - ``mrb_rowlock_drained_opt``, step 10
    * - f14
-     - ``mrb_rowlock``, 12
+     - ``mrb_rowlock``, 15
      - a host lock is placed only on the host's turn
      - ``mrb_rowlock_host_bound``, step 8
    * - f15
      - ``mrb_rowlock``, 15
      - the check never moves a request into its output skid
      - ``mrb_rowlock_leave_bound``, step 12
+   * - f16
+     - ``mrb_rowlock``, 15
+     - the epoch count leaves out pipe 1
+     - ``mrb_rowlock_drained_opt``, step 11
+   * - f17
+     - ``mrb_rowlock``, 15
+     - a host lock is granted without waiting for the older epoch to
+       drain
+     - ``mrb_rowlock_drained_host``, step 12
+   * - f18
+     - ``mrb_rowlock``, 15
+     - a host lock of a row the optimizer holds is taken for a relock and
+       acknowledged at once
+     - ``mrb_rowlock_one_holder_host``, step 12
+   * - f19
+     - ``mrb_rowlock``, 15
+     - the compare stage keeps a request after it moves on, so the
+       request passes twice
+     - ``mrb_rowlock_no_phantom``, step 7
+   * - f20
+     - ``mrb_rowlock``, 15
+     - the channel refuses every optimizer lock
+     - ``mrb_rowlock_opt_bound``, step 8
+   * - f21
+     - ``mrb_rowlock``, 15
+     - every optimizer grant names ticket 0
+     - ``mrb_rowlock_opt_ack_known``, step 11
+   * - f22
+     - ``mrb_rowlock``, 15
+     - an optimizer grant is acknowledged to the host
+     - ``mrb_rowlock_host_ack_known``, step 11
+   * - f23
+     - ``mrb_rowlock``, 15
+     - a grant clears the blocking bit of its entry in place of setting
+       the acknowledged bit, so the row opens at its acknowledge
+     - ``mrb_rowlock_held_no_pass``, step 12
+   * - t01
+     - ``mrb_tblver``, 6
+     - a take in the cycle its table's commit fires reports the old
+       version
+     - ``snap_one_version``, step 4
+   * - t02
+     - ``mrb_tblver``, 6
+     - a take in the firing cycle counts on the old version's entry
+     - ``entry_exclusive``, step 4
+   * - t03
+     - ``mrb_tblver_bounded``, 6
+     - a commit that leaves bags on the old version moves the watermark
+       past it
+     - ``retire_zero``, step 4
+   * - t04
+     - ``mrb_tblver``, 6
+     - a take in the firing cycle gets the old descriptor from the RAM
+     - ``snap_one_desc``, step 4
+   * - t05
+     - ``mrb_tblver``, 6
+     - a take as its table commits without an allocation counts on a free
+       entry
+     - ``release_live``, step 5
+   * - t06
+     - ``mrb_tblver``, 6
+     - a retag also moves its table to a free entry, so the bags of the
+       new version count on two entries
+     - ``entry_of_landing``, step 5
 
-The retire watermark and the snapshot descriptor of ``mrb_tblver`` and every
-``mrb_dedup`` property are bounded at depth 10 from reset, which covers a
-follower served after its leader's fill and a version retired after its
-last release, but not a long history. The ``mrb_rowlock`` run is bounded at
-depth 12. A cover run of the harness (not part of ``make formal``) reached
-an optimizer lock acknowledged after a delivery at step 11, a host lock
-acknowledged after a delivery at step 13 and an optimizer release
-acknowledge at step 16, and no host release acknowledge by step 17, where it
-was stopped. Within the bound the proof therefore checks the first
-acknowledges, the exclusion and drain at them and the hold of requests in
-the cycle after them, but no release and no re-entry after a release.
-Faults f11, f12 and f15 survive the proof's depth and are killed only at
-depth 15, because a second acknowledge of a row or a request handed out
-during a hold needs more than 12 steps. A run of the proof at depth 15 did
-not finish within 600 s on the loaded machine, so the proof stays at depth
-12. No fault fails ``mrb_rowlock_drained_host`` or
-``mrb_rowlock_drained_opt`` first (f13 breaks the drain and is caught by
-``mrb_rowlock_held_no_pass``).
-Those are covered by simulation, through the bound checker in
-``tb_mrb_rowlock`` and the top-level tests.
+The retire watermark of ``mrb_tblver`` and every ``mrb_dedup`` property are
+bounded at depth 10 from reset, which covers a follower served after its
+leader's fill and a version retired after its last release, but not a long
+history. Fault f07 needs depth 13, because its follower is stranded at step
+4 and the leave bound runs out at step 12. The ``mrb_dedup`` proof stays at
+depth 10 because each further step costs more than a minute of bitwuzla
+time. A k-induction run of ``mrb_dedup`` at depth 4 fails in its induction
+step on ``mrb_dedup_leave_once``, from an unreachable state in which a
+request with the identity of the departed token is still inside. Closing it
+would need invariants that place each request in exactly one stage or
+follower list and tie the leave budget to the token's place in its queue,
+and these were not written. An abc pdr run of ``mrb_tblver_bounded`` proved
+the count and entry invariants in 12 min but not ``retire_zero``, so
+retire-at-zero stays bounded.
 
-The run times below were measured one proof at a time on a shared machine
-whose load stood between 40 and 78 on 8 cores, so they are upper figures.
+The ``mrb_rowlock`` proof runs on four lock entries. The host share is the
+``HostLocks`` parameter of ``mrb_rowlock`` (32 in the product), and the
+harness sets it to 2, so a host relock at the full share is reached. A lock
+refused at the full share (``lock_cmd_full``) is not, because the harness
+names rows 0 and 1 only. The hold pool of four reads per pipe is below the
+sizing rule for two slots. The rule serves ``mrb_fetch``, and the check
+itself takes a read only with a claim on the pool, so the pool cannot
+overflow. A cover run of the harness on this table (not part of ``make
+formal``) reached an optimizer lock acknowledged after a delivery at step
+11, a host lock acknowledged after a delivery at step 13 and an optimizer
+release acknowledge at step 16, and no host release acknowledge by step 20.
+Within depth 15 the proof therefore checks the first acknowledges, the
+exclusion and drain at them and the hold of requests after them, but no
+release and no re-entry after a release. Every planted fault of the lock
+table fails by step 13. Past step 13 each step of abc bmc3 costs about three
+times the one before (a run at a load of about 23 reached step 14 after 61 s
+and had not finished step 15 after 2.5 min more), so the release and
+re-entry, which need about 26 steps by a reading of the pipeline, are
+covered by simulation only, through the bound checker in ``tb_mrb_rowlock``
+and the top-level tests. A fault that stops the hold lists from re-entering
+their reads after a release needs the same depth and is not planted. An abc
+pdr run of the lock harness proved 4 of its 18 assertions in 15 min and was
+stopped.
+
+The figures below come from one run of ``make formal JOBS=2`` on a shared
+machine whose load stood between 20 and 26 on 8 cores, so they are upper
+figures. The run took 6.6 min of wall time and 5.7 min of CPU time.
 
 .. list-table::
    :header-rows: 1
 
-   * - Proof
+   * - Proof or faults
      - Mode
      - Wall time
+   * - ``mrb_axim_write``
+     - k-induction, depth 3
+     - 58 s
    * - ``mrb_qsched``
      - k-induction, depth 4
-     - 3 s
+     - 5 s
+   * - ``mrb_rr_arb``
+     - abc pdr
+     - 1 s
    * - ``mrb_tblver``
      - k-induction, depth 8
-     - 20 s
-   * - ``mrb_dedup``
-     - bounded, depth 10
-     - 35 s
+     - 64 s
    * - ``mrb_tblver_bounded``
      - bounded, depth 10
-     - 33 min at a load of 78, 2 min to depth 10 at a load of 43
+     - 44 s
+   * - ``mrb_dedup``
+     - bounded, depth 10
+     - 22 s
    * - ``mrb_rowlock``
-     - bounded, depth 12
-     - 36 s at a load of about 40
-   * - faults of ``mrb_dedup`` (5)
-     - bounded, depths 8 to 12
-     - 204 s summed over the runs, 11 to 74 s each
-   * - faults of ``mrb_rowlock`` (5)
-     - bounded, depths 12 and 15
-     - 483 s summed over the runs, 38 to 160 s each
+     - bounded, depth 15
+     - 52 s
+   * - faults of ``mrb_dedup`` (6)
+     - bounded, depths 8 to 13
+     - 292 s summed over the runs, of which f07 took 154 s
+   * - faults of ``mrb_rowlock`` (13)
+     - bounded, depth 15
+     - 203 s summed over the runs, 5 to 37 s each
+   * - faults of ``mrb_tblver`` (6)
+     - bounded, depth 6
+     - 12 s summed over the runs
 
-Each fault run uses one solver process. ``make formal PROOFS="mrb_dedup
-mrb_qsched mrb_rowlock" JOBS=3``, with the ten faults of those proofs, took
-5.5 min of wall time and 3.3 min of CPU time at a load of about 45, so the
-faults add roughly 3 CPU minutes to the target.
+Each proof and each fault run uses one solver process, and a run of
+``mrb_tblver_bounded`` has taken up to 33 min at a load of 78.
