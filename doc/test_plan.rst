@@ -1094,27 +1094,27 @@ retire-at-zero stays bounded.
 
 The ``mrb_rowlock`` proof runs on four lock entries. The host share is the
 ``HostLocks`` parameter of ``mrb_rowlock`` (32 in the product), and the
-harness sets it to 2, so a host relock at the full share is reached. A lock
-refused at the full share (``lock_cmd_full``) is not, because the harness
-names rows 0 and 1 only. The hold pool of four reads per pipe is below the
-sizing rule for two slots. The rule serves ``mrb_fetch``, and the check
-itself takes a read only with a claim on the pool, so the pool cannot
-overflow. A cover run of the harness on this table (not part of ``make
-formal``) reached an optimizer lock acknowledged after a delivery at step
-11, a host lock acknowledged after a delivery at step 13 and an optimizer
-release acknowledge at step 16, and no host release acknowledge by step 20.
-Within depth 15 the proof therefore checks the first acknowledges, the
-exclusion and drain at them and the hold of requests after them, but no
-release and no re-entry after a release. Every planted fault of the lock
-table fails by step 13. Past step 13 each step of abc bmc3 costs about three
-times the one before (a run at a load of about 23 reached step 14 after 61 s
-and had not finished step 15 after 2.5 min more), so the release and
-re-entry, which need about 26 steps by a reading of the pipeline, are
-covered by simulation only, through the bound checker in ``tb_mrb_rowlock``
-and the top-level tests. A fault that stops the hold lists from re-entering
-their reads after a release needs the same depth and is not planted. An abc
-pdr run of the lock harness proved 4 of its 18 assertions in 15 min and was
-stopped.
+harness sets it to 2. The harness names rows 0 and 1 only, so a lock is
+never refused at the full share (``lock_cmd_full``), and a relock at the
+full share needs two host grants, which come later than the first host grant
+at step 13. The hold pool of four reads per pipe is below the sizing rule
+for two slots. The rule serves ``mrb_fetch``, and the check itself takes a
+read only with a claim on the pool, so the pool cannot overflow. A cover run
+of the harness on this table (not part of ``make formal``) reached an
+optimizer lock acknowledged after a delivery at step 11, a host lock
+acknowledged after a delivery at step 13 and an optimizer release
+acknowledge at step 16, and no host release acknowledge by step 20. Within
+depth 15 the proof therefore checks the first acknowledges, the exclusion
+and drain at them and the hold of requests after them, but no release and no
+re-entry after a release. Every planted fault of the lock table fails by
+step 13. Past step 13 each step of abc bmc3 costs about three times the one
+before (a run at a load of about 23 reached step 14 after 61 s and had not
+finished step 15 after 2.5 min more), so the release and re-entry, which
+need about 26 steps by a reading of the pipeline, are covered by simulation
+only, through the bound checker in ``tb_mrb_rowlock`` and the top-level
+tests. A fault that stops the hold lists from re-entering their reads after
+a release needs the same depth and is not planted. An abc pdr run of the
+lock harness proved 4 of its 18 assertions in 15 min and was stopped.
 
 The figures below come from one run of ``make formal JOBS=2`` on a shared
 machine whose load stood between 20 and 26 on 8 cores, so they are upper
