@@ -625,9 +625,8 @@ invariants that tie its shadow to the unit's registers by hierarchical name
 them, a pending grant holding its slot), and these are proved along with the
 properties. The arbiter is proved with abc pdr. Three runs are bounded from
 reset: ``mrb_dedup`` (bitwuzla), whose follower lists are not tied to a
-shadow, ``mrb_tblver_bounded`` (bitwuzla), which adds the properties that
-depend on the shadow descriptor RAM and the retire watermark to the
-``mrb_tblver`` harness, and ``mrb_rowlock`` (abc bmc3). ``make formal`` runs
+shadow, ``mrb_tblver_bounded`` (bitwuzla), which adds the properties of
+the retire watermark to the ``mrb_tblver`` harness, and ``mrb_rowlock`` (abc bmc3). ``make formal`` runs
 every proof with a limit of 600 s, prints one line per proof (proved,
 bounded depth N or failed) and exits non-zero on anything else, a time-out or
 an undecided induction included. It then runs the planted faults described
@@ -775,7 +774,7 @@ assume these contract terms from the checker instance.
      - A snapshot carries the descriptor of the table's last commit,
        including a stage in the cycle of the commit.
      - as above
-     - bounded, depth 10
+     - k-induction, depth 8, proved
      - none (the checker sees no staged descriptor)
    * - ``retire_zero``
      - ``info_retired`` of a table never passes the version of a bag in
@@ -790,20 +789,20 @@ assume these contract terms from the checker instance.
        with. No request leaves that was not accepted.
      - ``mrb_dedup``, 2 window entries, 64 followers per pipe, keys of 2
        tables, 2 versions and 2 rows
-     - bounded, depth 10
+     - bounded, depth 13
      - the same assertions
    * - ``mrb_dedup_follower_served``
      - The token leaves as a replay only after a fill of its key has ended
        while it was inside.
      - as above
-     - bounded, depth 10
+     - bounded, depth 13
      - the same assertion
    * - ``mrb_dedup_leave_bound``
      - The token leaves within the bound above, so no request is lost, a
        follower does not outlive its leader's fill, and an ended entry
        takes no follower.
      - as above
-     - bounded, depth 10
+     - bounded, depth 13
      - the same assertion
    * - ``mrb_rowlock_one_holder_host``, ``mrb_rowlock_one_holder_opt``
      - A lock is acknowledged only while no other lock of its row is held,
@@ -1077,20 +1076,20 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
        new version count on two entries
      - ``entry_of_landing``, step 5
 
-The retire watermark of ``mrb_tblver`` and every ``mrb_dedup`` property are
-bounded at depth 10 from reset, which covers a follower served after its
-leader's fill and a version retired after its last release, but not a long
-history. Fault f07 needs depth 13, because its follower is stranded at step
-4 and the leave bound runs out at step 12. The ``mrb_dedup`` proof stays at
-depth 10 because each further step costs more than a minute of bitwuzla
-time. A k-induction run of ``mrb_dedup`` at depth 4 fails in its induction
-step on ``mrb_dedup_leave_once``, from an unreachable state in which a
-request with the identity of the departed token is still inside. Closing it
-would need invariants that place each request in exactly one stage or
-follower list and tie the leave budget to the token's place in its queue,
-and these were not written. An abc pdr run of ``mrb_tblver_bounded`` proved
-the count and entry invariants in 12 min but not ``retire_zero``, so
-retire-at-zero stays bounded.
+The retire watermark of ``mrb_tblver`` is bounded at depth 10 from reset,
+which covers a version retired after its last release but not a long
+history. An abc pdr run of ``mrb_tblver_bounded`` proved the count and entry
+invariants in 12 min but not ``retire_zero``, so retire-at-zero stays
+bounded. Every ``mrb_dedup`` property is bounded at depth 13, the depth at
+which fault f07 fails, because its follower is stranded at step 4 and the
+leave bound runs out at step 12. Depth 13 takes about 2 min (table below),
+and the next step alone took more than 3 min of bitwuzla time. A k-induction run of
+``mrb_dedup`` at depth 4 fails in its induction step on
+``mrb_dedup_leave_once``, from an unreachable state in which a request with
+the identity of the departed token is still inside. Closing it would need
+invariants that place each request in exactly one stage or follower list and
+tie the leave budget to the token's place in its queue, and these were not
+written.
 
 The ``mrb_rowlock`` proof runs on four lock entries. The host share is the
 ``HostLocks`` parameter of ``mrb_rowlock`` (32 in the product), and the
@@ -1117,8 +1116,8 @@ a release needs the same depth and is not planted. An abc pdr run of the
 lock harness proved 4 of its 18 assertions in 15 min and was stopped.
 
 The figures below come from one run of ``make formal JOBS=2`` on a shared
-machine whose load stood between 20 and 26 on 8 cores, so they are upper
-figures. The run took 6.6 min of wall time and 5.7 min of CPU time.
+machine whose load stood between 10 and 17 on 8 cores, so they are upper
+figures. The run took 4.5 min of wall time and 6.1 min of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -1128,34 +1127,34 @@ figures. The run took 6.6 min of wall time and 5.7 min of CPU time.
      - Wall time
    * - ``mrb_axim_write``
      - k-induction, depth 3
-     - 58 s
+     - 27 s
    * - ``mrb_qsched``
      - k-induction, depth 4
-     - 5 s
+     - 2 s
    * - ``mrb_rr_arb``
      - abc pdr
-     - 1 s
+     - below 1 s
    * - ``mrb_tblver``
      - k-induction, depth 8
-     - 64 s
+     - 24 s
    * - ``mrb_tblver_bounded``
      - bounded, depth 10
-     - 44 s
+     - 13 s
    * - ``mrb_dedup``
-     - bounded, depth 10
-     - 22 s
+     - bounded, depth 13
+     - 129 s
    * - ``mrb_rowlock``
      - bounded, depth 15
-     - 52 s
+     - 23 s
    * - faults of ``mrb_dedup`` (6)
      - bounded, depths 8 to 13
-     - 292 s summed over the runs, of which f07 took 154 s
+     - 155 s summed over the runs, of which f07 took 70 s
    * - faults of ``mrb_rowlock`` (13)
      - bounded, depth 15
-     - 203 s summed over the runs, 5 to 37 s each
+     - 83 s summed over the runs, 3 to 16 s each
    * - faults of ``mrb_tblver`` (6)
      - bounded, depth 6
-     - 12 s summed over the runs
+     - 5 s summed over the runs
 
 Each proof and each fault run uses one solver process, and a run of
 ``mrb_tblver_bounded`` has taken up to 33 min at a load of 78.

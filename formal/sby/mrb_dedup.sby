@@ -1,6 +1,8 @@
+# Bounded from reset at depth 13 on 2 window entries, 64 followers per pipe and keys of 2 tables,
+# 2 versions and 2 rows. The next step took more than 3 min of bitwuzla time on its own.
 [options]
 mode bmc
-depth 10
+depth 13
 
 [engines]
 smtbmc bitwuzla
