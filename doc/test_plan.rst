@@ -812,14 +812,14 @@ assume these contract terms from the checker instance.
      - ``mrb_rowlock``, 4 lock entries (a host share of 2 and 2 optimizer
        tickets), 2 slots and 4 hold entries per pipe, keys of table 0 and
        rows 0 and 1
-     - bounded, depth 15
+     - bounded, depth 17
      - the same assertions
    * - ``mrb_rowlock_held_no_pass``
      - No request of a held row is handed out on ``checked``, except a
        ``direct`` one, from the lock acknowledge until the release
        acknowledge, that cycle excluded.
      - as above
-     - bounded, depth 15
+     - bounded, depth 17
      - the same assertion
    * - ``mrb_rowlock_drained_host``, ``mrb_rowlock_drained_opt``
      - When a lock is acknowledged, the count of requests handed out and
@@ -827,24 +827,24 @@ assume these contract terms from the checker instance.
        taken, so every request handed out before has delivered, and no
        followed request of its row is still in flight.
      - as above
-     - bounded, depth 15
+     - bounded, depth 17
      - the same assertions
    * - ``mrb_rowlock_leave_bound``, ``mrb_rowlock_no_phantom``
      - The token leaves within the bound above once its row is no longer
        locked, so a held request re-enters and leaves after the release.
      - as above
-     - bounded, depth 15
+     - bounded, depth 17
      - the same assertions
    * - ``mrb_rowlock_host_bound``, ``mrb_rowlock_opt_bound``
      - A lock command is taken within the command bound above.
      - as above
-     - bounded, depth 15
+     - bounded, depth 17
      - the same assertions
    * - ``mrb_rowlock_host_ack_known``, ``mrb_rowlock_opt_ack_known``
      - An acknowledge answers a command in progress, of its own kind and
        ticket.
      - as above
-     - bounded, depth 15
+     - bounded, depth 17
      - the same assertions
    * - ``wait_bound``, ``grant_onehot``, ``grant_requested``
      - A held request is granted before a fourth grant to another
@@ -989,61 +989,61 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
        the list that the fill releases and outlives its leader
      - ``mrb_dedup_leave_bound``, step 12
    * - f11
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - a lock of a row that has an entry heads a new chain, so two locks
        of the row block and are granted
      - ``mrb_rowlock_one_holder_opt``, step 13
    * - f12
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - the check never holds a request
      - ``mrb_rowlock_drained_opt``, step 11 (a request of the row is
        handed out after the lock blocks and is still in flight at the
        acknowledge)
    * - f13
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - a lock is granted without waiting for the older epoch to drain
      - ``mrb_rowlock_drained_opt``, step 10
    * - f14
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - a host lock is placed only on the host's turn
      - ``mrb_rowlock_host_bound``, step 8
    * - f15
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - the check never moves a request into its output skid
      - ``mrb_rowlock_leave_bound``, step 12
    * - f16
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - the epoch count leaves out pipe 1
      - ``mrb_rowlock_drained_opt``, step 11
    * - f17
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - a host lock is granted without waiting for the older epoch to
        drain
      - ``mrb_rowlock_drained_host``, step 12
    * - f18
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - a host lock of a row the optimizer holds is taken for a relock and
        acknowledged at once
      - ``mrb_rowlock_one_holder_host``, step 12
    * - f19
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - the compare stage keeps a request after it moves on, so the
        request passes twice
      - ``mrb_rowlock_no_phantom``, step 7
    * - f20
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - the channel refuses every optimizer lock
      - ``mrb_rowlock_opt_bound``, step 8
    * - f21
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - every optimizer grant names ticket 0
      - ``mrb_rowlock_opt_ack_known``, step 11
    * - f22
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - an optimizer grant is acknowledged to the host
      - ``mrb_rowlock_host_ack_known``, step 11
    * - f23
-     - ``mrb_rowlock``, 15
+     - ``mrb_rowlock``, 17
      - a grant clears the blocking bit of its entry in place of setting
        the acknowledged bit, so the row opens at its acknowledge
      - ``mrb_rowlock_held_no_pass``, step 12
@@ -1098,26 +1098,27 @@ never refused at the full share (``lock_cmd_full``), and a relock at the
 full share needs two host grants, which come later than the first host grant
 at step 13. The hold pool of four reads per pipe is below the sizing rule
 for two slots. The rule serves ``mrb_fetch``, and the check itself takes a
-read only with a claim on the pool, so the pool cannot overflow. A cover run
-of the harness on this table (not part of ``make formal``) reached an
+read only with a claim on the pool, so the pool cannot overflow. Cover runs
+of the harness on four lock entries (not part of ``make formal``) reached an
 optimizer lock acknowledged after a delivery at step 11, a host lock
 acknowledged after a delivery at step 13 and an optimizer release
 acknowledge at step 16, and no host release acknowledge by step 20. Within
-depth 15 the proof therefore checks the first acknowledges, the exclusion
-and drain at them and the hold of requests after them, but no release and no
-re-entry after a release. Every planted fault of the lock table fails by
-step 13. Past step 13 each step of abc bmc3 costs about three times the one
-before (a run at a load of about 23 reached step 14 after 61 s and had not
-finished step 15 after 2.5 min more), so the release and re-entry, which
-need about 26 steps by a reading of the pipeline, are covered by simulation
-only, through the bound checker in ``tb_mrb_rowlock`` and the top-level
-tests. A fault that stops the hold lists from re-entering their reads after
-a release needs the same depth and is not planted. An abc pdr run of the
-lock harness proved 4 of its 18 assertions in 15 min and was stopped.
+depth 17 the proof therefore checks the first acknowledges, the exclusion
+and drain at them, the hold of requests after them and the first optimizer
+release acknowledge at its last step, but nothing after a release. Every
+planted fault of the lock table fails by step 13. Past step 13 each step of
+abc bmc3 costs about three times the one before (at a load of about 10, step
+15 took 28 s and step 16 took 79 s), so a re-entry after a release, which
+needs about 26 steps by a reading of the pipeline, and a second grant of a
+row are covered by simulation only, through the bound checker in
+``tb_mrb_rowlock`` and the top-level tests. A fault that stops the hold
+lists from re-entering their reads after a release needs the same depth and
+is not planted. An abc pdr run of the lock harness proved 4 of its 18
+assertions in 15 min and was stopped.
 
 The figures below come from one run of ``make formal JOBS=2`` on a shared
-machine whose load stood between 10 and 17 on 8 cores, so they are upper
-figures. The run took 4.5 min of wall time and 6.1 min of CPU time.
+machine whose load stood between 13 and 15 on 8 cores, so they are upper
+figures. The run took 6.2 min of wall time and 8.4 min of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -1127,7 +1128,7 @@ figures. The run took 4.5 min of wall time and 6.1 min of CPU time.
      - Wall time
    * - ``mrb_axim_write``
      - k-induction, depth 3
-     - 27 s
+     - 26 s
    * - ``mrb_qsched``
      - k-induction, depth 4
      - 2 s
@@ -1136,25 +1137,25 @@ figures. The run took 4.5 min of wall time and 6.1 min of CPU time.
      - below 1 s
    * - ``mrb_tblver``
      - k-induction, depth 8
-     - 24 s
+     - 20 s
    * - ``mrb_tblver_bounded``
      - bounded, depth 10
-     - 13 s
+     - 14 s
    * - ``mrb_dedup``
      - bounded, depth 13
-     - 129 s
+     - 130 s
    * - ``mrb_rowlock``
-     - bounded, depth 15
-     - 23 s
+     - bounded, depth 17
+     - 151 s
    * - faults of ``mrb_dedup`` (6)
      - bounded, depths 8 to 13
-     - 155 s summed over the runs, of which f07 took 70 s
+     - 203 s summed over the runs, of which f07 took 115 s
    * - faults of ``mrb_rowlock`` (13)
-     - bounded, depth 15
-     - 83 s summed over the runs, 3 to 16 s each
+     - bounded, depth 17
+     - 127 s summed over the runs, 3 to 28 s each
    * - faults of ``mrb_tblver`` (6)
      - bounded, depth 6
-     - 5 s summed over the runs
+     - 6 s summed over the runs
 
 Each proof and each fault run uses one solver process, and a run of
 ``mrb_tblver_bounded`` has taken up to 33 min at a load of 78.

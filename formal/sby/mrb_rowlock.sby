@@ -1,9 +1,9 @@
-# Bounded from reset at depth 15 on 4 lock entries (host share 2, optimizer tickets 2), 2 slots and
-# 4 held reads per pipe, rows 0 and 1 of table 0. The optimizer's first release acknowledge needs 16
-# steps, so no release or re-entry is reached.
+# Bounded from reset at depth 17 on 4 lock entries (host share 2, optimizer tickets 2), 2 slots and
+# 4 held reads per pipe, rows 0 and 1 of table 0. The first release acknowledge, of an optimizer
+# lock, comes at step 16, so no re-entry after a release is reached.
 [options]
 mode bmc
-depth 15
+depth 17
 
 [engines]
 abc bmc3
