@@ -1079,17 +1079,21 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
 The retire watermark of ``mrb_tblver`` is bounded at depth 10 from reset,
 which covers a version retired after its last release but not a long
 history. An abc pdr run of ``mrb_tblver_bounded`` proved the count and entry
-invariants in 12 min but not ``retire_zero``, so retire-at-zero stays
-bounded. Every ``mrb_dedup`` property is bounded at depth 13, the depth at
-which fault f07 fails, because its follower is stranded at step 4 and the
-leave bound runs out at step 12. Depth 13 takes about 2 min (table below),
-and the next step alone took more than 3 min of bitwuzla time. A k-induction run of
-``mrb_dedup`` at depth 4 fails in its induction step on
-``mrb_dedup_leave_once``, from an unreachable state in which a request with
-the identity of the departed token is still inside. Closing it would need
-invariants that place each request in exactly one stage or follower list and
-tie the leave budget to the token's place in its queue, and these were not
-written.
+invariants in 12 min but not ``retire_zero``. A k-induction run at depth 8
+with further invariants (the watermark equals the version of the table's
+head entry outside a refresh, every entry's version lies between the
+watermark and the table's version, and the links run in version order)
+passed its base case but had not decided the induction step after 15 min, so
+retire-at-zero stays bounded. Every ``mrb_dedup`` property is bounded at
+depth 13, the depth at which fault f07 fails, because its follower is
+stranded at step 4 and the leave bound runs out at step 12. Depth 13 takes
+about 2 min (table below), and the next step alone took more than 3 min of
+bitwuzla time. A k-induction run of ``mrb_dedup`` at depth 4 fails in its
+induction step on ``mrb_dedup_leave_once``, from an unreachable state in
+which a request with the identity of the departed token is still inside.
+Closing it would need invariants that place each request in exactly one
+stage or follower list and tie the leave budget to the token's place in its
+queue, and these were not written.
 
 The ``mrb_rowlock`` proof runs on four lock entries. The host share is the
 ``HostLocks`` parameter of ``mrb_rowlock`` (32 in the product), and the
