@@ -22,8 +22,8 @@ module mrb_rowlock_formal
     input logic inval_done
 );
 
-  // The hold pool of four reads per pipe is below the sizing rule, which serves mrb_fetch only. A read
-  // is taken only with a claim on the pool, so the check itself never overflows it.
+  // The hold pool of four reads per pipe is below the sizing rule, which serves mrb_fetch
+  // only. A read is taken only with a claim on the pool, so the check never overflows it.
   function automatic mrb_cfg_t formal_cfg();
     mrb_cfg_t cfg;
     cfg = MrbDefaultCfg;
