@@ -92,7 +92,8 @@ for name in "${units[@]}"; do
 done | sort -rn | awk '{print $2}' |
   xargs -P "$jobs" -I{} bash -c 'unit {}' || status=1
 
-flow "$top" "$work/glue" do-yosys >"$work/glue/flow.log" 2>&1 ||
+# the glue is mapped flat, since the flow's hierarchy pass cannot weigh the unit black boxes
+flow "$top" "$work/glue" do-yosys SYNTH_HIERARCHICAL=0 >"$work/glue/flow.log" 2>&1 ||
   { tail -20 "$work/glue/flow.log"; exit 1; }
 ((status == 0)) || { echo "synth: a unit failed, the variant is not timed" >&2; exit 1; }
 

@@ -200,8 +200,8 @@ simulation speed was not measured, so it was not taken.
 | `mrb_out` worst setup slack at the `mrb_infer` parameters, WC corner, synthesis only | >= 0 ps at 2,500 ps | 160.0 ps (`acc` to the output multipliers, input to register), register to register +452.3 ps, hold +30.8 ps, 237,748 cells, before the one-hot MEAN pick | `make synth UNIT=mrb_out` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
-| SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 3 bounded (`mrb_dedup` and `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 12, missed), 354 s with two jobs in the last full run | `make formal` |
-| planted faults of the proofs | each fails its proof | 15 of 15 killed (5 of `mrb_dedup`, 5 of the row lock table, 5 of `mrb_tblver`) | `make formal` |
+| SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 3 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, missed), 6.2 minutes with two jobs on a loaded machine | `make formal` |
+| planted faults of the proofs | each fails its proof on its named assertion | 25 of 25 killed (6 of `mrb_dedup`, 13 of the row lock table, 6 of `mrb_tblver`) | `make formal` |
 | `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 25.7 minutes / 157.3 CPU minutes (9,070 s user, 368 s system) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
@@ -340,24 +340,22 @@ every top-level test.
   version per snapshot, snapshot descriptor, with the descriptor RAMs
   modelled in the harness) and `mrb_rr_arb`, by induction, with reset in the
   first cycle only. `mrb_dedup` (each request leaves once, intact, within a
-  bound) and the `mrb_tblver` retire-at-zero property are bounded at depth
-  10. The row lock table (`mrb_rowlock` with its check, hold and order
-  units, at a small configuration) is bounded at depth 12, which reaches the
-  first lock acknowledges and the holds after them but no release and no
-  re-entry. Faults f11, f12 and f15 of the lock table are caught only at
-  depth 15. No planted fault fails the drain-before-acknowledge assertions
-  first, and a fault that stops counting pipe 1 in the epoch count survived
-  at depth 12. The dedup fault for a follower that outlives its leader timed
-  out at depths 13 and 14 and was left out. `entry_of_version` and
-  `entry_of_landing` of `mrb_tblver` have no fault of their own. Weighted
-  fairness has no proof.
+  bound) is bounded at depth 13 and the `mrb_tblver` retire-at-zero property
+  at depth 10. Induction closes for neither: the dedup induction fails at
+  step 4 from an unreachable state, and retire-at-zero was undecided after
+  15 minutes. The row lock table (`mrb_rowlock` with its check, hold,
+  order and release units, four entries with a host share of 2) is bounded
+  at depth 17, which reaches the first optimizer release acknowledge but no
+  re-entry after a release and no second grant of a row (about 26 steps by
+  reading). No fault of the re-entry path is planted. Weighted fairness has
+  no proof.
 - Each pipe keeps its held reads in `mrb_rowlock_hold` (258 entries, a list
   per lock and a free list). The bound of four held reads per slot rests on
   the three-read lag of `mrb_fetch`, which only the assertion
   `mrb_rowlock_slot_bound` checks, and the lock proof does not assume it.
-  The park and unpark outputs are not checked by the proof. The host share
-  of 32 locks is fixed inside `mrb_rowlock_order`, so the smallest lock
-  table that can be proved has 34 entries.
+  The park and unpark outputs are not checked by the proof. The lock proof
+  uses four held reads per pipe, below the sizing rule, and with two rows
+  never refuses a host lock at the full share.
 - `sched_wait_full` holds every accumulator slot with long bags, so its
   bound on the level wait is checked with few decisions. It passed on
   `mrb_infer` with the count that runs while every slot is in use, and
