@@ -170,7 +170,7 @@ simulation speed was not measured, so it was not taken.
 | figure | target | measured | by |
 | --- | --- | --- | --- |
 | read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on both variants | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 86% and 85% on `mrb_infer`, 86% and 86% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
+| the same in deterministic order | 75% | 85% and 86% on `mrb_infer`, 85% and 86% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
 | the same with INT8_RW rows, stride 192 | 90% | 91% and 90% on `mrb_infer`, 91% and 91% on `mrb_train` | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
 | read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 40,000 cycles | 85% | 98.83% for the worst queue on `mrb_infer`, 99.02% on `mrb_train` | `make test TEST=commit_load` |
@@ -328,9 +328,8 @@ every top-level test.
   the list tables of `mrb_rowlock_hold`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
-- `mrb_rowlock.sv` (613 lines of logic) is over the 600-line guideline.
-  `mrb_core.sv` is over it by count, but nearly all of it is port
-  connections and declarations.
+- `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
+  is port connections and declarations.
 - A test stopped by the wall-clock limit writes no coverage data. A unit
   bench stopped by `$fatal` writes none either (the top-level testbench
   writes its data from an exit callback). `make coverage` fails on missing
