@@ -694,7 +694,9 @@ host again back to back, a host relock at the host share, a release whose
 invalidation overlaps the next pick, reset in mid-lock, MEAN over four copies
 and a deterministic bag in a slot just left by an arrival-order bag. The
 budgets of the hold queue, the lock shares, the index chunks and the copy
-placement were recomputed and found sufficient. The rows below are the faults
+placement were recomputed and found sufficient. MEAN over four copies is run
+at the top level by ``mean_copies``, and deterministic bags in slots just left
+by arrival-order bags by ``slot_reuse``. The rows below are the faults
 reported, each checked against the RTL afterwards where the last column says
 so.
 
@@ -714,7 +716,8 @@ so.
        which leaves it unchanged, and takes the larger of two words only for
        a pair under MAX. The microarchitecture's wording is to be made
        explicit.
-     - ``tb_mrb_pool`` (lone deterministic bags under MAX, bit for bit)
+     - ``tb_mrb_pool`` (lone deterministic bags under MAX, bit for bit),
+       ``fold_lone``
    * - Deterministic SUM bag of one FP32 row whose element is the NaN
        0xFFC00000. The model makes no addition, while the fold's adders
        return the canonical NaN 0x7FC00000.
@@ -754,7 +757,7 @@ so.
      - None needed. The fold applies a zero row once to every word of a bag
        that took one (the larger of the word and +0.0 under MAX, and -0.0
        made +0.0 otherwise). The microarchitecture is to say so.
-     - not yet run as a directed case
+     - ``max_zero``, ``fold_lone``
    * - Optimizer rate: the Row locks section estimates 0.06 rows per cycle
        from 96 entries held for about 1,500 cycles, while the Optimizer
        section gives a bound near 0.1.

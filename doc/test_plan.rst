@@ -299,6 +299,40 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
      - every vector against the reference model, deterministic results bit
        for bit, every NaN canonical, overflow only where the specification
        allows it
+   * - ``max_zero``
+     - MAX under the zero policy in both orders, on FP32 tables of dimension
+       16 and 128 whose rows 0 to 31 are negative, with row 7 at -3.0 and row
+       8 at -0.0. The bags are empty, an out-of-range index with row 7 in
+       either order, negative rows alone, out-of-range indices alone, row 8
+       with and without a zero row, and 24 negative rows with and without a
+       zero row at the end.
+     - every vector bit for bit against the reference model, which is first
+       checked to give +0.0 for the zero row with row 7 and with row 8, and
+       -0.0 for row 8 alone
+   * - ``fold_lone``
+     - Every mode in both orders under the zero policy, on FP32 tables of
+       dimension 8 (one accumulator word) and 128. The bags are a lone row of
+       -2.0, a lone row of -0.0, a lone zero row, -0.0 and a zero row in
+       either order, -2.0 and a zero row, zero rows alone, an empty bag, a
+       lone negative row, 20 negative rows and a zero row, and eight -0.0
+       rows with and without a zero row.
+     - every vector against the reference model, deterministic and MAX
+       results bit for bit; the model is first checked to give +0.0 for
+       -0.0 with a zero row in every mode
+   * - ``mean_copies``
+     - MEAN in arrival order on one queue, so that the rows of a bag meet at
+       the pipe input and fill the accumulator copies. Bags of 8 to 48 rows
+       of BF16 (dimension 128), FP32 (64) and FP16 (256), about a third of
+       them one hot row, with zero rows and empty bags among them.
+     - every vector within the error bound of the specification after the
+       reciprocal scale
+   * - ``slot_reuse``
+     - 96 arrival-order bags of up to 32 FP32 rows of dimension 64 run
+       alone, then deterministic bags of dimension 512 and 64 take the slots
+       they left. Three more rounds run arrival and deterministic jobs of
+       both dimensions side by side on four queues.
+     - every vector against the reference model, deterministic results bit
+       for bit
    * - ``slverr_commit``
      - SLVERR on the second beat of a row's first four-beat burst and of
        another row's second burst, three times with both orders. The memory

@@ -917,6 +917,10 @@
         "slverr_commit": test_slverr_commit();
         "job_stream": test_job_stream();
         "lone_bag": test_lone_bag();
+        "max_zero": test_max_zero();
+        "fold_lone": test_fold_lone();
+        "mean_copies": test_mean_copies();
+        "slot_reuse": test_slot_reuse();
         default: begin
           bit known;
           run_ctrl_test(name, known);
