@@ -865,7 +865,8 @@ synthesized after these changes.
        stage hold, the window's head match and the memory model's reset
        found no path to a beat taken off its head. The old commit was not
        run again.
-     - ``reset_apb`` (passes at seeds 1 to 9 since the copies)
+     - ``reset_apb`` (passes at seeds 1 to 9 since the copies),
+       ``window_split_row``
 
 Drain guarantee
 ---------------

@@ -152,6 +152,21 @@ and RREADY, and the stream sink for TVALID.
      - PREADY low throughout, the written register and ``EVENT_STATUS`` at
        their reset values, a final job correct; fails when no read is
        outstanding at a reset
+   * - ``window_split_row``
+     - Six rounds of a deterministic bag of two FP32 rows of dimension 64,
+       the second of which crosses a 4 KiB boundary after two beats. The
+       memory holds the first row and the second row's last two beats, so
+       its first two beats wait in the reorder window. It then returns the
+       first row, so the window drains those two beats, and keeps the last
+       two for 1,300 to 3,700 cycles while two batches of deterministic bags
+       of another table pass through the window (return jitter of 1,500
+       cycles). A warm-up of the same traffic uses every window buffer once
+       before the first round. The late beats reach a window entry whose
+       written beats have all drained, whose last buffer the window may
+       since have given to another row.
+     - every vector against the reference model, deterministic results bit
+       for bit, and the pool's assertions; fails when the held beats return
+       early or when any wait runs past 20,000 cycles
    * - ``commit_next_bag``
      - one queue with a cap of one bag in flight runs 400 one-row bags of
        distinct FP32 rows (one beat each) while its table is committed to

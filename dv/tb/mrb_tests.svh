@@ -921,6 +921,7 @@
         "fold_lone": test_fold_lone();
         "mean_copies": test_mean_copies();
         "slot_reuse": test_slot_reuse();
+        "window_split_row": test_window_split_row();
         default: begin
           bit known;
           run_ctrl_test(name, known);

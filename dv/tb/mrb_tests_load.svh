@@ -1015,3 +1015,98 @@
       if (first_failed == null) tb_error("no bag read a row that returned SLVERR");
       else expect_error_regs(0, CodeRowRead, first_failed.lowest_row_error, first_failed.tag);
     endtask
+
+    function longint unsigned range_beats(int ranges[NumPorts]);
+      longint unsigned beats = 0;
+      for (int p = 0; p < NumPorts; p++) beats += mem[p].beat_ranges[ranges[p]].beats;
+      return beats;
+    endfunction
+
+    task wait_range_beats(int ranges[NumPorts], longint unsigned beats, string what);
+      longint unsigned start = cycle;
+      while (range_beats(ranges) < beats && cycle - start < 20_000) @(posedge clk);
+      if (range_beats(ranges) < beats) tb_error($sformatf("%s: %0d of %0d beats returned", what, range_beats(ranges), beats));
+    endtask
+
+    // A deterministic row whose first beats wait in the reorder window and drain once its bag's head reaches it,
+    // while the memory holds its last beats until the window has handed out its buffers again. Deterministic
+    // filler bags with a wide return jitter keep the window busy, and the held beats return at a random point while
+    // a second batch of filler fills it. A warm-up of the same traffic uses every window buffer once before the
+    // first round.
+    task test_window_split_row();
+      localparam int Rounds = 6;
+      mrb_tbl_desc d;
+      mrb_tbl_desc filler;
+      longint version;
+      longint unsigned page;
+      int bags = 0;
+      start_block();
+
+      // rows 16k + 15 cross a 4 KiB boundary after their second beat
+      d = new();
+      d.fmt = TbFmtFp32;
+      d.dim = 64;
+      d.rows = 4096;
+      d.stride = 256;
+      page = (table_heap + 4095) & ~64'hfff;
+      d.base = page + 128;
+      table_heap = page + d.rows * 256 + 4096;
+      void'(store.add_region(d.base, d.rows, d.stride, d.dim, d.fmt, 0, {$urandom, $urandom}));
+      u_host.tbl_load(1, d, version);
+      make_table(2, TbFmtFp32, 64, 4096, 0, filler);
+      setup_queues(8);
+      for (int p = 0; p < NumPorts; p++) mem[p].jitter = 1500;
+      for (int q = 1; q < 8; q++) begin
+        u_host.job(random_job(q, 2, filler, 16, 16, urand_range(0, 3), TbOrderDeterministic));
+        bags += 16;
+      end
+      drain(100_000);
+
+      for (int round = 0; round < Rounds; round++) begin
+        longint split = 32 * round + 15;
+        longint unsigned head_addr = d.row_addr(split);
+        longint unsigned tail_addr = head_addr + 128;
+        int first_beats[NumPorts];
+        int lead_beats[NumPorts];
+        int tail_beats[NumPorts];
+        mrb_job j = new();
+        j.queue = 0;
+        j.table_id = 1;
+        j.pool = TbPoolSum;
+        j.order = TbOrderDeterministic;
+        j.out_fmt = TbOutFp32;
+        j.tag = $urandom;
+        j.add_bag({split + 1, split});
+
+        // hold the leading row and the split row's last two beats
+        for (int p = 0; p < NumPorts; p++) begin
+          mem[p].hold(tail_addr, 384);
+          first_beats[p] = mem[p].count_beats(head_addr, 128);
+          lead_beats[p] = mem[p].count_beats(tail_addr + 128, 256);
+          tail_beats[p] = mem[p].count_beats(tail_addr, 128);
+        end
+        u_host.job(j);
+        bags++;
+        wait_range_beats(first_beats, 2, $sformatf("round %0d, first beats of row %0d", round, split));
+
+        // the leading row returns, so the window drains the split row's first beats
+        for (int p = 0; p < NumPorts; p++) mem[p].hold(tail_addr, 128);
+        wait_range_beats(lead_beats, 4, $sformatf("round %0d, row %0d", round, split + 1));
+
+        // two batches of filler, the held beats returning while the second one arrives
+        for (int batch = 0; batch < 2; batch++) begin
+          for (int q = 1; q < 8; q++) begin
+            u_host.job(random_job(q, 2, filler, 8, 16, urand_range(0, 3), TbOrderDeterministic));
+            bags += 8;
+          end
+          repeat (batch == 0 ? urand_range(1000, 2500) : urand_range(300, 1200)) @(posedge clk);
+        end
+        if (range_beats(tail_beats) != 0) tb_error($sformatf("round %0d: held beats of row %0d returned", round, split));
+        for (int p = 0; p < NumPorts; p++) mem[p].release_hold();
+        wait_range_beats(tail_beats, 2, $sformatf("round %0d, last beats of row %0d", round, split));
+        for (int p = 0; p < NumPorts; p++) mem[p].end_hold();
+        drain(100_000);
+      end
+      check_completion_counts();
+      if (sb.vectors_checked != bags) tb_error($sformatf("%0d vectors checked, %0d expected", sb.vectors_checked, bags));
+    endtask
