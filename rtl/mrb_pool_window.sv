@@ -57,6 +57,7 @@ module mrb_pool_window
   beat_ptr_t                                     recycled;
   logic                                          recycled_valid;
   logic                                          recycled_ready;
+  logic                                          link_write;
 
   // heads
   logic       [         HeadPorts-1:0][Rows-1:0] head_match;
@@ -184,9 +185,16 @@ module mrb_pool_window
     end
   end
 
-  // beat links, written before they are followed
+  // Beat links, written before they are followed. A row whose written beats have all drained,
+  // or drain in this cycle, has given its last buffer back to the free list and takes the new
+  // beat as its read pointer, so no link is written. The buffer may already hold another row's
+  // beat, whose own link must not be overwritten.
+  assign link_write = write_fire && match_any &&
+      rows_q[match_index].written != rows_q[match_index].drained +
+      beat_count_t'(drain_fire && drain_row == match_index);
+
   always_ff @(posedge clk) begin
-    if (write_fire && match_any) next_q[rows_q[match_index].tail_ptr] <= write_ptr;
+    if (link_write) next_q[rows_q[match_index].tail_ptr] <= write_ptr;
   end
 
   // beats come back to the free list as they drain
@@ -235,6 +243,17 @@ module mrb_pool_window
 
 `ifndef SYNTHESIS
   int unsigned stored_beats;
+  logic [Beats-1:0] held_q;
+
+  // buffers holding an undrained beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      if (drain_fire) held_q[drain_ptr] <= 1'b0;
+      if (write_fire) held_q[write_ptr] <= 1'b1;
+    end
+  end
 
   always_comb begin
     stored_beats = 0;
@@ -254,6 +273,12 @@ module mrb_pool_window
   mrb_pool_window_row_size :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid && match_any |-> rows_q[match_index].written < rows_q[match_index].total);
+  mrb_pool_window_link_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_write |-> held_q[rows_q[match_index].tail_ptr] &&
+      !(drain_fire && drain_ptr == rows_q[match_index].tail_ptr));
+  mrb_pool_window_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> !held_q[write_ptr]);
   mrb_pool_window_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_match));
   mrb_pool_window_one_head :
