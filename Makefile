@@ -15,7 +15,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer train
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth pnr pnr-size clean
 
 all: lint test elab
 
@@ -130,6 +130,50 @@ else
 	  { tail -20 $(SYN_BUILD)/flow.log; exit 1; }
 	@bash syn/unit_summary.sh $(SYN_BUILD)/report.txt $(UNIT)
 endif
+
+# layouts run unit by unit at the sizes of PNR_CFG, from the same config and
+# constraints as synthesis; a train run sets Train in the units that have it
+PNR_CFG ?= mrb_pkg::MrbLayoutCfg
+PNR_CORES ?= 4
+PNR_BUILD := $(BUILD)/pnr/$(VARIANT)/$(UNIT)
+PNR_TRAIN := $(if $(filter train,$(VARIANT)),1,0)
+PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) FILE_LIST=$(CURDIR)/$(FILELIST) \
+	WORK_HOME=$(CURDIR)/$(PNR_BUILD) NUM_CORES=$(PNR_CORES) SYNTH_HIERARCHICAL=0 \
+	VERILOG_TOP_PARAMS="Cfg $(PNR_CFG) Train $(PNR_TRAIN)"
+PNR_UNITS_infer := mrb_regs mrb_qsched mrb_fetch_bags mrb_fetch_job mrb_fetch_slots \
+	mrb_fetch_issue mrb_tblver mrb_rowlock mrb_dedup mrb_cache mrb_axim mrb_pool mrb_dequant mrb_out
+PNR_UNITS_train := $(PNR_UNITS_infer) mrb_optim
+PNR_UNITS ?= $(PNR_UNITS_$(VARIANT))
+
+# with UNIT, one layout; without it, every unit of the variant in turn
+pnr:
+ifeq ($(UNIT),)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr VARIANT=$(VARIANT) UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+else
+	@rm -rf $(PNR_BUILD)
+	@mkdir -p $(PNR_BUILD)
+	@echo "pnr: $(UNIT) at $(PNR_CFG) on asap7, log in $(PNR_BUILD)/flow.log"
+	@/usr/bin/time -f "%e" -o $(PNR_BUILD)/elapsed_s.txt $(PNR_FLOW) finish > $(PNR_BUILD)/flow.log 2>&1 || \
+	  { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
+	  LAYOUT_REPORT=$(CURDIR)/$(PNR_BUILD)/report.txt >> $(PNR_BUILD)/flow.log 2>&1 || \
+	  { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
+	@bash syn/layout_summary.sh $(PNR_BUILD) $(UNIT)
+endif
+
+# synthesis alone at the layout sizes, to size a unit before its layout
+pnr-size:
+	@rm -rf $(PNR_BUILD)
+	@mkdir -p $(PNR_BUILD)
+	@$(PNR_FLOW) synth > $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
+	@cells=$$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$$/\1/p' $(PNR_BUILD)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -1); \
+	  [ -n "$$cells" ] || { echo "pnr-size: $(UNIT) cell count not found"; exit 1; }; \
+	  echo "pnr-size: $(UNIT) $$cells cells at $(PNR_CFG)"
 
 clean:
 	rm -rf $(BUILD)

@@ -122,6 +122,33 @@ package mrb_pkg;
       optim_beats: 1024
   };
 
+  // reduced sizes for unit layouts, at the smallest row lock, hold and count pools that the
+  // sizing rules allow with two slots per pipe (count pool sized for mrb_train)
+  localparam mrb_cfg_t MrbLayoutCfg = '{
+      num_tables: 4,
+      num_queues: 4,
+      read_ids: 32,
+      max_burst_beats: 4,
+      slots_per_pipe: 2,
+      queue_slot_cap: 4,
+      window_rows: 16,
+      window_beats: 64,
+      dedup_entries: 8,
+      cache_sets: 16,
+      cache_ways: 4,
+      cache_banks: 2,
+      mshrs: 8,
+      miss_filter: 4,
+      row_locks: 34,
+      hold_entries: 20,
+      count_entries: 16,
+      index_chunks: 8,
+      input_fifo_beats: 16,
+      write_ids: 8,
+      optim_rows: 2,
+      optim_beats: 64
+  };
+
   // scalar types
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [DataWidth-1:0] data_t;

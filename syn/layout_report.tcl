@@ -1,0 +1,79 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# the extracted parasitics of the final step stand for both corners
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  error "layout_report: $spef is missing"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+set report $::env(LAYOUT_REPORT)
+set unit $::env(DESIGN_NAME)
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set period [get_property [lindex [all_clocks] 0] period]
+
+proc heading {file title} {
+  set channel [open $file a]
+  puts $channel "== $title"
+  close $channel
+}
+
+# signal nets with a driver and a load, and those with wires
+set nets 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed
+  }
+}
+
+# logic cells and macros, leaving out taps, fillers and other physical cells
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {$type eq "BLOCK"} {
+    incr macros
+  } elseif {$type eq "CORE"} {
+    incr cells
+  } else {
+    continue
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+
+set channel [open $report w]
+puts $channel "== summary"
+puts $channel [format "unit %s period_ps %.1f" $unit $period]
+puts $channel [format "routed_nets %d of %d" $routed $nets]
+puts $channel [format "cells %d macros %d area_um2 %.1f" $cells $macros $area]
+foreach corner {WC BC} {
+  puts $channel [format "setup_wns_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $channel [format "hold_wns_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
+}
+close $channel
+
+heading $report "constraint check"
+check_setup -verbose >> $report
+
+foreach corner {WC BC} {
+  heading $report "worst setup path $corner"
+  report_checks -path_delay max -corner $corner -format full_clock_expanded -fields {fanout} \
+    -digits 1 >> $report
+  heading $report "worst hold path $corner"
+  report_checks -path_delay min -corner $corner -format full_clock_expanded -digits 1 >> $report
+}
+
+heading $report "end"

@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+work=$1
+unit=$2
+report=$work/report.txt
+route_log=$work/logs/asap7/$unit/base/5_2_route.log
+drc_report=$work/reports/asap7/$unit/base/5_route_drc.rpt
+
+fail() {
+  echo "pnr: $unit $*" >&2
+  exit 1
+}
+
+[[ -f $report ]] || fail "has no report ($report)"
+expected=("summary" "constraint check" "worst setup path WC" "worst hold path WC"
+  "worst setup path BC" "worst hold path BC" "end")
+mapfile -t found < <(sed -n 's/^== //p' "$report")
+[[ "${found[*]}" == "${expected[*]}" ]] ||
+  fail "report sections are '${found[*]}', expected '${expected[*]}'"
+section() { sed -n "/^== $1\$/,/^== /p" "$report" | sed '1d;$d'; }
+
+# every summary line must parse
+number='-?[0-9]+(\.[0-9]+)?'
+declare -A setup hold
+period= routed= nets= cells= macros= area=
+while read -r line; do
+  if [[ $line =~ ^unit\ $unit\ period_ps\ ($number)$ ]]; then
+    period=${BASH_REMATCH[1]}
+  elif [[ $line =~ ^routed_nets\ ([0-9]+)\ of\ ([0-9]+)$ ]]; then
+    routed=${BASH_REMATCH[1]}
+    nets=${BASH_REMATCH[2]}
+  elif [[ $line =~ ^cells\ ([0-9]+)\ macros\ ([0-9]+)\ area_um2\ ($number)$ ]]; then
+    cells=${BASH_REMATCH[1]}
+    macros=${BASH_REMATCH[2]}
+    area=${BASH_REMATCH[3]}
+  elif [[ $line =~ ^setup_wns_ps\ (WC|BC)\ ($number)$ ]]; then
+    setup[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+  elif [[ $line =~ ^hold_wns_ps\ (WC|BC)\ ($number)$ ]]; then
+    hold[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+  else
+    fail "summary line not parsed: '$line'"
+  fi
+done < <(section "summary")
+for value in period routed nets cells macros area; do
+  [[ -n ${!value} ]] || fail "summary has no $value"
+done
+for corner in WC BC; do
+  [[ -n ${setup[$corner]:-} && -n ${hold[$corner]:-} ]] || fail "summary has no slack at $corner"
+done
+
+# the router's count after its last iteration, and its report of them
+[[ -f $route_log && -f $drc_report ]] || fail "detailed route log or DRC report is missing"
+drc=$(sed -n 's/.*Number of violations = \([0-9][0-9]*\).*/\1/p' "$route_log" | tail -1)
+[[ -n $drc ]] || fail "router violation count not found in $route_log"
+listed=$(grep -c '^ *violation type' "$drc_report" || true)
+((listed == drc)) || fail "router log gives $drc violations and its report lists $listed"
+
+elapsed=$(cat "$work/elapsed_s.txt" 2>/dev/null || true)
+[[ $elapsed =~ ^$number$ ]] || fail "flow run time not found"
+
+printf '%s routed_nets=%s/%s drc=%s setup_wc_ps=%s setup_bc_ps=%s hold_wc_ps=%s hold_bc_ps=%s cells=%s macros=%s area_um2=%s run_s=%.0f\n' \
+  "$unit" "$routed" "$nets" "$drc" "${setup[WC]}" "${setup[BC]}" "${hold[WC]}" "${hold[BC]}" \
+  "$cells" "$macros" "$area" "$elapsed"
+
+# check_setup finds unclocked registers, missing port delays and loops
+findings=$(section "constraint check" | grep -v '^\s*$' || true)
+[[ -z $findings ]] || fail "constraint check is not clean: $findings"
+
+status=0
+((nets > 0 && cells > 0)) || fail "has no nets or cells"
+((routed == nets)) || { echo "pnr: $unit has $((nets - routed)) unrouted nets" >&2; status=1; }
+((drc == 0)) || { echo "pnr: $unit has $drc router DRC violations" >&2; status=1; }
+for corner in WC BC; do
+  if awk -v slack="${setup[$corner]}" -v period="$period" 'BEGIN { exit !(slack >= period) }'; then
+    echo "pnr: $unit has no timed setup path at $corner" >&2
+    status=1
+  fi
+  if awk -v slack="${setup[$corner]}" 'BEGIN { exit !(slack < 0) }'; then
+    echo "pnr: $unit fails setup at $corner, worst path:" >&2
+    section "worst setup path $corner" >&2
+    status=1
+  fi
+  if awk -v slack="${hold[$corner]}" 'BEGIN { exit !(slack < 0) }'; then
+    echo "pnr: $unit fails hold at $corner, worst path:" >&2
+    section "worst hold path $corner" >&2
+    status=1
+  fi
+done
+exit $status
