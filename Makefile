@@ -15,7 +15,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer train
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth pnr pnr-size clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth pnr pnr-size gates clean
 
 all: lint test elab
 
@@ -158,8 +158,9 @@ else
 	@rm -rf $(PNR_BUILD)
 	@mkdir -p $(PNR_BUILD)
 	@echo "pnr: $(UNIT) at $(PNR_CFG) on asap7, log in $(PNR_BUILD)/flow.log"
-	@/usr/bin/time -f "%e" -o $(PNR_BUILD)/elapsed_s.txt $(PNR_FLOW) finish > $(PNR_BUILD)/flow.log 2>&1 || \
-	  { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
+	@start=$$(date +%s); \
+	$(PNR_FLOW) finish > $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }; \
+	echo $$(($$(date +%s) - start)) > $(PNR_BUILD)/elapsed_s.txt
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
 	  LAYOUT_REPORT=$(CURDIR)/$(PNR_BUILD)/report.txt >> $(PNR_BUILD)/flow.log 2>&1 || \
 	  { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
@@ -174,6 +175,32 @@ pnr-size:
 	@cells=$$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$$/\1/p' $(PNR_BUILD)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -1); \
 	  [ -n "$$cells" ] || { echo "pnr-size: $(UNIT) cell count not found"; exit 1; }; \
 	  echo "pnr-size: $(UNIT) $$cells cells at $(PNR_CFG)"
+
+# one unit's netlist from make pnr or make pnr-size, from X through reset in
+# Icarus on the platform's cell models and the macro models of dv/models;
+# Icarus does not parse concurrent assertions, so the build copies of the
+# macro models leave them out
+GATES_BUILD := $(BUILD)/gates/$(VARIANT)/$(UNIT)
+GATES_NETLIST ?= $(PNR_BUILD)/results/asap7/$(UNIT)/base/1_2_yosys.v
+CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
+	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
+
+gates:
+	@[ -n "$(UNIT)" ] || { echo "gates: UNIT is required"; exit 1; }
+	@[ -f $(GATES_NETLIST) ] || { echo "gates: $(GATES_NETLIST) is missing, run make pnr-size UNIT=$(UNIT) first"; exit 1; }
+	@rm -rf $(GATES_BUILD)
+	@mkdir -p $(GATES_BUILD)/models
+	@for model in $$(cat dv/models/models.f); do \
+	  sed -E '/^\s*mrb_\w+ :$$/d; /^\s*assert property .*;$$/d' $$model > $(GATES_BUILD)/models/$$(basename $$model); \
+	done
+	@python3 syn/reset_bench.py $(GATES_NETLIST) rtl/$(UNIT).sv $(UNIT) > $(GATES_BUILD)/tb_reset.v
+	@iverilog -g2012 -o $(GATES_BUILD)/tb_reset -s tb_reset $(GATES_BUILD)/tb_reset.v $(GATES_NETLIST) \
+	  $(CELL_MODELS) $(GATES_BUILD)/models/*.sv > $(GATES_BUILD)/build.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(GATES_BUILD)/build.log | tail -20; exit 1; }
+	@vvp -n $(GATES_BUILD)/tb_reset > $(GATES_BUILD)/run.log 2>&1; status=$$?; \
+	grep "^reset:" $(GATES_BUILD)/run.log; \
+	[ $$status -eq 0 ] && grep -q "^reset: $(UNIT) passed" $(GATES_BUILD)/run.log
 
 clean:
 	rm -rf $(BUILD)
