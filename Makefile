@@ -132,16 +132,18 @@ else
 endif
 
 # layouts run unit by unit at the sizes of PNR_CFG, from the same config and
-# constraints as synthesis; a train run sets Train in the units that have it
+# constraints as synthesis, and a train run sets Train in the units that have
+# it; mrb_layout_rams places one array of every macro the RAM wrappers use
 PNR_CFG ?= mrb_pkg::MrbLayoutCfg
 PNR_CORES ?= 4
 PNR_BUILD := $(BUILD)/pnr/$(VARIANT)/$(UNIT)
 PNR_TRAIN := $(if $(filter train,$(VARIANT)),1,0)
+PNR_FILELIST = $(if $(wildcard syn/$(UNIT).f),syn/$(UNIT).f,$(FILELIST))
 PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) FILE_LIST=$(CURDIR)/$(FILELIST) \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) FILE_LIST=$(CURDIR)/$(PNR_FILELIST) \
 	WORK_HOME=$(CURDIR)/$(PNR_BUILD) NUM_CORES=$(PNR_CORES) SYNTH_HIERARCHICAL=0 \
 	VERILOG_TOP_PARAMS="Cfg $(PNR_CFG) Train $(PNR_TRAIN)"
-PNR_UNITS_infer := mrb_regs mrb_qsched mrb_fetch_bags mrb_fetch_job mrb_fetch_slots \
+PNR_UNITS_infer := mrb_layout_rams mrb_regs mrb_qsched mrb_fetch_bags mrb_fetch_job mrb_fetch_slots \
 	mrb_fetch_issue mrb_tblver mrb_rowlock mrb_dedup mrb_cache mrb_axim mrb_pool mrb_dequant mrb_out
 PNR_UNITS_train := $(PNR_UNITS_infer) mrb_optim
 PNR_UNITS ?= $(PNR_UNITS_$(VARIANT))

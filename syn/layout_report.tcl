@@ -54,14 +54,36 @@ foreach inst [$block getInsts] {
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
 
+# the constraints leave the reset pins out for the unbuffered reset net, so
+# recovery and removal are timed here on the routed reset tree
+set sta_recovery_removal_checks_enabled 1
+set reset_pins [all_registers -async_pins]
+if {[llength $reset_pins] > 0} {
+  reset_path -to $reset_pins
+}
+
+proc reset_slack {pins delay corner} {
+  if {[llength $pins] == 0} {
+    return none
+  }
+  set paths [find_timing_paths -to $pins -path_delay $delay -corner $corner]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+}
+
 set channel [open $report w]
 puts $channel "== summary"
 puts $channel [format "unit %s period_ps %.1f" $unit $period]
 puts $channel [format "routed_nets %d of %d" $routed $nets]
 puts $channel [format "cells %d macros %d area_um2 %.1f" $cells $macros $area]
+puts $channel [format "reset_pins %d" [llength $reset_pins]]
 foreach corner {WC BC} {
   puts $channel [format "setup_wns_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $channel [format "hold_wns_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
+  puts $channel "recovery_wns_ps $corner [reset_slack $reset_pins max $corner]"
+  puts $channel "removal_wns_ps $corner [reset_slack $reset_pins min $corner]"
 }
 close $channel
 
@@ -74,6 +96,11 @@ foreach corner {WC BC} {
     -digits 1 >> $report
   heading $report "worst hold path $corner"
   report_checks -path_delay min -corner $corner -format full_clock_expanded -digits 1 >> $report
+}
+if {[llength $reset_pins] > 0} {
+  heading $report "worst recovery path WC"
+  report_checks -to $reset_pins -path_delay max -corner WC -format full_clock_expanded \
+    -digits 1 >> $report
 }
 
 heading $report "end"

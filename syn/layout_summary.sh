@@ -14,7 +14,11 @@ fail() {
 
 [[ -f $report ]] || fail "has no report ($report)"
 expected=("summary" "constraint check" "worst setup path WC" "worst hold path WC"
-  "worst setup path BC" "worst hold path BC" "end")
+  "worst setup path BC" "worst hold path BC")
+if grep -q '^reset_pins [1-9]' "$report"; then
+  expected+=("worst recovery path WC")
+fi
+expected+=("end")
 mapfile -t found < <(sed -n 's/^== //p' "$report")
 [[ "${found[*]}" == "${expected[*]}" ]] ||
   fail "report sections are '${found[*]}', expected '${expected[*]}'"
@@ -22,8 +26,8 @@ section() { sed -n "/^== $1\$/,/^== /p" "$report" | sed '1d;$d'; }
 
 # every summary line must parse
 number='-?[0-9]+(\.[0-9]+)?'
-declare -A setup hold
-period= routed= nets= cells= macros= area=
+declare -A setup hold recovery removal
+period= routed= nets= cells= macros= area= reset_pins=
 while read -r line; do
   if [[ $line =~ ^unit\ $unit\ period_ps\ ($number)$ ]]; then
     period=${BASH_REMATCH[1]}
@@ -38,15 +42,26 @@ while read -r line; do
     setup[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
   elif [[ $line =~ ^hold_wns_ps\ (WC|BC)\ ($number)$ ]]; then
     hold[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+  elif [[ $line =~ ^reset_pins\ ([0-9]+)$ ]]; then
+    reset_pins=${BASH_REMATCH[1]}
+  elif [[ $line =~ ^recovery_wns_ps\ (WC|BC)\ ($number|none)$ ]]; then
+    recovery[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+  elif [[ $line =~ ^removal_wns_ps\ (WC|BC)\ ($number|none)$ ]]; then
+    removal[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
   else
     fail "summary line not parsed: '$line'"
   fi
 done < <(section "summary")
-for value in period routed nets cells macros area; do
+for value in period routed nets cells macros area reset_pins; do
   [[ -n ${!value} ]] || fail "summary has no $value"
 done
 for corner in WC BC; do
   [[ -n ${setup[$corner]:-} && -n ${hold[$corner]:-} ]] || fail "summary has no slack at $corner"
+  [[ -n ${recovery[$corner]:-} && -n ${removal[$corner]:-} ]] || fail "summary has no reset slack at $corner"
+  # a design with reset pins must have timed reset paths
+  if ((reset_pins > 0)) && [[ ${recovery[$corner]} == none || ${removal[$corner]} == none ]]; then
+    fail "has $reset_pins reset pins and no timed recovery or removal path at $corner"
+  fi
 done
 
 # the router's count after its last iteration, and its report of them
@@ -59,9 +74,10 @@ listed=$(grep -c '^ *violation type' "$drc_report" || true)
 elapsed=$(cat "$work/elapsed_s.txt" 2>/dev/null || true)
 [[ $elapsed =~ ^$number$ ]] || fail "flow run time not found"
 
-printf '%s routed_nets=%s/%s drc=%s setup_wc_ps=%s setup_bc_ps=%s hold_wc_ps=%s hold_bc_ps=%s cells=%s macros=%s area_um2=%s run_s=%.0f\n' \
-  "$unit" "$routed" "$nets" "$drc" "${setup[WC]}" "${setup[BC]}" "${hold[WC]}" "${hold[BC]}" \
-  "$cells" "$macros" "$area" "$elapsed"
+printf '%s routed_nets=%s/%s drc=%s setup_wc_ps=%s setup_bc_ps=%s hold_wc_ps=%s hold_bc_ps=%s' \
+  "$unit" "$routed" "$nets" "$drc" "${setup[WC]}" "${setup[BC]}" "${hold[WC]}" "${hold[BC]}"
+printf ' recovery_wc_ps=%s removal_bc_ps=%s cells=%s macros=%s area_um2=%s run_s=%.0f\n' \
+  "${recovery[WC]}" "${removal[BC]}" "$cells" "$macros" "$area" "$elapsed"
 
 # check_setup finds unclocked registers, missing port delays and loops
 findings=$(section "constraint check" | grep -v '^\s*$' || true)
@@ -86,5 +102,13 @@ for corner in WC BC; do
     section "worst hold path $corner" >&2
     status=1
   fi
+  for check in recovery removal; do
+    declare -n slacks=$check
+    if [[ ${slacks[$corner]} != none ]] && awk -v slack="${slacks[$corner]}" 'BEGIN { exit !(slack < 0) }'; then
+      echo "pnr: $unit fails $check at $corner" >&2
+      status=1
+    fi
+    unset -n slacks
+  done
 done
 exit $status
