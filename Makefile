@@ -141,8 +141,12 @@ PNR_TRAIN := $(if $(filter train,$(VARIANT)),1,0)
 PNR_FILELIST = $(if $(wildcard syn/$(UNIT).f),syn/$(UNIT).f,$(FILELIST))
 PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) FILE_LIST=$(CURDIR)/$(PNR_FILELIST) \
-	WORK_HOME=$(CURDIR)/$(PNR_BUILD) NUM_CORES=$(PNR_CORES) SYNTH_HIERARCHICAL=0 \
+	WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(PNR_CORES) SYNTH_HIERARCHICAL=0 \
 	VERILOG_TOP_PARAMS="Cfg $(PNR_CFG) Train $(PNR_TRAIN)"
+PNR_CELLS = sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$$/\1/p' \
+	$(PNR_BUILD)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -1
+# 60,000 cells take 18 GB in the flow, so larger units stop after synthesis
+PNR_MAX_CELLS ?= 20000
 PNR_UNITS_infer := mrb_layout_rams mrb_regs mrb_qsched mrb_fetch_bags mrb_fetch_job mrb_fetch_slots \
 	mrb_fetch_issue mrb_tblver mrb_rowlock mrb_dedup mrb_cache mrb_axim mrb_pool mrb_dequant mrb_out
 PNR_UNITS_train := $(PNR_UNITS_infer) mrb_optim
@@ -161,10 +165,15 @@ else
 	@mkdir -p $(PNR_BUILD)
 	@echo "pnr: $(UNIT) at $(PNR_CFG) on asap7, log in $(PNR_BUILD)/flow.log"
 	@start=$$(date +%s); \
-	$(PNR_FLOW) finish > $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }; \
+	$(PNR_FLOW) synth > $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }; \
+	cells=$$($(PNR_CELLS)); \
+	[ -n "$$cells" ] || { echo "pnr: $(UNIT) cell count not found"; exit 1; }; \
+	[ $$cells -le $(PNR_MAX_CELLS) ] || \
+	  { echo "pnr: $(UNIT) has $$cells cells after synthesis, more than PNR_MAX_CELLS ($(PNR_MAX_CELLS))"; exit 1; }; \
+	$(PNR_FLOW) finish >> $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }; \
 	echo $$(($$(date +%s) - start)) > $(PNR_BUILD)/elapsed_s.txt
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
-	  LAYOUT_REPORT=$(CURDIR)/$(PNR_BUILD)/report.txt >> $(PNR_BUILD)/flow.log 2>&1 || \
+	  LAYOUT_REPORT=$(abspath $(PNR_BUILD))/report.txt >> $(PNR_BUILD)/flow.log 2>&1 || \
 	  { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
 	@bash syn/layout_summary.sh $(PNR_BUILD) $(UNIT)
 endif
@@ -174,7 +183,7 @@ pnr-size:
 	@rm -rf $(PNR_BUILD)
 	@mkdir -p $(PNR_BUILD)
 	@$(PNR_FLOW) synth > $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
-	@cells=$$(sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$$/\1/p' $(PNR_BUILD)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -1); \
+	@cells=$$($(PNR_CELLS)); \
 	  [ -n "$$cells" ] || { echo "pnr-size: $(UNIT) cell count not found"; exit 1; }; \
 	  echo "pnr-size: $(UNIT) $$cells cells at $(PNR_CFG)"
 
