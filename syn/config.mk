@@ -37,3 +37,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# a unit laid out alone brings every port of the unit to the die edge, so
+# pins may sit on every track
+export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
