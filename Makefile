@@ -15,7 +15,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer train
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth pnr pnr-size gates clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth pnr pnr-report pnr-size gates clean
 
 all: lint test elab
 
@@ -172,11 +172,15 @@ else
 	  { echo "pnr: $(UNIT) has $$cells cells after synthesis, more than PNR_MAX_CELLS ($(PNR_MAX_CELLS))"; exit 1; }; \
 	$(PNR_FLOW) finish >> $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }; \
 	echo $$(($$(date +%s) - start)) > $(PNR_BUILD)/elapsed_s.txt
+	@$(MAKE) --no-print-directory pnr-report VARIANT=$(VARIANT) UNIT=$(UNIT)
+endif
+
+# the report of a finished layout, again
+pnr-report:
 	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
 	  LAYOUT_REPORT=$(abspath $(PNR_BUILD))/report.txt >> $(PNR_BUILD)/flow.log 2>&1 || \
 	  { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
 	@bash syn/layout_summary.sh $(PNR_BUILD) $(UNIT)
-endif
 
 # synthesis alone at the layout sizes, to size a unit before its layout
 pnr-size:

@@ -55,12 +55,10 @@ foreach inst [$block getInsts] {
 }
 
 # the constraints leave the reset pins out for the unbuffered reset net, so
-# recovery and removal are timed here on the routed reset tree
-set sta_recovery_removal_checks_enabled 1
+# recovery and removal are timed here on the routed reset tree, and the
+# exception is put back for the data paths
+sta::set_recovery_removal_checks_enabled 1
 set reset_pins [all_registers -async_pins]
-if {[llength $reset_pins] > 0} {
-  reset_path -to $reset_pins
-}
 
 proc reset_slack {pins delay corner} {
   if {[llength $pins] == 0} {
@@ -73,6 +71,19 @@ proc reset_slack {pins delay corner} {
   return [format "%.1f" [get_property [lindex $paths 0] slack]]
 }
 
+array set recovery {}
+array set removal {}
+if {[llength $reset_pins] > 0} {
+  unset_path_exceptions -to $reset_pins
+}
+foreach corner {WC BC} {
+  set recovery($corner) [reset_slack $reset_pins max $corner]
+  set removal($corner) [reset_slack $reset_pins min $corner]
+}
+if {[llength $reset_pins] > 0} {
+  set_false_path -to $reset_pins
+}
+
 set channel [open $report w]
 puts $channel "== summary"
 puts $channel [format "unit %s period_ps %.1f" $unit $period]
@@ -82,8 +93,8 @@ puts $channel [format "reset_pins %d" [llength $reset_pins]]
 foreach corner {WC BC} {
   puts $channel [format "setup_wns_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $channel [format "hold_wns_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
-  puts $channel "recovery_wns_ps $corner [reset_slack $reset_pins max $corner]"
-  puts $channel "removal_wns_ps $corner [reset_slack $reset_pins min $corner]"
+  puts $channel "recovery_wns_ps $corner $recovery($corner)"
+  puts $channel "removal_wns_ps $corner $removal($corner)"
 }
 close $channel
 
@@ -98,6 +109,7 @@ foreach corner {WC BC} {
   report_checks -path_delay min -corner $corner -format full_clock_expanded -digits 1 >> $report
 }
 if {[llength $reset_pins] > 0} {
+  unset_path_exceptions -to $reset_pins
   heading $report "worst recovery path WC"
   report_checks -to $reset_pins -path_delay max -corner WC -format full_clock_expanded \
     -digits 1 >> $report

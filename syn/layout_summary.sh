@@ -76,8 +76,9 @@ elapsed=$(cat "$work/elapsed_s.txt" 2>/dev/null || true)
 
 printf '%s routed_nets=%s/%s drc=%s setup_wc_ps=%s setup_bc_ps=%s hold_wc_ps=%s hold_bc_ps=%s' \
   "$unit" "$routed" "$nets" "$drc" "${setup[WC]}" "${setup[BC]}" "${hold[WC]}" "${hold[BC]}"
-printf ' recovery_wc_ps=%s removal_bc_ps=%s cells=%s macros=%s area_um2=%s run_s=%.0f\n' \
-  "${recovery[WC]}" "${removal[BC]}" "$cells" "$macros" "$area" "$elapsed"
+printf ' recovery_wc_ps=%s recovery_bc_ps=%s removal_wc_ps=%s removal_bc_ps=%s' \
+  "${recovery[WC]}" "${recovery[BC]}" "${removal[WC]}" "${removal[BC]}"
+printf ' cells=%s macros=%s area_um2=%s run_s=%.0f\n' "$cells" "$macros" "$area" "$elapsed"
 
 # check_setup finds unclocked registers, missing port delays and loops
 findings=$(section "constraint check" | grep -v '^\s*$' || true)
