@@ -209,7 +209,8 @@ gates:
 	@for model in $$(cat dv/models/models.f); do \
 	  sed -E '/^\s*mrb_\w+ :$$/d; /^\s*assert property .*;$$/d' $$model > $(GATES_BUILD)/models/$$(basename $$model); \
 	done
-	@python3 syn/reset_bench.py $(GATES_NETLIST) rtl/$(UNIT).sv $(UNIT) > $(GATES_BUILD)/tb_reset.v
+	@python3 syn/reset_bench.py $(GATES_NETLIST) $(firstword $(wildcard rtl/$(UNIT).sv syn/$(UNIT).sv)) $(UNIT) \
+	  > $(GATES_BUILD)/tb_reset.v
 	@iverilog -g2012 -o $(GATES_BUILD)/tb_reset -s tb_reset $(GATES_BUILD)/tb_reset.v $(GATES_NETLIST) \
 	  $(CELL_MODELS) $(GATES_BUILD)/models/*.sv > $(GATES_BUILD)/build.log 2>&1 || \
 	  { grep -v "sorry: ifnone" $(GATES_BUILD)/build.log | tail -20; exit 1; }
