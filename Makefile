@@ -133,7 +133,7 @@ endif
 
 # layouts run unit by unit at the sizes of PNR_CFG, from the same config and
 # constraints as synthesis, and a train run sets Train in the units that have
-# it; mrb_layout_rams places one array of every macro the RAM wrappers use
+# it (mrb_layout_rams holds one array on every macro the RAM wrappers use)
 PNR_CFG ?= mrb_pkg::MrbLayoutCfg
 PNR_CORES ?= 4
 PNR_BUILD := $(BUILD)/pnr/$(VARIANT)/$(UNIT)
@@ -192,9 +192,8 @@ pnr-size:
 	  echo "pnr-size: $(UNIT) $$cells cells at $(PNR_CFG)"
 
 # one unit's netlist from make pnr or make pnr-size, from X through reset in
-# Icarus on the platform's cell models and the macro models of dv/models;
-# Icarus does not parse concurrent assertions, so the build copies of the
-# macro models leave them out
+# Icarus on the platform's cell models and the macro models of dv/models, whose
+# build copies leave out the concurrent assertions that Icarus does not parse
 GATES_BUILD := $(BUILD)/gates/$(VARIANT)/$(UNIT)
 GATES_NETLIST ?= $(PNR_BUILD)/results/asap7/$(UNIT)/base/1_2_yosys.v
 CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
