@@ -41,3 +41,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # a unit laid out alone brings every port of the unit to the die edge, so
 # pins may sit on every track
 export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+
+# the reset exception of the constraints ends at the clock tree
+export PRE_CTS_TCL = $(syn_dir)/time_resets.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(syn_dir)/time_resets.tcl

@@ -11,8 +11,8 @@ set_output_delay -clock clk -max $io_max [all_outputs]
 set_output_delay -clock clk -min $io_min [all_outputs]
 
 # the reset net is unbuffered until placement, so recovery and removal at the
-# register reset pins are left out of synthesis and the flow's repairs, and the
-# layout report times them on the routed reset tree
+# register reset pins are left out of synthesis and placement, and the layout
+# flow times and repairs them from the clock tree on
 set reset_pins [all_registers -async_pins]
 if {[llength $reset_pins] > 0} {
   set_false_path -to $reset_pins

@@ -60,6 +60,11 @@ foreach inst [$block getInsts] {
 sta::set_recovery_removal_checks_enabled 1
 set reset_pins [all_registers -async_pins]
 
+# slacks are rounded down to 0.1 ps, so a small negative slack never prints as zero
+proc slack_ps {slack} {
+  return [format "%.1f" [expr {floor($slack * 10.0) / 10.0}]]
+}
+
 proc reset_slack {pins delay corner} {
   if {[llength $pins] == 0} {
     return none
@@ -68,7 +73,7 @@ proc reset_slack {pins delay corner} {
   if {[llength $paths] == 0} {
     return none
   }
-  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+  return [slack_ps [get_property [lindex $paths 0] slack]]
 }
 
 array set recovery {}
@@ -91,8 +96,8 @@ puts $channel [format "routed_nets %d of %d" $routed $nets]
 puts $channel [format "cells %d macros %d area_um2 %.1f" $cells $macros $area]
 puts $channel [format "reset_pins %d" [llength $reset_pins]]
 foreach corner {WC BC} {
-  puts $channel [format "setup_wns_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
-  puts $channel [format "hold_wns_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
+  puts $channel "setup_wns_ps $corner [slack_ps [worst_slack -max -corner $corner]]"
+  puts $channel "hold_wns_ps $corner [slack_ps [worst_slack -min -corner $corner]]"
   puts $channel "recovery_wns_ps $corner $recovery($corner)"
   puts $channel "removal_wns_ps $corner $removal($corner)"
 }
@@ -113,6 +118,9 @@ if {[llength $reset_pins] > 0} {
   heading $report "worst recovery path WC"
   report_checks -to $reset_pins -path_delay max -corner WC -format full_clock_expanded \
     -digits 1 >> $report
+  heading $report "worst removal path WC"
+  report_checks -to $reset_pins -path_delay min -corner WC -format full_clock_expanded \
+    -digits 3 >> $report
 }
 
 heading $report "end"

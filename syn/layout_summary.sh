@@ -16,7 +16,7 @@ fail() {
 expected=("summary" "constraint check" "worst setup path WC" "worst hold path WC"
   "worst setup path BC" "worst hold path BC")
 if grep -q '^reset_pins [1-9]' "$report"; then
-  expected+=("worst recovery path WC")
+  expected+=("worst recovery path WC" "worst removal path WC")
 fi
 expected+=("end")
 mapfile -t found < <(sed -n 's/^== //p' "$report")
@@ -106,7 +106,8 @@ for corner in WC BC; do
   for check in recovery removal; do
     declare -n slacks=$check
     if [[ ${slacks[$corner]} != none ]] && awk -v slack="${slacks[$corner]}" 'BEGIN { exit !(slack < 0) }'; then
-      echo "pnr: $unit fails $check at $corner" >&2
+      echo "pnr: $unit fails $check at $corner, worst path at WC:" >&2
+      section "worst $check path WC" >&2
       status=1
     fi
     unset -n slacks
