@@ -28,9 +28,10 @@ Constraints
 
 The one timing exception is a false path to the asynchronous reset pins of
 the registers. The reset net has no buffers until placement, so synthesis and
-the flow's repair steps leave recovery and removal out. The layout report
-removes the exception and times recovery and removal on the routed reset tree
-at both corners.
+placement leave recovery and removal out. From the clock tree on, the layout
+flow removes the exception (``syn/time_resets.tcl``), so recovery and removal
+are repaired with the data paths, and the layout report times them on the
+routed reset tree at both corners.
 
 Macros
 ------
@@ -45,14 +46,29 @@ stripes. ``GDS_ALLOW_EMPTY`` accepts the macros, which have no layout in the
 platform's GDS files. The simulation models of the macros are in
 ``dv/models/``.
 
+``mrb_layout_rams`` (in ``syn/``) is a layout top that holds one array on
+every macro above: eight macros driven from a step counter, with their read
+data folded into a 32-bit signature. It checks the macro settings of the
+flow in a small run, because most units that hold macros are over the layout
+limit.
+
 Layout sizes
 ------------
 
 ``make pnr UNIT=name`` elaborates the unit with ``Cfg = MrbLayoutCfg`` from
 ``mrb_pkg``, passed as a top-level parameter, and runs the flow through
-floorplan, placement, clock tree, routing and the final report.
+floorplan, placement, clock tree, routing and the final report. The flow
+keeps its default floorplan (40% utilization) and places pins on every
+track, because a unit laid out alone brings all its ports to the die edge.
+``syn/layout_report.tcl`` then reads the routed design with its extracted
+parasitics, and ``syn/layout_summary.sh`` prints one line per unit and fails
+on a missing report section, an unparsed line or a failed check.
+``make pnr-report UNIT=name`` repeats that report for a finished layout, and
 ``make pnr-size UNIT=name`` stops after synthesis and prints the cell count.
 Without ``UNIT``, ``make pnr`` lays out every unit of ``VARIANT`` in turn.
+With ``VARIANT=train``, ``Train`` is set in the units that have it as a plain
+parameter. ``mrb_axim`` keeps its read-only channel types, because type
+parameters cannot be set from the flow.
 
 .. list-table::
    :header-rows: 1
@@ -113,13 +129,244 @@ Every field of the table sets how many copies of an entry a unit holds. None
 sets a pipeline depth. The stage counts of the adders and multipliers, the
 64 lanes of a pipe, the 512-bit beat and the register stages of each unit are
 package constants or fixed in the unit, so they are the same as in the full
-design, and the arrays that sit on macros at full size still do. Note that
-paths whose depth grows with a count are shorter at the reduced sizes. These
-are the picks over slots, the searches over dedup entries and MSHRs, and ID
-allocation, and they are timed at full size by ``make synth`` only.
+design. Note that paths whose depth grows with a count are shorter at the
+reduced sizes. These are the picks over slots, the searches over dedup
+entries and MSHRs, and ID allocation, and they are timed at full size by
+``make synth`` only. An array that falls below 4,096 bits at these sizes is
+built from flops instead of a macro, which is why ``mrb_layout_rams`` covers
+every macro kind.
 
 Several units stay large at these sizes, because most of their logic is set
 by package constants rather than by ``Cfg``: the per-queue state of 16 queues
 (``MaxQueues``), which also sets the width of many unit ports, and the 64
-lanes and 512-bit beats of each pipe. One layout run is kept to about 15,000
-cells, because 60,000 ASAP7 cells take 18 GB in the flow.
+lanes and 512-bit beats of each pipe.
+
+Unit sizes
+----------
+
+The cell counts below come from synthesis at ``MrbLayoutCfg``
+(``make pnr-size UNIT=name``). A layout run stops after synthesis when the
+unit has more than ``PNR_MAX_CELLS`` cells (20,000 by default), because
+60,000 ASAP7 cells take 18 GB in the flow. The adder
+and the multiplier of the pipes (``mrb_fp_add``, ``mrb_fp_mul``) are laid out
+alone, because the units built on them are over that limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at ``MrbLayoutCfg``
+     - Layout
+   * - ``mrb_layout_rams``
+     - 1,629
+     - run
+   * - ``mrb_fp_add``
+     - 2,814
+     - run
+   * - ``mrb_fp_mul``
+     - 5,312
+     - run
+   * - ``mrb_qsched``
+     - 7,009
+     - run
+   * - ``mrb_fetch_slots``
+     - 7,530
+     - run
+   * - ``mrb_tblver``
+     - 16,845
+     - not run
+   * - ``mrb_dedup``
+     - 20,487
+     - over the limit
+   * - ``mrb_regs``
+     - 20,688
+     - over the limit
+   * - ``mrb_axim``
+     - 47,386
+     - over the limit
+   * - ``mrb_fetch_issue``
+     - 61,755
+     - over the limit
+   * - ``mrb_rowlock``
+     - 66,315
+     - over the limit
+   * - ``mrb_fetch_bags`` (no ``Cfg`` parameter)
+     - 69,375
+     - over the limit
+   * - ``mrb_fetch_job``
+     - 110,417
+     - over the limit
+   * - ``mrb_cache``
+     - 170,852
+     - over the limit
+   * - ``mrb_out``
+     - 191,169
+     - over the limit
+   * - ``mrb_optim`` (``VARIANT=train``)
+     - 372,825
+     - over the limit
+   * - ``mrb_pool``
+     - 628,374
+     - over the limit
+   * - ``mrb_dequant`` (no ``Cfg`` parameter)
+     - not synthesized at these sizes
+     - not run
+
+Layout results
+--------------
+
+Every figure below was measured by ``make pnr UNIT=name`` at ``MrbLayoutCfg``
+and 2,500 ps. A unit passes when every signal net is routed, the router
+reports no DRC violation, and setup, hold, recovery and removal slack are not
+negative at either corner. Run times are wall-clock times on a shared
+machine with other builds running. The recovery and removal column gives the
+worst recovery slack and the worst removal slack over both corners.
+
+The runs of ``mrb_layout_rams`` and ``mrb_qsched`` kept the reset exception
+until the final report, because the flow then had no step that ended it at
+the clock tree, so nothing repaired the reset paths. ``mrb_fp_add`` and
+``mrb_fp_mul`` have no reset pins. In that flow ``mrb_fetch_slots`` missed
+removal at WC by 0.028 ps (``rst_n`` to ``weight_addr_q``), which is why the
+exception now ends at the clock tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Routed nets
+     - DRC
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery / removal, worst corner (ps)
+     - Cells
+     - Area (µm²)
+     - Run time
+   * - ``mrb_layout_rams``
+     - 2,750 of 2,750
+     - 0
+     - 1,166.9 / 1,330.3
+     - 24.9 / 3.7
+     - 1,463.0 / 28.7
+     - 1,743 and 8 macros
+     - 4,513.0
+     - 1,294 s
+   * - ``mrb_fp_add``
+     - 2,790 of 2,790
+     - 0
+     - 800.1 / 1,191.3
+     - 47.7 / 49.4
+     - no reset pins
+     - 2,741
+     - 373.5
+     - 872 s
+   * - ``mrb_fp_mul``
+     - 5,240 of 5,240
+     - 0
+     - 211.0 / 895.0
+     - 59.6 / 49.7
+     - no reset pins
+     - 5,189
+     - 628.4
+     - 513 s
+   * - ``mrb_qsched``
+     - 8,032 of 8,032
+     - 0
+     - 237.7 / 387.7
+     - 17.3 / 36.4
+     - 898.3 / 4.2
+     - 7,182
+     - 887.7
+     - 1,440 s
+
+Reset check of the netlist
+--------------------------
+
+``make gates UNIT=name`` simulates the unit's synthesized netlist (the
+``1_2_yosys.v`` of its ``make pnr`` or ``make pnr-size`` run) in Icarus, with
+the platform's cell models (``asap7sc7p5t_*_RVT_TT``) and the macro models of
+``dv/models/``. ``syn/reset_bench.py`` writes the testbench from the ports of
+the netlist. Every input is held at zero. The clock runs for two cycles with
+``rst_n`` high, so every register starts unknown, and then ``rst_n`` is
+asserted for eight cycles and released between two clock edges. The check
+fails if a control output is unknown at any of the 16 falling clock edges
+after the release. The control outputs are the outputs that the unit's RTL
+declares as plain ``logic``, which are its handshakes, events and status bits.
+Payload ports have named types and are not checked. The testbench also prints
+how many control outputs were unknown before reset, which shows that the
+simulation started from an unknown state.
+
+Note that the handshake bits inside the bus structs (``apb_rsp`` of
+``mrb_regs``, ``axi_req`` of ``mrb_axim`` and ``stream_req`` of ``mrb_out``)
+are in payload-typed ports, so they are not checked. Icarus does not parse
+concurrent assertions, so the build copies of the macro models leave them
+out. Icarus also skips the ``ifnone`` edge paths of the cell models' specify
+blocks with a warning, which does not change the logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Control outputs
+     - Unknown before reset
+     - Unknown after reset
+   * - ``mrb_layout_rams``
+     - 1
+     - 1
+     - 0
+   * - ``mrb_qsched``
+     - 3
+     - 2
+     - 0
+   * - ``mrb_tblver``
+     - 3
+     - 2
+     - 0
+   * - ``mrb_dedup``
+     - 4
+     - 4
+     - 0
+   * - ``mrb_regs``
+     - 7
+     - 5
+     - 0
+   * - ``mrb_fetch_slots``
+     - 3
+     - 3
+     - 0
+   * - ``mrb_fetch_bags``
+     - 5
+     - 5
+     - 0
+   * - ``mrb_fetch_issue``
+     - 7
+     - 4
+     - 0
+   * - ``mrb_fetch_job``
+     - 14
+     - 7
+     - 0
+   * - ``mrb_rowlock``
+     - 12
+     - 11
+     - 0
+   * - ``mrb_axim``
+     - 11
+     - 1
+     - 0
+   * - ``mrb_cache``
+     - 9
+     - 9
+     - 0
+   * - ``mrb_out``
+     - 13
+     - 3
+     - 0
+   * - ``mrb_optim`` (``VARIANT=train``)
+     - 10
+     - 10
+     - 0
+
+These ran on the netlists of ``make pnr-size`` at ``MrbLayoutCfg``
+(``make gates UNIT=name``). The check was not run on ``mrb_pool`` (628,374
+cells) or on ``mrb_dequant``, which was not synthesized at these sizes.
+No top-level test has been run on a synthesized netlist.
