@@ -285,8 +285,8 @@ Reset check of the netlist
 ``1_2_yosys.v`` of its ``make pnr`` or ``make pnr-size`` run) in Icarus, with
 the platform's cell models (``asap7sc7p5t_*_RVT_TT``) and the macro models of
 ``dv/models/``. ``syn/reset_bench.py`` writes the testbench from the ports of
-the netlist. Every input is held at zero. The clock runs for two cycles with
-``rst_n`` high, so every register starts unknown, and then ``rst_n`` is
+the netlist. Every register starts unknown and every input is held at zero.
+The clock runs for two cycles with ``rst_n`` high, and then ``rst_n`` is
 asserted for eight cycles and released between two clock edges. The check
 fails if a control output is unknown at any of the 16 falling clock edges
 after the release. The control outputs are the outputs that the unit's RTL
