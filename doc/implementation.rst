@@ -147,9 +147,10 @@ Unit sizes
 The cell counts below come from synthesis at ``MrbLayoutCfg``
 (``make pnr-size UNIT=name``). A layout run stops after synthesis when the
 unit has more than ``PNR_MAX_CELLS`` cells (20,000 by default), because
-60,000 ASAP7 cells take 18 GB in the flow. The adder
-and the multiplier of the pipes (``mrb_fp_add``, ``mrb_fp_mul``) are laid out
-alone, because the units built on them are over that limit.
+60,000 ASAP7 cells take 18 GB in the flow. ``make pnr VARIANT=infer``
+therefore fails for every unit over the limit. The adder and the multiplier
+of the pipes (``mrb_fp_add``, ``mrb_fp_mul``) are laid out alone, because
+the units built on them are over that limit.
 
 .. list-table::
    :header-rows: 1
