@@ -172,7 +172,7 @@ the units built on them are over that limit.
      - run
    * - ``mrb_fetch_slots``
      - 7,530
-     - run
+     - run, removal missed
    * - ``mrb_tblver``
      - 16,845
      - not run
@@ -228,7 +228,9 @@ until the final report, because the flow then had no step that ended it at
 the clock tree, so nothing repaired the reset paths. ``mrb_fp_add`` and
 ``mrb_fp_mul`` have no reset pins. In that flow ``mrb_fetch_slots`` missed
 removal at WC by 0.028 ps (``rst_n`` to ``weight_addr_q``), which is why the
-exception now ends at the clock tree.
+exception now ends at the clock tree. Two runs of ``mrb_fetch_slots`` with the
+current flow were stopped in detailed routing by the out-of-memory killer of
+the shared machine, so no unit has been laid out with the current flow yet.
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +280,15 @@ exception now ends at the clock tree.
      - 7,182
      - 887.7
      - 1,440 s
+   * - ``mrb_fetch_slots``
+     - 8,740 of 8,740
+     - 0
+     - 325.5 / 457.7
+     - 20.8 / 36.0
+     - 1,028.2 / -0.1 (missed)
+     - 7,624
+     - 993.6
+     - 824 s
 
 Reset check of the netlist
 --------------------------
