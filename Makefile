@@ -15,7 +15,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer train
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth pnr pnr-report pnr-size gates clean
 
 all: lint test elab
 
@@ -131,6 +131,92 @@ else
 	  { tail -20 $(SYN_BUILD)/flow.log; exit 1; }
 	@bash syn/unit_summary.sh $(SYN_BUILD)/report.txt $(UNIT)
 endif
+
+# layouts run unit by unit at the sizes of PNR_CFG, from the same config and
+# constraints as synthesis, and a train run sets Train in the units that have
+# it (mrb_layout_rams holds one array on every macro the RAM wrappers use)
+PNR_CFG ?= mrb_pkg::MrbLayoutCfg
+PNR_CORES ?= 4
+PNR_BUILD := $(BUILD)/pnr/$(VARIANT)/$(UNIT)
+PNR_TRAIN := $(if $(filter train,$(VARIANT)),1,0)
+PNR_FILELIST = $(if $(wildcard syn/$(UNIT).f),syn/$(UNIT).f,$(FILELIST))
+PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) FILE_LIST=$(CURDIR)/$(PNR_FILELIST) \
+	WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(PNR_CORES) SYNTH_HIERARCHICAL=0 \
+	VERILOG_TOP_PARAMS="Cfg $(PNR_CFG) Train $(PNR_TRAIN)"
+PNR_CELLS = sed -n 's/^ *\([0-9][0-9]*\) *[0-9.E+-]* *cells$$/\1/p' \
+	$(PNR_BUILD)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -1
+# 60,000 cells take 18 GB in the flow, so larger units stop after synthesis
+PNR_MAX_CELLS ?= 20000
+PNR_UNITS_infer := mrb_layout_rams mrb_regs mrb_qsched mrb_fetch_bags mrb_fetch_job mrb_fetch_slots \
+	mrb_fetch_issue mrb_tblver mrb_rowlock mrb_dedup mrb_cache mrb_axim mrb_pool mrb_dequant mrb_out
+PNR_UNITS_train := $(PNR_UNITS_infer) mrb_optim
+PNR_UNITS ?= $(PNR_UNITS_$(VARIANT))
+
+# with UNIT, one layout; without it, every unit of the variant in turn
+pnr:
+ifeq ($(UNIT),)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr VARIANT=$(VARIANT) UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+else
+	@rm -rf $(PNR_BUILD)
+	@mkdir -p $(PNR_BUILD)
+	@echo "pnr: $(UNIT) at $(PNR_CFG) on asap7, log in $(PNR_BUILD)/flow.log"
+	@start=$$(date +%s); \
+	$(PNR_FLOW) synth > $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }; \
+	cells=$$($(PNR_CELLS)); \
+	[ -n "$$cells" ] || { echo "pnr: $(UNIT) cell count not found"; exit 1; }; \
+	[ $$cells -le $(PNR_MAX_CELLS) ] || \
+	  { echo "pnr: $(UNIT) has $$cells cells after synthesis, more than PNR_MAX_CELLS ($(PNR_MAX_CELLS))"; exit 1; }; \
+	$(PNR_FLOW) finish >> $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }; \
+	echo $$(($$(date +%s) - start)) > $(PNR_BUILD)/elapsed_s.txt
+	@$(MAKE) --no-print-directory pnr-report VARIANT=$(VARIANT) UNIT=$(UNIT)
+endif
+
+# the report of a finished layout, again
+pnr-report:
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl \
+	  LAYOUT_REPORT=$(abspath $(PNR_BUILD))/report.txt >> $(PNR_BUILD)/flow.log 2>&1 || \
+	  { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
+	@bash syn/layout_summary.sh $(PNR_BUILD) $(UNIT)
+
+# synthesis alone at the layout sizes, to size a unit before its layout
+pnr-size:
+	@rm -rf $(PNR_BUILD)
+	@mkdir -p $(PNR_BUILD)
+	@$(PNR_FLOW) synth > $(PNR_BUILD)/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/flow.log; exit 1; }
+	@cells=$$($(PNR_CELLS)); \
+	  [ -n "$$cells" ] || { echo "pnr-size: $(UNIT) cell count not found"; exit 1; }; \
+	  echo "pnr-size: $(UNIT) $$cells cells at $(PNR_CFG)"
+
+# one unit's netlist from make pnr or make pnr-size, from X through reset in
+# Icarus on the platform's cell models and the macro models of dv/models, whose
+# build copies leave out the concurrent assertions that Icarus does not parse
+GATES_BUILD := $(BUILD)/gates/$(VARIANT)/$(UNIT)
+GATES_NETLIST ?= $(PNR_BUILD)/results/asap7/$(UNIT)/base/1_2_yosys.v
+CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
+	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
+
+gates:
+	@[ -n "$(UNIT)" ] || { echo "gates: UNIT is required"; exit 1; }
+	@[ -f $(GATES_NETLIST) ] || { echo "gates: $(GATES_NETLIST) is missing, run make pnr-size UNIT=$(UNIT) first"; exit 1; }
+	@rm -rf $(GATES_BUILD)
+	@mkdir -p $(GATES_BUILD)/models
+	@for model in $$(cat dv/models/models.f); do \
+	  sed -E '/^\s*mrb_\w+ :$$/d; /^\s*assert property .*;$$/d' $$model > $(GATES_BUILD)/models/$$(basename $$model); \
+	done
+	@python3 syn/reset_bench.py $(GATES_NETLIST) $(firstword $(wildcard rtl/$(UNIT).sv syn/$(UNIT).sv)) $(UNIT) \
+	  > $(GATES_BUILD)/tb_reset.v
+	@iverilog -g2012 -o $(GATES_BUILD)/tb_reset -s tb_reset $(GATES_BUILD)/tb_reset.v $(GATES_NETLIST) \
+	  $(CELL_MODELS) $(GATES_BUILD)/models/*.sv > $(GATES_BUILD)/build.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(GATES_BUILD)/build.log | tail -20; exit 1; }
+	@vvp -n $(GATES_BUILD)/tb_reset > $(GATES_BUILD)/run.log 2>&1; status=$$?; \
+	grep "^reset:" $(GATES_BUILD)/run.log; \
+	[ $$status -eq 0 ] && grep -q "^reset: $(UNIT) passed" $(GATES_BUILD)/run.log
 
 clean:
 	rm -rf $(BUILD)
