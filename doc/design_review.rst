@@ -858,15 +858,22 @@ synthesized after these changes.
        accumulator copies: after the third of three resets in mid-traffic,
        ``mrb_pool_head_row`` of the port 1 pool fires at about cycle 9,495
        while the four jobs posted after the reset run.
-     - unknown
-     - Not found. The copies changed only the accumulate stage, not the
-       head, window or stage logic that the assertion watches, so the
-       passes since may be timing alone. A reading of the head moves, the
-       stage hold, the window's head match and the memory model's reset
-       found no path to a beat taken off its head. The old commit was not
-       run again.
-     - ``reset_apb`` (passes at seeds 1 to 9 since the copies),
-       ``window_split_row``
+     - high (a row of another bag)
+     - The cause is in ``mrb_pool_window``, and the resets play no part. A
+       deterministic row whose first two beats had drained kept its entry,
+       and its last buffer went back to the free list and was given to
+       another row. When the row's late beats came back, the window wrote
+       the link of that stale buffer, which cut the other row's list, so
+       the other row drained this row's beat a second time. A beat link is written only while the row still holds an
+       undrained beat after the cycle's drain. Otherwise the new beat only
+       becomes the row's read pointer, as before. The assertions
+       ``mrb_pool_window_link_held`` and ``mrb_pool_window_write_free``
+       check that every link and every new beat meets the buffer's state,
+       which catches a stale link that lands on a free buffer and cannot be
+       seen at the ports. The cause was found on a traced run of the old
+       commit.
+     - ``reset_apb``, ``window_split_row`` (late beats of a row that crosses
+       a 4 KiB boundary, into emptied rows under filler traffic)
 
 Drain guarantee
 ---------------
