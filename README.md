@@ -92,6 +92,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 - `doc/protocol_models.rst`: the Murphi models of the row protocol and the
   cache pipeline, and what they found.
 - `doc/test_plan.rst`: the unit and top-level tests and the cases still to test.
+- `doc/implementation.rst`: synthesis and layout constraints, the reduced
+  layout sizes and the layout results.
 - `doc/design_review.rst`: faults found in the plans of both variants, their
   fixes, and the tests that cover them.
 - `sw/mrb_regs.h`: the register map and the job and record layouts for
@@ -111,7 +113,10 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | `make perf` | the two throughput tests of `VARIANT` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`; not run in CI) |
 | `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit (not run in CI) |
-| `make synth VARIANT=infer` or `train` | the whole variant bottom up: one flow run per unit with its parameters from the variant, the glue with the units as black boxes, and the stitched netlist timed by OpenSTA at the WC corner for setup and the BC corner for hold (not run in CI) |
+| `make synth VARIANT=infer` or `train` | the whole variant bottom up: one flow run per unit with its parameters from the variant, the glue with the units as black boxes, and the stitched netlist timed by OpenSTA at the WC corner for setup and the BC corner for hold (`SYN_RESUME=1` takes up a stopped run; not run in CI) |
+| `make pnr UNIT=name` | layout of one unit at the reduced sizes of `MrbLayoutCfg` by the stock OpenROAD flow, with its report (without `UNIT`, every unit of `VARIANT` in turn; not run in CI) |
+| `make pnr-size UNIT=name`, `make pnr-report UNIT=name` | a unit's cell count at the layout sizes, and the report of a finished layout again (not run in CI) |
+| `make gates UNIT=name` | the synthesized netlist of a unit from X through reset in Icarus on the ASAP7 cell models, failing on an unknown control output (not run in CI) |
 
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
 `make elab`, `make formal`, the unit tests, the top-level tests of both
@@ -193,11 +198,12 @@ simulation speed was not measured, so it was not taken.
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 157.0 ps (`queue_cfg` to `inflight_q`), 17,309 cells | `make synth UNIT=mrb_qsched` |
-| `mrb_tblver` worst setup slack, WC corner, synthesis only, ABC area script, before the snapshot and `commit_ready` were registered | >= 0 ps at 2,500 ps | -55.9 ps (`snap_table` to `snap`, input to output), `commit_ready` -22.5 ps, register to register +343.4 ps, 140,430 cells | `make synth UNIT=mrb_tblver ABC_AREA=1` |
-| `mrb_dequant` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 47.7 ps (`reading_q` to `stored_q`), 308,659 cells | `make synth UNIT=mrb_dequant ABC_AREA=1` |
-| `mrb_fetch_slots` worst setup slack, WC corner, synthesis only, ABC area script | >= 0 ps at 2,500 ps | 71.9 ps (`seq_q` to the read address `req`, register to output), register to register +358.7 ps, 248,276 cells (-573.7 ps before the one-hot address select) | `make synth UNIT=mrb_fetch_slots ABC_AREA=1` |
-| `mrb_fetch_slots` at the `mrb_infer` parameters, WC corner, synthesis only, default ABC script | >= 0 ps at 2,500 ps | -395.4 ps (`seq_q` to `req`, register to output), register to register -327.5 ps, hold +36.3 ps, 229,895 cells, 30,538 um2 (missed) | `make synth VARIANT=infer` (its unit run; the variant run did not finish) |
-| `mrb_out` worst setup slack at the `mrb_infer` parameters, WC corner, synthesis only | >= 0 ps at 2,500 ps | 160.0 ps (`acc` to the output multipliers, input to register), register to register +452.3 ps, hold +30.8 ps, 237,748 cells, before the one-hot MEAN pick | `make synth UNIT=mrb_out` |
+| units of `mrb_infer` bottom up: worst setup slack at WC (register to register), worst hold slack at BC, 2,500 ps clock, after `repair_design`, before placement | >= 0 ps | see the unit table below; 8 of 14 units fail setup (4 of them register to register), 1 fails hold (missed) | `make synth VARIANT=infer` |
+| `mrb_infer` stitched netlist, OpenSTA at WC and BC | >= 0 ps | not measured: the run exceeded the machine's 24 GB (killed at 21.7 GB after 36 minutes) | `make synth VARIANT=infer` |
+| `mrb_optim` at the `mrb_train` parameters, same method | >= 0 ps | +184.5 ps (`grad_beat` to the square multipliers), register to register +427.6 ps, hold +2.1 ps, 644,609 cells, 114,663 um2 | `make synth UNIT=mrb_optim VARIANT=train` |
+| `mrb_fetch_slots` at the `mrb_infer` parameters after its read select stage, without `repair_design` | >= 0 ps | +26.3 ps (`release_slot_q` to `pick`, register to register), hold +36.7 ps, 229,436 cells, 30,428 um2 (-395.4 ps from `seq_q` to `req` before) | `make synth UNIT=mrb_fetch_slots VARIANT=infer` |
+| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; `mrb_fetch_slots` +325.5 / +457.7, +20.8 / +36.0, removal -0.028 ps (missed); all routed with 0 DRC | `make pnr UNIT=name` |
+| control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 3 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, missed), 6.2 minutes with two jobs on a loaded machine | `make formal` |
@@ -206,6 +212,31 @@ simulation speed was not measured, so it was not taken.
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
+
+The bottom-up run of `mrb_infer` synthesized each unit with its parameters
+from the variant and timed it alone at the WC corner (setup) and the BC
+corner (hold), with inputs arriving at 40% of the period and outputs due at
+60%. The stitched netlist of the whole variant was not timed, so a unit's
+port paths are judged against that budget only. These figures are of the
+RTL before the read select stage of `mrb_fetch_slots`, the split of
+`mrb_rowlock` and the window link fix of `mrb_pool_window`.
+
+| unit | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) | worst start and end |
+| --- | --- | --- | --- | --- | --- | --- |
+| `mrb_cache` | -461.2 | -247.6 | 22.9 | 1,174,710 | 246,091 | `commit_slot` to `miss_event` (output); `issue_q` to the tag RAM read data |
+| `mrb_pool` (per port) | -399.3 | -399.3 | 1.3 | 909,716 | 161,114 | `u_acc/row_done_slot` to `done_pending_q` |
+| `mrb_rowlock` | 199.9 | 372.6 | 19.4 | 263,124 | 42,028 | `entry_valid_q` to an output |
+| `mrb_dequant` (per port) | 125.3 | 1,004.2 | -2.3 | 260,695 | 39,502 | input `in` to a register; hold at a register file write data pin |
+| `mrb_out` | 160.0 | 482.0 | 30.8 | 236,675 | 30,956 | input `acc` to a register |
+| `mrb_fetch_slots` | -499.3 | -374.6 | 36.7 | 229,643 | 30,479 | `seq_q` to `req` (output) |
+| `mrb_fetch_job` | -515.7 | 707.6 | 36.1 | 126,327 | 17,543 | input `job_pending` to output `req` |
+| `mrb_tblver` | -66.7 | 1,039.4 | 35.6 | 104,799 | 15,778 | input `mark_table` to output `mark_version` |
+| `mrb_fetch_bags` | -1,446.0 | -741.6 | 36.8 | 71,674 | 14,151 | input `stopped` to `f1_error_q`; `offer_bag` to `f1_error_q` |
+| `mrb_dedup` | -135.2 | 1,424.3 | 3.3 | 66,133 | 11,975 | input `fill_done` to an output |
+| `mrb_axim` | 260.0 | 1,218.1 | 1.7 | 47,941 | 8,161 | input `miss_valid` to an output |
+| `mrb_fetch_issue` | -221.4 | 1,221.9 | 30.8 | 38,012 | 10,552 | input `parked` to output `output_free` |
+| `mrb_regs` | 281.3 | 1,629.6 | 37.2 | 28,490 | 3,812 | input `apb_req` to an output |
+| `mrb_qsched` | 255.9 | 1,132.8 | 36.2 | 18,124 | 2,133 | input `offer_valid` to an output |
 
 Deterministic order rose from 65% to 86% between two full runs, with no
 change aimed at the reorder window. The changes in between were the
@@ -231,14 +262,6 @@ every top-level test.
   cycles of their measuring windows and are the longest runs. In the last
   full run `sched_change` took 396 s on `mrb_train`, under the 1,800 s
   wall-clock limit of each test.
-- `reset_apb` failed at seed 1 on `mrb_infer` before the accumulator copies
-  were merged. The assertion `mrb_pool_head_row` of the port 1 pool failed
-  at about cycle 9,495, after the third of three resets in mid-traffic. It
-  passes at seed 1 on the present RTL, as do seeds 2 to 9
-  and `reset_mid` at seeds 1 to 5 before. Its cause is still not known. The
-  copies did not change the head, window or stage logic that the assertion
-  watches, so the fault may still be present, and the old commit has not
-  been run again (its run waited for a testbench slot and was stopped).
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
@@ -294,38 +317,50 @@ every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- No full-design synthesis has finished. Five flat attempts at `make synth
-  VARIANT=infer` were stopped before: two at 90 minutes on a loaded machine,
-  one in its second coarse pass after 50 minutes, one by the out-of-memory
-  killer after 23 minutes while testbenches were compiling, and one with
-  `ABC_AREA=1` after 100 minutes in ABC at `mrb_pool`. A sixth flat run was
-  stopped after 39 minutes in its coarse passes, holding 4.3 GB. The
-  bottom-up flow (`make synth VARIANT=infer`, one flow run per unit with its
-  parameters from the variant, then the stitched netlist timed in OpenSTA)
-  was run once more with three units at a time, beside six testbench
-  builders on a machine whose memory was full for most of an hour. Only
-  `mrb_fetch_slots` finished, after 75 minutes: -395.4 ps from `seq_q` to
-  the read request `req` (register to output, against the 40% output delay),
-  -327.5 ps register to register, +36.3 ps hold, 229,895 cells, 30,538 um2.
-  `mrb_rowlock` (the old hold queue) was stopped in ABC, `mrb_cache` was
-  stopped in its timing run, and the other eleven units never started.
-  `VARIANT=train` has not been run. There is no full-design slack, cell
-  count or area, and no layout.
-- Unit synthesis of `mrb_tblver` missed timing after two attempts, on paths
-  from an input to an output only: -55.9 ps on the snapshot (`snap_table` to
-  `snap`) and -22.5 ps from the count releases to `commit_ready`. Register
-  to register it met timing. The snapshot and `commit_ready` now leave the
-  unit from registers, with the descriptors in two 1R1W RAM copies, and
-  `mrb_fetch` builds the bag context a cycle after the grant. The unit has
-  not been synthesized since.
-- The pool's input now holds two beats in a skid ahead of the copy pick, so
-  `in_ready` is a count compare, and the head, run, done and MEAN picks of
-  `mrb_pool` and `mrb_out` read through their one-hot grants. The training
-  record of `mrb_out_record` is built in the cycle after its pick. These
-  depths were estimated by reading. `mrb_pool`, `mrb_dequant`,
-  `mrb_pool_in_fifo` and the training build of `mrb_out` have not been
-  synthesized since, and neither have the share counters of `mrb_rowlock` or
-  the list tables of `mrb_rowlock_hold`.
+- Full-design timing is not met and not fully measured. The bottom-up run of
+  `make synth VARIANT=infer` (one flow run per unit, then OpenROAD
+  `repair_design` and OpenSTA per unit) finished every unit in about 75
+  minutes with two to four units at a time. The stitched netlist of the
+  variant could not be timed: OpenSTA was stopped by the out-of-memory
+  killer at 11.3 GB twice while other work ran, and a third run alone had
+  reached 21.7 GB after 36 minutes when it was stopped. `VARIANT=train` was
+  not run bottom up; only its extra unit, `mrb_optim`, was synthesized, and
+  it meets timing. There is no layout of the whole variant.
+- Register-to-register paths that fail in the unit runs, each after the
+  attempts listed: `mrb_fetch_bags` -741.6 ps (`offer_bag` to `f1_error_q`)
+  and -1,446.0 ps from its input `stopped`, not yet synthesized after the
+  change that registers `stopped`; `mrb_pool` -399.3 ps (`row_done_slot`
+  of the accumulator to `done_pending_q`; a per-slot down count measured
+  -586.6 ps and was not landed); `mrb_cache` -247.6 ps (`issue_q` to the tag
+  RAM read data) and -461.2 ps to the `miss_event` output (a registered tag
+  set and key was written but not synthesized or fully tested, and was not
+  landed); `mrb_fetch_slots` -374.6 ps before its read select stage, which
+  measured +26.3 ps as a unit run without `repair_design`.
+- Several units fail only on paths from an input to an output or register,
+  against the 40% input and 60% output budget: `mrb_fetch_job` -515.7 ps
+  (`job_pending` to `req`), `mrb_fetch_issue` -221.4 ps (`parked` to
+  `output_free`), `mrb_dedup` -135.2 ps (`fill_done`) and `mrb_tblver` -66.7
+  ps (`mark_table` to `mark_version`). Whether they fail in the stitched
+  netlist is not known. `mrb_dequant` has -2.3 ps of hold at a register
+  file write data pin before clock tree synthesis.
+- `repair_design` in the unit timing run resizes cells but inserts no
+  buffers before placement, so a high-fanout net (such as the one of
+  `row_done_slot` in `mrb_pool_acc`, 130 loads) stays on one driver in the
+  unit reports.
+- Layout covers five small tops only. At the reduced sizes of `MrbLayoutCfg`
+  twelve units stay over the 20,000-cell limit of `make pnr`, because their
+  size comes from package constants (16 queues, 64 lanes per pipe, 512-bit
+  beats), and `mrb_fetch_bags` and `mrb_dequant` take no configuration, so
+  `make pnr VARIANT=infer` fails. `mrb_tblver` fits but was not laid out.
+  The layouts listed were run with the reset exception kept through
+  routing, and `mrb_fetch_slots` missed removal by 0.028 ps at WC there; the
+  flow now times recovery and removal from the clock tree on, but no layout
+  has been run with it (two runs were stopped by the out-of-memory killer).
+  No top-level test has been run on a synthesized netlist, and the reset
+  check does not look at handshake bits inside struct outputs (`apb_rsp`,
+  `axi_req`, `stream_req`).
+- The training build of `mrb_out` (its completion record) has not been
+  synthesized; the units of the table above are those of `mrb_infer`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
@@ -373,13 +408,12 @@ every top-level test.
   cannot show which line is the victim.
 - The dedup checker bound into the testbenches no longer checks that a token
   leaves on its own pipe, which the earlier harness did.
-- No gate-level reset check yet.
 - A review of the lock engine and the accumulator copies from the documents
   alone left cases that are settled only in the documents (design review,
-  Review of the lock engine and the copies): a MAX bag under the zero policy
-  has not been run as a directed case, and the microarchitecture does not
+  Review of the lock engine and the copies): the microarchitecture does not
   yet spell out the fold's handling of a lone word and of a zero row, or
-  that `done` follows the last written beat.
+  that `done` follows the last written beat. The directed tests `max_zero`,
+  `fold_lone`, `mean_copies` and `slot_reuse` run these cases.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
 - `.ci/run` took 1,542 s of wall time and 9,070 s of user and 368 s of
