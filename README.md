@@ -182,7 +182,7 @@ simulation speed was not measured, so it was not taken.
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
-| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 225 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
+| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 227.4 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
 | cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 861.4 on `mrb_infer`, 859.5 on `mrb_train`, over 54 jobs after 10 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
@@ -328,8 +328,12 @@ every top-level test.
   it meets timing. There is no layout of the whole variant.
 - Register-to-register paths that fail in the unit runs, each after the
   attempts listed: `mrb_fetch_bags` -741.6 ps (`offer_bag` to `f1_error_q`)
-  and -1,446.0 ps from its input `stopped`, not yet synthesized after the
-  change that registers `stopped`; `mrb_pool` -399.3 ps (`row_done_slot`
+  and -1,446.0 ps from its input `stopped` (registering `stopped` and the
+  bags-left test measured -1,095.7 ps register to register, from the
+  former's grant to its stage-1 queue register, and registering the buffer
+  read address met +388.8 ps but hung `tb_mrb_fetch` in its gradient phase;
+  neither was landed, and `stopped` also reaches the `req` outputs through
+  the offset-read arbiter); `mrb_pool` -399.3 ps (`row_done_slot`
   of the accumulator to `done_pending_q`; a per-slot down count measured
   -586.6 ps and was not landed); `mrb_cache` -247.6 ps (`issue_q` to the tag
   RAM read data) and -461.2 ps to the `miss_event` output (a registered tag
