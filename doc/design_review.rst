@@ -869,8 +869,9 @@ synthesized after these changes.
        becomes the row's read pointer, as before. The assertions
        ``mrb_pool_window_link_held`` and ``mrb_pool_window_write_free``
        check that every link and every new beat meets the buffer's state,
-       which catches a stale link that lands on a free buffer and cannot be
-       seen at the ports. The cause was found on a traced run of the old
+       so that a stale link that lands on a free buffer, which cannot be
+       seen at the ports, fails a test. They have not been run against the
+       faulty window. The cause was found on a traced run of the old
        commit.
      - ``reset_apb``, ``window_split_row`` (late beats of a row that crosses
        a 4 KiB boundary, into emptied rows under filler traffic)
