@@ -870,11 +870,13 @@ synthesized after these changes.
        ``mrb_pool_window_link_held`` and ``mrb_pool_window_write_free``
        check that every link and every new beat meets the buffer's state,
        so that a stale link that lands on a free buffer, which cannot be
-       seen at the ports, fails a test. They have not been run against the
-       faulty window. The cause was found on a traced run of the old
+       seen at the ports, fails a test. With the old link write put back,
+       ``tb_mrb_pool`` fails on ``mrb_pool_window_link_held`` at cycle 141
+       (mutant m49). The cause was found on a traced run of the old
        commit.
-     - ``reset_apb``, ``window_split_row`` (late beats of a row that crosses
-       a 4 KiB boundary, into emptied rows under filler traffic)
+     - ``tb_mrb_pool``, ``reset_apb``, ``window_split_row`` (late beats of
+       a row that crosses a 4 KiB boundary, into emptied rows under filler
+       traffic)
 
 Drain guarantee
 ---------------
