@@ -868,12 +868,14 @@ synthesized after these changes.
        undrained beat after the cycle's drain. Otherwise the new beat only
        becomes the row's read pointer, as before. The assertions
        ``mrb_pool_window_link_held`` and ``mrb_pool_window_write_free``
-       check that every link and every new beat meets the buffer's state,
-       so that a stale link that lands on a free buffer, which cannot be
-       seen at the ports, fails a test. With the old link write put back,
-       ``tb_mrb_pool`` fails on ``mrb_pool_window_link_held`` at cycle 141
-       (mutant m49). The cause was found on a traced run of the old
-       commit.
+       check that a link is written only from a buffer that holds an
+       undrained beat and that a new beat never takes such a buffer. The
+       first takes the fixed link condition as given, so it does not catch
+       the old link write: with that write put back, ``tb_mrb_pool`` passes,
+       because no test reaches a stale buffer that holds another row's beat.
+       A variant of the assertion on every write of an existing row failed
+       ``tb_mrb_pool`` at cycle 141 on the old write, on a stale buffer that
+       was free. The cause was found on a traced run of the old commit.
      - ``tb_mrb_pool``, ``reset_apb``, ``window_split_row`` (late beats of
        a row that crosses a 4 KiB boundary, into emptied rows under filler
        traffic)
