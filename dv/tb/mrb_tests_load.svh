@@ -921,6 +921,11 @@
     endtask
 
     // SLVERR inside a burst while the same table is committed
+    function automatic bit job_reads_row(mrb_job j, longint row);
+      foreach (j.indices[i]) if (j.indices[i] == row) return 1'b1;
+      return 1'b0;
+    endfunction
+
     task test_slverr_commit();
       mrb_tbl_desc d;
       mrb_tbl_desc current;
@@ -929,6 +934,7 @@
       longint bad_rows[$] = '{77, 200};
       int bad_offsets[$] = '{64, 320};
       int error_slack = 12;
+      mrb_job trailing;
       start_block();
       for (int p = 0; p < 2; p++) begin
         mem[p].jitter = 8;
@@ -946,6 +952,13 @@
         int logged[2];
         mrb_job j = new();
         longint unsigned held_addr;
+
+        // A row read by the last round's trailing job may still sit in the cache, and a cached row never meets its
+        // error beat, so the bad rows move past those rows.
+        if (trailing != null)
+          foreach (bad_rows[i])
+            while (job_reads_row(trailing, bad_rows[i]) || bad_rows[i] == 500 || bad_rows[i] == bad_rows[1-i])
+              bad_rows[i] = (bad_rows[i] + 1) % longint'(current.rows);
 
         // a 4 KiB boundary 128 bytes into the row would make the error beat the last of a two-beat burst
         while (((current.row_addr(bad_rows[0]) + 128) & 64'hfff) == 0) bad_rows[0]++;
@@ -988,7 +1001,8 @@
           end
         join
         current = next;
-        u_host.job(uniform_job(2, 32, current.rows, 20, 1, 8));
+        trailing = uniform_job(2, 32, current.rows, 20, 1, 8);
+        u_host.job(trailing);
         drain();
         for (int p = 0; p < 2; p++) mem[p].end_hold();
 
