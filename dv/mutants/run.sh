@@ -18,18 +18,29 @@ coverage=${COVERAGE:-1}
 opt=${MUTANT_OPT:--O0}
 
 # One compiler job per mutant build, and at most half the jobs on the large benches at once. Such a
-# build holds about 1 GB in Verilator and 2 GB per g++ job at -O0, and the followers of one bench
+# build holds about 1 GB in Verilator and up to 3.7 GB in g++ at -O0, and the followers of one bench
 # start together once their leader has a result, so eight of them with two g++ jobs each overran the
 # 24 GB of an 8-core machine and were left as build errors.
 large_benches=" tb_mrb_cache tb_mrb_fetch tb_mrb_fetch_slots tb_mrb_rowlock "
 large_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
 
-# marks a large build when fewer than large_jobs run, else fails
+# Marks a large build when fewer than large_jobs run, else fails. Beside a running one, a new one
+# also waits a minute after the last start and for 6 GB of free memory, because a build reaches its
+# peak of about 5 GB only after a minute or two.
+large_gap=60
+large_free_kib=6000000
+last_large=$((-large_gap))
 claim_large() {
-  local test=$1 id=$2
+  local test=$1 id=$2 running
   [[ $large_benches == *" $test "* ]] || return 0
-  [ "$(find "$work" -maxdepth 1 -name '*.large' | wc -l)" -lt "$large_jobs" ] || return 1
+  running=$(find "$work" -maxdepth 1 -name '*.large' | wc -l)
+  [ "$running" -lt "$large_jobs" ] || return 1
+  if [ "$running" -gt 0 ]; then
+    ((SECONDS - last_large >= large_gap)) || return 1
+    (($(awk '/^MemAvailable:/ {print $2}' /proc/meminfo) >= large_free_kib)) || return 1
+  fi
   : >"$work/$id.large"
+  last_large=$SECONDS
 }
 poll=0.5
 # shellcheck source=dv/slots.sh
