@@ -192,8 +192,8 @@ simulation speed was not measured, so it was not taken.
 | the same at the top level while lookups run on another table, window of 320 rows after 80 | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 10 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
-| top-level tests of `mrb_infer` | pass | 50 of 50 pass, in the last full run | `make test` |
-| top-level tests of `mrb_train` | pass | 67 of 68 pass, 1 known failure (`optim_rate`), in the last full run | `make test VARIANT=train` |
+| top-level tests of `mrb_infer` | pass | 55 of 55 pass, in the last full run | `make test` |
+| top-level tests of `mrb_train` | pass | 71 of 73 pass, 1 known failure (`optim_rate`), and `slverr_commit` failed on its own fault (a bad row left in the cache by the round before, since fixed in the test and passed alone) in the last full run | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
