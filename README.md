@@ -208,7 +208,7 @@ simulation speed was not measured, so it was not taken.
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 3 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, missed), 6.2 minutes with two jobs on a loaded machine | `make formal` |
 | planted faults of the proofs | each fails its proof on its named assertion | 25 of 25 killed (6 of `mrb_dedup`, 13 of the row lock table, 6 of `mrb_tblver`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 25.7 minutes / 157.3 CPU minutes (9,070 s user, 368 s system) | `bash .ci/run` under `/usr/bin/time -v` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 53.6 minutes / 192.0 CPU minutes (10,127 s user, 1,395 s system) in the last full run, with other builds beside it for about 40 minutes (missed); 25.7 minutes / 157.3 CPU minutes in the run before, alone | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
@@ -426,14 +426,17 @@ every top-level test.
   `fold_lone`, `mean_copies` and `slot_reuse` run these cases.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
-- `.ci/run` took 1,542 s of wall time and 9,070 s of user and 368 s of
-  system time (157.3 CPU minutes) in its last full run, on a clean clone on
-  8 cores with nothing else running. Its steps took: lint 153 s, elab 91 s,
-  proofs and their planted faults 108 s, unit tests 498 s, `mrb_infer` tests
-  955 s, `mrb_train` tests 956 s, mutants 1,044 s and coverage 3 s, all from
-  one pool of eight slots. On a 2-core machine that CPU time alone is about
-  79 minutes, under CI's 120-minute limit, but it was not run on 2 cores.
-  The perf and commit tests measure over shorter jobs than before (64 bags
-  per queue, a 40,000-cycle commit window, a lone bag of 16,384 rows, 64
-  one-bag jobs), and the mutant builds and four large unit benches compile
-  at -O0.
+- The last full run of `.ci/run` took 53.6 minutes of wall time and 10,127 s
+  of user and 1,395 s of system time (192.0 CPU minutes), over the aims of
+  30 minutes and 180 CPU minutes. Testbench builds of other work ran beside
+  it for about 40 minutes and filled the memory, which raised the system
+  time. Its steps took: lint 245 s, elab 86 s, proofs and their planted
+  faults 422 s, unit tests 541 s, `mrb_infer` tests 1,011 s, `mrb_train`
+  tests 1,037 s, mutants 2,676 s and coverage 3 s. The mutants now build
+  with one compiler job each and at most half the jobs on the four large
+  unit benches at once, because a `tb_mrb_cache` mutant at -O0 holds about
+  1 GB in Verilator and 3.7 GB in g++. This lengthens the mutant step, and
+  its eleven `tb_mrb_cache` followers now set the end of the run. The run
+  before, alone on the machine, took 25.7 minutes and 157.3 CPU minutes. On
+  a 2-core machine 192 CPU minutes is about 96 minutes, under CI's
+  120-minute limit, but CI was not run on 2 cores.
