@@ -40,17 +40,16 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x
 # not build tb_mrb_cache any faster
 top_flags=(-MAKEFLAGS OPT_FAST=-O1)
 
-# These unit testbenches spend minutes in g++ at -Os on one large generated function and seconds in
-# simulation, so they are compiled without optimization. UNIT_OPT sets the level of every unit
-# testbench instead.
-unoptimized_units=" tb_mrb_cache tb_mrb_fetch tb_mrb_fetch_slots tb_mrb_rowlock "
+# The large unit testbenches of dv/slots.sh spend minutes in g++ at -Os on one large generated
+# function and seconds in simulation, so they are compiled without optimization. UNIT_OPT sets the
+# level of every unit testbench instead.
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
   local opt=${UNIT_OPT:-}
   local flags=()
-  [ -z "$opt" ] && [[ $unoptimized_units == *" $name "* ]] && opt=-O0
+  [ -z "$opt" ] && [[ $large_unit_benches == *" $name "* ]] && opt=-O0
   [ -n "$opt" ] && flags=(-MAKEFLAGS "OPT_FAST=$opt")
   mkdir -p "$dir"
   verilator "${vflags[@]}" "${flags[@]}" -j "${UNIT_BUILD_JOBS:-2}" "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1

@@ -7,6 +7,9 @@
 
 held_slots=()
 
+# unit testbenches with one large generated function, which both runners treat apart
+large_unit_benches=" tb_mrb_cache tb_mrb_fetch tb_mrb_fetch_slots tb_mrb_rowlock "
+
 first_in_line() {
   local priority=$1 marker other pid
   for marker in "$SLOT_POOL"/wait.*; do

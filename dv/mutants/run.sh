@@ -21,7 +21,6 @@ opt=${MUTANT_OPT:--O0}
 # build holds about 1 GB in Verilator and up to 3.7 GB in g++ at -O0, and the followers of one bench
 # start together once their leader has a result, so eight of them with two g++ jobs each overran the
 # 24 GB of an 8-core machine and were left as build errors.
-large_benches=" tb_mrb_cache tb_mrb_fetch tb_mrb_fetch_slots tb_mrb_rowlock "
 large_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
 
 # Marks a large build when fewer than large_jobs run, else fails. Beside a running one, a new one
@@ -32,7 +31,7 @@ large_free_kib=6000000
 last_large=$((-large_gap))
 claim_large() {
   local test=$1 id=$2 running
-  [[ $large_benches == *" $test "* ]] || return 0
+  [[ $large_unit_benches == *" $test "* ]] || return 0
   running=$(find "$work" -maxdepth 1 -name '*.large' | wc -l)
   [ "$running" -lt "$large_jobs" ] || return 1
   if [ "$running" -gt 0 ]; then
@@ -140,14 +139,13 @@ for result in "$work"/*.result; do
   [ -e "$result" ] || continue
   cat "$result"
   case "$(cut -f2 "$result")" in
-    killed | "proved equivalent" | waived) ;;
-    *) tail -5 "${result%.result}.log" 2>/dev/null | sed 's/^/  /' ;;
-  esac
-  case "$(cut -f2 "$result")" in
     killed) killed=$((killed + 1)) ;;
     "proved equivalent") proved=$((proved + 1)) ;;
     waived) waived=$((waived + 1)) ;;
-    *) other=$((other + 1)) ;;
+    *)
+      other=$((other + 1))
+      tail -5 "${result%.result}.log" 2>/dev/null | sed 's/^/  /'
+      ;;
   esac
 done
 echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $other not killed"

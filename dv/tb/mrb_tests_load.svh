@@ -920,12 +920,12 @@
       if (sb.vectors_checked != 1) tb_error($sformatf("%0d vectors checked, 1 expected", sb.vectors_checked));
     endtask
 
-    // SLVERR inside a burst while the same table is committed
     function automatic bit job_reads_row(mrb_job j, longint row);
       foreach (j.indices[i]) if (j.indices[i] == row) return 1'b1;
       return 1'b0;
     endfunction
 
+    // SLVERR inside a burst while the same table is committed
     task test_slverr_commit();
       mrb_tbl_desc d;
       mrb_tbl_desc current;
