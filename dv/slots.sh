@@ -3,7 +3,8 @@
 # A runner starts a job only while it has fewer than $jobs running. When SLOT_POOL names a folder of
 # lock files (slot.1, slot.2, ...), every job also holds one of them while it runs, so runners that
 # share the folder share its cores. Of the runners waiting on a full pool, the one with the highest
-# priority takes the next free lock, with ties to the lowest process id.
+# priority takes the next free locks, with ties to the lowest process id, and it takes all the locks it
+# asks for at once or none.
 
 held_slots=()
 
@@ -36,7 +37,7 @@ take_slot() {
   locks=("$SLOT_POOL"/slot.*)
   [ "$count" -le ${#locks[@]} ] || count=${#locks[@]}
   echo "$priority" >"$SLOT_POOL/wait.$BASHPID"
-  while [ ${#held_slots[@]} -lt "$count" ]; do
+  while true; do
     if first_in_line "$priority"; then
       for lock in "${locks[@]}"; do
         exec {fd}>"$lock"
@@ -47,8 +48,13 @@ take_slot() {
           exec {fd}>&-
         fi
       done
+      [ ${#held_slots[@]} -lt "$count" ] || break
+
+      # Give back a partial set. A waiter that kept part of its locks after a higher priority arrived would
+      # hold what that one needs, which on a pool of two deadlocks the first two-slot steps of .ci/run.
+      release_slots
     fi
-    [ ${#held_slots[@]} -ge "$count" ] || sleep "$poll"
+    sleep "$poll"
   done
   rm -f "$SLOT_POOL/wait.$BASHPID"
 }
