@@ -43,14 +43,17 @@ top_flags=(-MAKEFLAGS OPT_FAST=-O1)
 # The large unit testbenches of dv/slots.sh spend minutes in g++ at -Os on one large generated
 # function and seconds in simulation, so they are compiled without optimization. UNIT_OPT sets the
 # level of every unit testbench instead.
+# Unit testbenches compile each generated file on its own (--output-groups 0). Verilator otherwise
+# concatenates them into one file per build job, so a mutant that changes one of them would miss
+# ccache on all of them, and so would any build at another -j.
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
   local opt=${UNIT_OPT:-}
-  local flags=()
+  local flags=(--output-groups 0)
   [ -z "$opt" ] && [[ $large_unit_benches == *" $name "* ]] && opt=-O0
-  [ -n "$opt" ] && flags=(-MAKEFLAGS "OPT_FAST=$opt")
+  [ -n "$opt" ] && flags+=(-MAKEFLAGS "OPT_FAST=$opt")
   mkdir -p "$dir"
   verilator "${vflags[@]}" "${flags[@]}" -j "${UNIT_BUILD_JOBS:-2}" "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }

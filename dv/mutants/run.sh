@@ -12,10 +12,10 @@ rm -f "$work"/*.result "$work"/*.large
 
 coverage=${COVERAGE:-1}
 
-# A mutant's build recompiles the generated file that holds the changed module, and for the larger
-# unit benches that file takes minutes at the default -Os. Killed mutants stop within seconds, so
-# the benches are compiled without optimization here.
-opt=${MUTANT_OPT:--O0}
+# Mutant builds take the optimization levels of the unit tests (-O0 for the large benches, -Os for
+# the rest), so that ccache serves every generated file that a fault leaves alone from the objects
+# of the unit test build. MUTANT_OPT sets one level for all of them instead.
+opt=${MUTANT_OPT:-}
 
 # One compiler job per mutant build, and at most half the jobs on the large benches at once. Such a
 # build holds about 1 GB in Verilator and up to 3.7 GB in g++ at -O0, and the followers of one bench
@@ -45,7 +45,7 @@ poll=0.5
 # shellcheck source=dv/slots.sh
 source dv/slots.sh
 
-# mutants of one test differ in one generated C++ file, so ccache serves the rest of each build, and
+# mutants of one test differ in a few generated C++ files, so ccache serves the rest of each build, and
 # with the coverage setting of make test also the files of the unit build that filled the same cache
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
