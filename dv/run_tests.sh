@@ -43,15 +43,17 @@ top_flags=(-MAKEFLAGS OPT_FAST=-O1)
 # The large unit testbenches of dv/slots.sh spend minutes in g++ at -Os on one large generated
 # function and seconds in simulation, so they are compiled without optimization. UNIT_OPT sets the
 # level of every unit testbench instead.
-# Unit testbenches compile each generated file on its own (--output-groups 0). Verilator otherwise
-# concatenates them into one file per build job, so a mutant that changes one of them would miss
-# ccache on all of them, and so would any build at another -j.
+# The unit testbenches that a mutant names compile each generated file on its own (--output-groups 0).
+# Verilator otherwise concatenates them into one file per build job, so a mutant that changes one of
+# them would miss ccache on all of them. The others keep the groups, which compile about a sixth faster.
+mutant_benches=" $(awk -F'\t' 'NR > 1 {print $7}' dv/mutants/mutants.tsv 2>/dev/null | tr '\n' ' ') "
 
 build_unit() {
   local name=$1; shift
   local dir=$build/unit/$name
   local opt=${UNIT_OPT:-}
-  local flags=(--output-groups 0)
+  local flags=()
+  [[ $mutant_benches == *" $name "* ]] && flags+=(--output-groups 0)
   [ -z "$opt" ] && [[ $large_unit_benches == *" $name "* ]] && opt=-O0
   [ -n "$opt" ] && flags+=(-MAKEFLAGS "OPT_FAST=$opt")
   mkdir -p "$dir"

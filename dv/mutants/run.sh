@@ -20,8 +20,10 @@ opt=${MUTANT_OPT:-}
 # One compiler job per mutant build, and at most half the jobs on the large benches at once. Such a
 # build holds about 1 GB in Verilator and up to 3.7 GB in g++ at -O0, and the followers of one bench
 # start together once their leader has a result, so eight of them with two g++ jobs each overran the
-# 24 GB of an 8-core machine and were left as build errors.
-large_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
+# 24 GB of an 8-core machine and were left as build errors. Two of them fit in memory beside anything
+# else a pool of two runs, so two jobs keep both on the large benches, which would otherwise pass
+# through one core one after another.
+large_jobs=$((jobs / 2 > 2 ? jobs / 2 : jobs < 2 ? jobs : 2))
 
 # Marks a large build when fewer than large_jobs run, else fails. Beside a running one, a new one
 # also waits a minute after the last start and for 6 GB of free memory, because a build reaches its
