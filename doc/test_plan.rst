@@ -482,8 +482,11 @@ Build and run time
 at ``-O1`` and of most unit testbenches at Verilator's default ``-Os``. The
 unit testbenches of ``mrb_cache``, ``mrb_fetch`` (both benches) and
 ``mrb_rowlock`` are compiled at ``-O0``, because their builds take minutes
-at ``-Os`` and their runs take seconds. Mutant builds use ``-O0``
-throughout. The top-level tests start longest first, by the run times in
+at ``-Os`` and their runs take seconds. Mutant builds use the same levels.
+The unit testbenches that a mutant names compile each generated C++ file on
+its own, so that a mutant build recompiles only the files its fault changes
+and takes the rest from the compiler cache that the unit test build filled.
+The top-level tests start longest first, by the run times in
 ``dv/tests/durations.txt``.
 
 The throughput, ``lone_bag``, ``job_stream`` and ``commit_load`` tests size

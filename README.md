@@ -122,9 +122,11 @@ CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
 `make elab`, `make formal`, the unit tests, the top-level tests of both
 variants, `make coverage` and `make mutants`. Every step takes its jobs from
 one pool of a slot per core (`nproc`, or `JOBS`), kept as lock files in
-`build/slots` by `dv/slots.sh`. The `mrb_train` testbench builds first with
-five eighths of the slots and the `mrb_infer` testbench with a quarter. The
-unit tests, lint, elaboration and the proofs come next, and then the
+`build/slots` by `dv/slots.sh`. A step that needs several slots takes them
+all at once, so that no waiting step holds part of what another needs. The
+`mrb_train` testbench builds first with five eighths of the slots and the
+`mrb_infer` testbench with a quarter. The unit tests, lint, elaboration and
+the proofs come next, and then the
 top-level tests of both variants, longest first. The mutants start once the
 unit tests have built, reuse their objects through ccache, and take only
 slots that no other step waits for. Each step writes its output and wall time
