@@ -74,11 +74,24 @@ listed=$(grep -c '^ *violation type' "$drc_report" || true)
 elapsed=$(cat "$work/elapsed_s.txt" 2>/dev/null || true)
 [[ $elapsed =~ ^$number$ ]] || fail "flow run time not found"
 
+# largest resident set of any flow step, from the step logs
+peak_kb=0
+peak_step=
+for log in "$work"/logs/asap7/"$unit"/base/*.log; do
+  kb=$(sed -n 's/.*Peak memory: \([0-9][0-9]*\)KB.*/\1/p' "$log" | sort -n | tail -1)
+  if [[ -n $kb ]] && ((kb > peak_kb)); then
+    peak_kb=$kb
+    peak_step=$(basename "$log" .log)
+  fi
+done
+((peak_kb > 0)) || fail "no peak memory found in the step logs"
+
 printf '%s routed_nets=%s/%s drc=%s setup_wc_ps=%s setup_bc_ps=%s hold_wc_ps=%s hold_bc_ps=%s' \
   "$unit" "$routed" "$nets" "$drc" "${setup[WC]}" "${setup[BC]}" "${hold[WC]}" "${hold[BC]}"
 printf ' recovery_wc_ps=%s recovery_bc_ps=%s removal_wc_ps=%s removal_bc_ps=%s' \
   "${recovery[WC]}" "${recovery[BC]}" "${removal[WC]}" "${removal[BC]}"
-printf ' cells=%s macros=%s area_um2=%s run_s=%.0f\n' "$cells" "$macros" "$area" "$elapsed"
+printf ' cells=%s macros=%s area_um2=%s run_s=%.0f peak_mb=%d peak_step=%s\n' \
+  "$cells" "$macros" "$area" "$elapsed" $((peak_kb / 1024)) "$peak_step"
 
 # check_setup finds unclocked registers, missing port delays and loops
 findings=$(section "constraint check" | grep -v '^\s*$' || true)
