@@ -172,7 +172,7 @@ the units built on them are over that limit.
      - run
    * - ``mrb_fetch_slots``
      - 7,530
-     - run, removal missed
+     - run, passes
    * - ``mrb_tblver``
      - 16,845
      - not run
@@ -221,16 +221,25 @@ and 2,500 ps. A unit passes when every signal net is routed, the router
 reports no DRC violation, and setup, hold, recovery and removal slack are not
 negative at either corner. Run times are wall-clock times on a shared
 machine with other builds running. The recovery and removal column gives the
-worst recovery slack and the worst removal slack over both corners.
+worst recovery slack and the worst removal slack over both corners. Peak
+memory is the largest resident set of one flow step, which the summary line
+of ``make pnr`` prints with the step that reached it.
 
-The runs of ``mrb_layout_rams`` and ``mrb_qsched`` kept the reset exception
-until the final report, because the flow then had no step that ended it at
-the clock tree, so nothing repaired the reset paths. ``mrb_fp_add`` and
-``mrb_fp_mul`` have no reset pins. In that flow ``mrb_fetch_slots`` missed
-removal at WC by 0.028 ps (``rst_n`` to ``weight_addr_q``), which is why the
-exception now ends at the clock tree. Two runs of ``mrb_fetch_slots`` with the
-current flow were stopped in detailed routing by the out-of-memory killer of
-the shared machine, so no unit has been laid out with the current flow yet.
+Only ``mrb_fetch_slots`` has been laid out with the current flow, in which
+the reset exception ends at the clock tree, so the reset paths are timed and
+repaired with the data paths from then on. It passes every check. That run
+used ``PNR_CORES=2`` and peaked at 3,348 MB in detailed routing. An earlier
+flow kept the reset exception until the final report, so nothing repaired
+the reset paths. In that flow ``mrb_fetch_slots`` missed removal at WC by
+0.028 ps (``rst_n`` to ``weight_addr_q``). The rows of ``mrb_layout_rams``,
+``mrb_fp_add``, ``mrb_fp_mul`` and ``mrb_qsched`` are from that flow, with
+no record of memory. ``mrb_fp_add`` and ``mrb_fp_mul`` have no
+reset pins, so the change does not affect them.
+
+``mrb_tblver``, ``mrb_qsched`` (again, with the current flow), ``mrb_dedup``
+and ``mrb_regs`` have not been laid out. ``mrb_dedup`` and ``mrb_regs`` are
+still over ``PNR_MAX_CELLS``, which stays at 20,000 because no run has yet
+shown that the memory of the shared machine allows more.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +253,7 @@ the shared machine, so no unit has been laid out with the current flow yet.
      - Cells
      - Area (µm²)
      - Run time
+     - Peak memory
    * - ``mrb_layout_rams``
      - 2,750 of 2,750
      - 0
@@ -253,6 +263,7 @@ the shared machine, so no unit has been laid out with the current flow yet.
      - 1,743 and 8 macros
      - 4,513.0
      - 1,294 s
+     - not recorded
    * - ``mrb_fp_add``
      - 2,790 of 2,790
      - 0
@@ -262,6 +273,7 @@ the shared machine, so no unit has been laid out with the current flow yet.
      - 2,741
      - 373.5
      - 872 s
+     - not recorded
    * - ``mrb_fp_mul``
      - 5,240 of 5,240
      - 0
@@ -271,6 +283,7 @@ the shared machine, so no unit has been laid out with the current flow yet.
      - 5,189
      - 628.4
      - 513 s
+     - not recorded
    * - ``mrb_qsched``
      - 8,032 of 8,032
      - 0
@@ -280,15 +293,17 @@ the shared machine, so no unit has been laid out with the current flow yet.
      - 7,182
      - 887.7
      - 1,440 s
+     - not recorded
    * - ``mrb_fetch_slots``
-     - 8,740 of 8,740
+     - 8,850 of 8,850
      - 0
-     - 325.5 / 457.7
-     - 20.8 / 36.0
-     - 1,028.2 / -0.1 (missed)
-     - 7,624
-     - 993.6
-     - 824 s
+     - 405.7 / 457.5
+     - 18.9 / 36.8
+     - 959.1 / 19.9
+     - 7,637
+     - 1,024.3
+     - 1,387 s
+     - 3,348 MB
 
 Reset check of the netlist
 --------------------------
