@@ -171,7 +171,7 @@ the units built on them are over that limit.
      - 7,009
      - run
    * - ``mrb_fetch_slots``
-     - 7,530
+     - 7,624
      - run, passes
    * - ``mrb_tblver``
      - 16,845
