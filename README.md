@@ -204,7 +204,7 @@ simulation speed was not measured, so it was not taken.
 | `mrb_infer` stitched netlist, OpenSTA at WC and BC | >= 0 ps | not measured: the run exceeded the machine's 24 GB (killed at 21.7 GB after 36 minutes) | `make synth VARIANT=infer` |
 | `mrb_optim` at the `mrb_train` parameters, same method | >= 0 ps | +184.5 ps (`grad_beat` to the square multipliers), register to register +427.6 ps, hold +2.1 ps, 644,609 cells, 114,663 um2 | `make synth UNIT=mrb_optim VARIANT=train` |
 | `mrb_fetch_slots` at the `mrb_infer` parameters after its read select stage, without `repair_design` | >= 0 ps | +26.3 ps (`release_slot_q` to `pick`, register to register), hold +36.7 ps, 229,436 cells, 30,428 um2 (-395.4 ps from `seq_q` to `req` before) | `make synth UNIT=mrb_fetch_slots VARIANT=infer` |
-| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; `mrb_fetch_slots` +325.5 / +457.7, +20.8 / +36.0, removal -0.028 ps (missed); all routed with 0 DRC | `make pnr UNIT=name` |
+| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; `mrb_fetch_slots` +405.7 / +457.5, +18.9 / +36.8, recovery +959.1 / +1,239.0, removal +19.9 / +61.3, 7,637 cells, 1,024.3 um2, 3.3 GB peak, 1,387 s; all routed with 0 DRC. Only `mrb_fetch_slots` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
@@ -358,10 +358,10 @@ every top-level test.
   size comes from package constants (16 queues, 64 lanes per pipe, 512-bit
   beats), and `mrb_fetch_bags` and `mrb_dequant` take no configuration, so
   `make pnr VARIANT=infer` fails. `mrb_tblver` fits but was not laid out.
-  The layouts listed were run with the reset exception kept through
-  routing, and `mrb_fetch_slots` missed removal by 0.028 ps at WC there; the
-  flow now times recovery and removal from the clock tree on, but no layout
-  has been run with it (two runs were stopped by the out-of-memory killer).
+  Only `mrb_fetch_slots` has been laid out with the flow that times
+  recovery and removal from the clock tree on, and it passes every check.
+  The other four layouts listed kept the reset exception through routing,
+  so their reset paths were neither timed nor repaired.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
