@@ -521,7 +521,9 @@ module mrb_core
         .acc_ready           (acc_ready[port])
     );
 
-    mrb_dequant u_dequant (
+    mrb_dequant #(
+        .Cfg(Cfg)
+    ) u_dequant (
         .clk      (clk),
         .rst_n    (rst_sync_n),
         .in_valid (deq_in_valid[port]),

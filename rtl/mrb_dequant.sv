@@ -1,7 +1,12 @@
 module mrb_dequant
   import mrb_pkg::*;
   import mrb_fp_pkg::*;
-(
+#(
+    // the beat sets every size here, the configuration is taken as in the other units
+    /* verilator lint_off UNUSEDPARAM */
+    parameter mrb_cfg_t Cfg = MrbDefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
+) (
     input logic clk,
     input logic rst_n,
     input logic in_valid,
@@ -13,7 +18,6 @@ module mrb_dequant
 );
 
   localparam int unsigned Lanes = LanesPerPipe;
-  localparam int unsigned ProductWidth = 19;
   localparam int unsigned ScaleSigWidth = 11;
   localparam int unsigned Stages = 2 + FpAddStages;
   localparam int unsigned HalfBytes = DataBytes / 2;
@@ -22,8 +26,6 @@ module mrb_dequant
   localparam int unsigned CreditWidth = $clog2(BufferDepth + 1);
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
-
-  typedef logic [ProductWidth-1:0] product_t;
 
   typedef struct packed {
     slot_t      slot;
@@ -35,29 +37,12 @@ module mrb_dequant
     fp32_t      weight;
   } meta_t;
 
-  // per lane after the integer product
-  typedef struct packed {
-    logic     quant;
-    fp32_t    value;
-    logic     sign;
-    product_t magnitude;
-  } lane_t;
-
   typedef struct packed {
     logic [4:0]     exponent;
     logic infinite;
     logic           nan;
     fp32_t          bias;
   } scale_t;
-
-  function automatic logic [4:0] leading_one(input product_t value);
-    logic [4:0] position;
-    position = '0;
-    for (int i = 0; i < ProductWidth; i++) begin
-      if (value[i]) position = 5'(i);
-    end
-    return position;
-  endfunction
 
   typedef logic [BufferPtrWidth-1:0] buffer_ptr_t;
   typedef logic [CreditWidth-1:0] credit_t;
@@ -93,15 +78,12 @@ module mrb_dequant
   logic skid_read_ptr_q;
   logic skid_room;
 
-  lane_t [Lanes-1:0] lane_d;
-  lane_t [Lanes-1:0] lane_q;
+  logic [Lanes-1:0][7:0] lane_quant;
+  fp32_t [Lanes-1:0] lane_word;
+  logic [ScaleSigWidth-1:0] scale_sig;
   scale_t scale_d;
   scale_t scale_q;
   meta_t meta_d;
-  fp32_t [Lanes-1:0] addend_a_q;
-  fp32_t [Lanes-1:0] addend_b_q;
-  fp32_t [Lanes-1:0] addend_a_d;
-  fp32_t [Lanes-1:0] addend_b_d;
   fp32_t [Lanes-1:0] result;
 
   // The lanes never stall. A beat enters only with a free buffer entry
@@ -135,15 +117,12 @@ module mrb_dequant
     end
   end
 
-  // unpack lanes and form the integer products
+  // unpack lanes, the slices form the products
   always_comb begin
-    logic [ScaleSigWidth-1:0] scale_sig;
-    logic [              7:0] byte_value;
-    logic [              7:0] low_byte;
-    logic [              7:0] high_byte;
-    logic [              3:0] nibble;
-    logic [              7:0] quant;
-    logic [              7:0] quant_magnitude;
+    logic [7:0] byte_value;
+    logic [7:0] low_byte;
+    logic [7:0] high_byte;
+    logic [3:0] nibble;
     scale_sig = {in.scale[14:10] != '0, in.scale[9:0]};
 
     scale_d.exponent = in.scale[14:10] == '0 ? 5'd1 : in.scale[14:10];
@@ -156,19 +135,12 @@ module mrb_dequant
       high_byte = in.data[8*(HalfBytes+lane/2)+:8];
       byte_value = is_int4 && second_half_q ? high_byte : low_byte;
       nibble = lane % 2 == 0 ? byte_value[3:0] : byte_value[7:4];
-      quant = is_int4 ? {{4{nibble[3]}}, nibble} : in.data[8*lane+:8];
-      quant_magnitude = quant[7] ? 8'(-quant) : quant;
-
-      lane_d[lane].quant = fmt_is_quant(in.fmt);
-      lane_d[lane].sign = quant[7] ^ in.scale[15];
-      lane_d[lane].magnitude = ProductWidth'(quant_magnitude) * ProductWidth'(scale_sig);
+      lane_quant[lane] = is_int4 ? {{4{nibble[3]}}, nibble} : in.data[8*lane+:8];
       case (in.fmt)
-        FmtFp32: lane_d[lane].value = lane < Fp32PerBeat ? in.data[32*(lane%Fp32PerBeat)+:32] : '0;
-        FmtBf16:
-        lane_d[lane].value = lane < 2 * Fp32PerBeat ? bf16_to_fp32(in.data[16*(lane%32)+:16]) : '0;
-        FmtFp16:
-        lane_d[lane].value = lane < 2 * Fp32PerBeat ? fp16_to_fp32(in.data[16*(lane%32)+:16]) : '0;
-        default: lane_d[lane].value = '0;
+        FmtFp32: lane_word[lane] = lane < Fp32PerBeat ? in.data[32*(lane%Fp32PerBeat)+:32] : '0;
+        FmtBf16, FmtFp16:
+        lane_word[lane] = lane < 2 * Fp32PerBeat ? 32'(in.data[16*(lane%32)+:16]) : '0;
+        default: lane_word[lane] = '0;
       endcase
     end
 
@@ -182,41 +154,19 @@ module mrb_dequant
     meta_d.weight = in.weight;
   end
 
-  // normalize the exact products, other formats add -0
-  always_comb begin
-    logic [ 4:0] lead;
-    logic [ 7:0] exponent;
-    logic [22:0] fraction;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      lead = leading_one(lane_q[lane].magnitude);
-      // the product is magnitude * 2^(scale exponent - 25), never subnormal in binary32
-      exponent = 8'(lead) + 8'(scale_q.exponent) + 8'd102;
-      fraction = 23'({lane_q[lane].magnitude, 23'h0} >> lead);
-      if (!lane_q[lane].quant) begin
-        addend_a_d[lane] = lane_q[lane].value;
-        addend_b_d[lane] = {1'b1, 31'h0};
-      end else begin
-        if (scale_q.nan || (scale_q.infinite && lane_q[lane].magnitude == '0)) begin
-          addend_a_d[lane] = CanonicalNan;
-        end else if (scale_q.infinite) begin
-          addend_a_d[lane] = {lane_q[lane].sign, 8'hff, 23'h0};
-        end else if (lane_q[lane].magnitude == '0) begin
-          addend_a_d[lane] = {lane_q[lane].sign, 31'h0};
-        end else begin
-          addend_a_d[lane] = {lane_q[lane].sign, exponent, fraction};
-        end
-        addend_b_d[lane] = scale_q.bias;
-      end
-    end
-  end
-
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    mrb_fp_add u_add (
-        .clk   (clk),
-        .enable(1'b1),
-        .a     (addend_a_q[lane]),
-        .b     (addend_b_q[lane]),
-        .sum   (result[lane])
+    mrb_dequant_lane u_lane (
+        .clk           (clk),
+        .fmt           (in.fmt),
+        .quant         (lane_quant[lane]),
+        .word          (lane_word[lane]),
+        .scale_sig     (scale_sig),
+        .scale_sign    (in.scale[15]),
+        .scale_exponent(scale_q.exponent),
+        .scale_infinite(scale_q.infinite),
+        .scale_nan     (scale_q.nan),
+        .bias          (scale_q.bias),
+        .result        (result[lane])
     );
   end
 
@@ -232,10 +182,7 @@ module mrb_dequant
   always_ff @(posedge clk) begin
     meta_q[0] <= meta_d;
     for (int stage = 1; stage < Stages; stage++) meta_q[stage] <= meta_q[stage-1];
-    lane_q <= lane_d;
     scale_q <= scale_d;
-    addend_a_q <= addend_a_d;
-    addend_b_q <= addend_b_d;
   end
 
   always_comb begin

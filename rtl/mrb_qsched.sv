@@ -27,33 +27,36 @@ module mrb_qsched
 
   localparam int unsigned NumQueues = Cfg.num_queues;
   localparam int unsigned SlotsPerPipe = Cfg.slots_per_pipe;
+  localparam int unsigned QueueIndexWidth = NumQueues > 1 ? $clog2(NumQueues) : 1;
+  localparam int unsigned SlotIndexWidth = SlotsPerPipe > 1 ? $clog2(SlotsPerPipe) : 1;
   localparam int unsigned NumLevels = 4;
   localparam int unsigned CostWidth = SeqWidth + 1;
   localparam int unsigned QuantumShift = 5;
   localparam int unsigned QuantumWidth = 8 + QuantumShift;
   localparam int unsigned DeficitWidth = CostWidth + 2;
   localparam int unsigned InflightWidth = $clog2(NumPorts * MaxSlotsPerPipe + 1);
-  localparam int unsigned FreeCountWidth = $clog2(MaxSlotsPerPipe + 1);
+  localparam int unsigned FreeCountWidth = $clog2(SlotsPerPipe + 1);
   localparam int unsigned WaitLimit = 64;
   localparam int unsigned WaitWidth = $clog2(WaitLimit + 1);
-  localparam logic [InflightWidth-1:0] FullCap = InflightWidth'(NumPorts * MaxSlotsPerPipe);
+  localparam int unsigned TotalSlots = NumPorts * SlotsPerPipe;
+  localparam logic [InflightWidth-1:0] DefaultCap = InflightWidth'(Cfg.queue_slot_cap);
   localparam logic signed [DeficitWidth-1:0] MaxCredit = DeficitWidth'(2 * 255 << QuantumShift);
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
   typedef logic [InflightWidth-1:0] inflight_t;
   typedef logic [FreeCountWidth-1:0] free_count_t;
-  typedef logic [MaxSlotsPerPipe-1:0] slot_map_t;
+  typedef logic [SlotsPerPipe-1:0] slot_map_t;
 
   // per queue state
-  ring_idx_t       [MaxQueues-1:0]                consumer_q;
-  deficit_t        [MaxQueues-1:0]                deficit_q;
-  inflight_t       [MaxQueues-1:0]                inflight_q;
-  logic            [NumLevels-1:0][MaxQueues-1:0] rr_mask_q;
-  logic            [MaxQueues-1:0]                pending_q;
+  ring_idx_t       [NumQueues-1:0]                consumer_q;
+  deficit_t        [NumQueues-1:0]                deficit_q;
+  inflight_t       [NumQueues-1:0]                inflight_q;
+  logic            [NumLevels-1:0][NumQueues-1:0] rr_mask_q;
+  logic            [NumQueues-1:0]                pending_q;
   logic            [CostWidth-1:0]                grant_cost_q;
   logic            [NumLevels-1:0][WaitWidth-1:0] wait_q;
-  logic            [MaxQueues-1:0]                desc_open_q;
-  logic            [MaxQueues-1:0]                pending_last_q;
+  logic            [NumQueues-1:0]                desc_open_q;
+  logic            [NumQueues-1:0]                pending_last_q;
 
   // per pipe slot state
   slot_map_t       [ NumPorts-1:0]                free_map_q;
@@ -64,19 +67,19 @@ module mrb_qsched
   dispatch_grant_t                                grant_q;
 
   // queue status
-  logic            [MaxQueues-1:0]                active;
-  logic            [MaxQueues-1:0]                eligible;
-  logic            [MaxQueues-1:0]                waiting;
-  logic            [MaxQueues-1:0]                credit;
-  logic            [MaxQueues-1:0]                backlog;
-  logic            [MaxQueues-1:0]                blocking;
-  logic            [MaxQueues-1:0]                refund;
-  deficit_t        [MaxQueues-1:0]                restored;
+  logic            [NumQueues-1:0]                active;
+  logic            [NumQueues-1:0]                eligible;
+  logic            [NumQueues-1:0]                waiting;
+  logic            [NumQueues-1:0]                credit;
+  logic            [NumQueues-1:0]                backlog;
+  logic            [NumQueues-1:0]                blocking;
+  logic            [NumQueues-1:0]                refund;
+  deficit_t        [NumQueues-1:0]                restored;
   logic            [CostWidth-1:0]                pick_cost;
-  logic            [NumLevels-1:0][MaxQueues-1:0] level_member;
-  inflight_t       [MaxQueues-1:0]                cap;
-  deficit_t        [MaxQueues-1:0]                charged;
-  deficit_t        [MaxQueues-1:0]                refilled;
+  logic            [NumLevels-1:0][NumQueues-1:0] level_member;
+  inflight_t       [NumQueues-1:0]                cap;
+  deficit_t        [NumQueues-1:0]                charged;
+  deficit_t        [NumQueues-1:0]                refilled;
 
   // decision
   logic                                           slot_available;
@@ -90,47 +93,57 @@ module mrb_qsched
   logic            [NumLevels-1:0]                level_stalled;
   logic            [NumLevels-1:0]                level_ready;
   logic            [NumLevels-1:0]                top_level;
-  logic            [MaxQueues-1:0]                top_members;
-  logic            [MaxQueues-1:0]                top_eligible;
-  logic            [MaxQueues-1:0]                candidates;
-  logic            [MaxQueues-1:0]                masked_candidates;
-  logic            [MaxQueues-1:0]                top_mask;
-  logic            [MaxQueues-1:0]                masked_pick;
-  logic            [MaxQueues-1:0]                masked_above;
-  queue_t                                         masked_queue;
+  logic            [NumQueues-1:0]                top_members;
+  logic            [NumQueues-1:0]                top_eligible;
+  logic            [NumQueues-1:0]                candidates;
+  logic            [NumQueues-1:0]                masked_candidates;
+  logic            [NumQueues-1:0]                top_mask;
+  logic            [NumQueues-1:0]                masked_pick;
+  logic            [NumQueues-1:0]                masked_above;
+  logic            [QueueIndexWidth-1:0]          masked_index;
   logic                                           masked_valid;
-  logic            [MaxQueues-1:0]                candidate_pick;
-  logic            [MaxQueues-1:0]                candidate_above;
-  queue_t                                         candidate_queue;
-  logic            [MaxQueues-1:0]                pick;
-  logic            [MaxQueues-1:0]                pick_above;
+  logic            [NumQueues-1:0]                candidate_pick;
+  logic            [NumQueues-1:0]                candidate_above;
+  logic            [QueueIndexWidth-1:0]          candidate_index;
+  logic            [NumQueues-1:0]                pick;
+  logic            [NumQueues-1:0]                pick_above;
   queue_t                                         pick_queue;
-  logic            [MaxQueues-1:0]                granted_queue;
+  logic            [NumQueues-1:0]                granted_queue;
   logic                                           decide;
   logic                                           issue;
   logic                                           refill;
   logic                                           pick_pipe;
-  slot_t           [ NumPorts-1:0]                first_free;
+  logic            [ NumPorts-1:0][SlotIndexWidth-1:0] first_free;
   slot_t                                          pick_slot;
 
   // slot returns
   logic            [ NumPorts-1:0]                pipe_taken;
   logic            [ NumPorts-1:0][          1:0] pipe_returned;
-  logic            [MaxQueues-1:0][ NumPorts-1:0] queue_freed;
+  logic            [NumQueues-1:0][ NumPorts-1:0] queue_freed;
 
   // descriptor reads
-  logic            [MaxQueues-1:0]                desc_seen;
+  logic            [NumQueues-1:0]                desc_seen;
 
   // ring consumers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       consumer_q <= '0;
-    end else if (job_take_valid) begin
-      consumer_q[job_take_queue] <= consumer_q[job_take_queue] + 1'b1;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (job_take_valid && job_take_queue == queue_t'(q)) consumer_q[q] <= consumer_q[q] + 1'b1;
+      end
     end
   end
 
-  assign queue_consumer = consumer_q;
+  // queues beyond the configured count read as idle
+  always_comb begin
+    queue_consumer = '0;
+    job_pending = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_consumer[q] = consumer_q[q];
+      job_pending[q] = pending_q[q] && !queue_intake_hold[q];
+    end
+  end
 
   // Pending is registered against the consumer as it will be after this cycle's take, so the
   // queue just taken never shows a stale pending job.
@@ -148,9 +161,8 @@ module mrb_qsched
     end
   end
 
-  // the hold is applied again after the register, because it follows the consumer one
-  // cycle late and a take in the last cycle may have used the final completion entry
-  assign job_pending = pending_q & ~queue_intake_hold;
+  // The hold is applied again after the register (above), because it follows the consumer
+  // one cycle late and a take in the last cycle may have used the final completion entry.
 
   // A descriptor read is open from the cycle its request shows at the port until the job is
   // taken. Every read that is requested completes and is taken, also after the queue is disabled.
@@ -159,7 +171,11 @@ module mrb_qsched
     for (int p = 0; p < NumPorts; p++) begin
       aux_tag_t tag;
       tag = aux_tag_t'(aux_req[p].tag);
-      if (aux_req_valid[p] && tag.kind == TagDesc) desc_seen[tag.payload[QueueWidth-1:0]] = 1'b1;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (aux_req_valid[p] && tag.kind == TagDesc && tag.payload[QueueWidth-1:0] == queue_t'(q)) begin
+          desc_seen[q] = 1'b1;
+        end
+      end
     end
   end
 
@@ -209,7 +225,7 @@ module mrb_qsched
       deficit_t sum;
       deficit_t limit;
 
-      cap[q] = queue_cfg[q].slot_cap == '0 ? FullCap : inflight_t'(queue_cfg[q].slot_cap);
+      cap[q] = queue_cfg[q].slot_cap == '0 ? DefaultCap : inflight_t'(queue_cfg[q].slot_cap);
       active[q] = queue_cfg[q].enable && !queue_cfg[q].pause;
       waiting[q] = active[q] && offer_valid[q] && inflight_q[q] < cap[q] && !granted_queue[q];
       eligible[q] = waiting[q] && slot_available;
@@ -279,27 +295,27 @@ module mrb_qsched
 
   // round robin among queues in credit, lowest first above the last pick
   mrb_prio_enc #(
-      .Width(MaxQueues)
+      .Width(NumQueues)
   ) u_masked_enc (
       .request    (masked_candidates),
       .grant      (masked_pick),
-      .grant_index(masked_queue),
+      .grant_index(masked_index),
       .grant_valid(masked_valid),
       .above      (masked_above)
   );
 
   mrb_prio_enc #(
-      .Width(MaxQueues)
+      .Width(NumQueues)
   ) u_candidate_enc (
       .request    (candidates),
       .grant      (candidate_pick),
-      .grant_index(candidate_queue),
+      .grant_index(candidate_index),
       .grant_valid(),
       .above      (candidate_above)
   );
 
   assign pick = masked_valid ? masked_pick : candidate_pick;
-  assign pick_queue = masked_valid ? masked_queue : candidate_queue;
+  assign pick_queue = queue_t'(masked_valid ? masked_index : candidate_index);
   assign pick_above = masked_valid ? masked_above : candidate_above;
 
   // Refill a level only when no queue of it with work left holds credit. A queue in credit
@@ -308,8 +324,9 @@ module mrb_qsched
   // still had credit, and every queue would get the same number of bags. The wait is bounded
   // so that a queue stalled on its offsets costs its own level at most WaitLimit cycles.
   always_comb begin
-    granted_queue = '0;
-    if (grant_valid_q) granted_queue[grant_q.queue_id] = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      granted_queue[q] = grant_valid_q && grant_q.queue_id == queue_t'(q);
+    end
   end
 
   assign decide = load && level_ready != '0;
@@ -333,7 +350,7 @@ module mrb_qsched
 
   always_comb begin
     pick_cost = '0;
-    for (int q = 0; q < MaxQueues; q++) begin
+    for (int q = 0; q < NumQueues; q++) begin
       if (pick[q]) pick_cost = offer[q].rows == '0 ? CostWidth'(1) : offer[q].rows;
     end
   end
@@ -345,7 +362,7 @@ module mrb_qsched
   // lowest free slot of each pipe
   for (genvar p = 0; p < NumPorts; p++) begin : g_free_enc
     mrb_prio_enc #(
-        .Width(MaxSlotsPerPipe)
+        .Width(SlotsPerPipe)
     ) u_free_enc (
         .request    (free_map_q[p]),
         .grant      (),
@@ -355,7 +372,7 @@ module mrb_qsched
     );
   end
 
-  assign pick_slot = first_free[pick_pipe];
+  assign pick_slot = slot_t'(first_free[pick_pipe]);
 
   // deficit and round robin state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -382,7 +399,9 @@ module mrb_qsched
   always_comb begin
     queue_freed = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      if (slot_free_valid[p]) queue_freed[slot_free[p].queue_id][p] = 1'b1;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (slot_free_valid[p] && slot_free[p].queue_id == queue_t'(q)) queue_freed[q][p] = 1'b1;
+      end
     end
   end
 
@@ -414,19 +433,22 @@ module mrb_qsched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPorts; p++) begin
-        free_map_q[p]   <= slot_map_t'((65'd1 << SlotsPerPipe) - 65'd1);
+        free_map_q[p]   <= '1;
         free_count_q[p] <= free_count_t'(SlotsPerPipe);
       end
       last_pipe_q <= 1'b1;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        for (int lane = 0; lane < NumPorts; lane++) begin
-          if (slot_free_valid[lane] && slot_free[lane].pipe == p[0]) begin
-            free_map_q[p][slot_free[lane].slot] <= 1'b1;
+        for (int s = 0; s < SlotsPerPipe; s++) begin
+          for (int lane = 0; lane < NumPorts; lane++) begin
+            if (slot_free_valid[lane] && slot_free[lane].pipe == p[0] &&
+                slot_free[lane].slot == slot_t'(s)) begin
+              free_map_q[p][s] <= 1'b1;
+            end
           end
+          if (withdrawn && grant_q.pipe == p[0] && grant_q.slot == slot_t'(s)) free_map_q[p][s] <= 1'b1;
+          if (pipe_taken[p] && pick_slot == slot_t'(s)) free_map_q[p][s] <= 1'b0;
         end
-        if (withdrawn && grant_q.pipe == p[0]) free_map_q[p][grant_q.slot] <= 1'b1;
-        if (pipe_taken[p]) free_map_q[p][pick_slot] <= 1'b0;
         free_count_q[p] <= free_count_q[p] - free_count_t'(pipe_taken[p]) +
             free_count_t'(pipe_returned[p]);
       end
@@ -509,7 +531,7 @@ module mrb_qsched
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     mrb_qsched_inflight_range :
-    assert property (@(posedge clk) disable iff (!rst_n) inflight_q[q] <= FullCap);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight_q[q]) <= TotalSlots);
     mrb_qsched_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         deficit_q[q] <= MaxCredit && deficit_q[q] > -deficit_t'(1 << CostWidth));

@@ -83,7 +83,7 @@ module mrb_regs
   // global registers
   logic [2:0] irq_mask_q;
   logic [NumEvents-1:0] event_q;
-  logic [MaxQueues-1:0] done_q;
+  logic [NumQueues-1:0] done_q;
   logic [31:0] stage_base_lo_q;
   logic [15:0] stage_base_hi_q;
   row_t stage_rows_q;
@@ -154,10 +154,10 @@ module mrb_regs
   logic [31:0] table_value;
 
   // status
-  logic [MaxQueues-1:0] err_summary;
+  logic [NumQueues-1:0] err_summary;
   logic [2:0] irq_status;
   logic [NumEvents-1:0] event_set;
-  logic [MaxQueues-1:0] done_set;
+  logic [NumQueues-1:0] done_set;
 
   // protection attributes are accepted and ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -410,8 +410,8 @@ module mrb_regs
     event_set[EvLock] = lock_ack;
     event_set[EvRelease] = release_ack;
     done_set = '0;
-    if (job_done_valid && 32'(job_done.queue_id) < NumQueues) begin
-      done_set[job_done.queue_id] = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      done_set[q] = job_done_valid && job_done.queue_id == queue_t'(q);
     end
   end
 
@@ -430,7 +430,7 @@ module mrb_regs
       event_q <= (write_fire && write_kind_q == WrEventStatus ?
           event_q & ~wdata[NumEvents-1:0] : event_q) | event_set;
       done_q <= (write_fire && write_kind_q == WrDoneStatus ?
-          done_q & ~wdata[MaxQueues-1:0] : done_q) | done_set;
+          done_q & ~wdata[NumQueues-1:0] : done_q) | done_set;
 
       if (commit_ack) begin
         commit_done_q <= 1'b1;

@@ -15,11 +15,11 @@ module mrb_regs_queue
     input queue_t write_queue,
     input logic [7:0] write_offset,
     input logic [31:0] wdata,
-    input logic [MaxQueues-1:0] done_set,
+    input logic [Cfg.num_queues-1:0] done_set,
     input err_code_e done_error,
     input logic [31:0] done_bad_bag,
     input logic [31:0] done_tag,
-    output logic [MaxQueues-1:0] err_summary,
+    output logic [Cfg.num_queues-1:0] err_summary,
     output queue_cfg_t [MaxQueues-1:0] queue_cfg,
     output ring_idx_t [MaxQueues-1:0] queue_producer,
     input ring_idx_t [MaxQueues-1:0] queue_consumer,
@@ -28,28 +28,35 @@ module mrb_regs_queue
 );
 
   localparam int unsigned NumQueues = Cfg.num_queues;
+  localparam int unsigned QueueIndexWidth = NumQueues > 1 ? $clog2(NumQueues) : 1;
 
-  logic [MaxQueues-1:0][31:0] ring_base_lo_q;
-  logic [MaxQueues-1:0][15:0] ring_base_hi_q;
-  logic [MaxQueues-1:0][3:0] ring_log2_q;
-  ring_idx_t [MaxQueues-1:0] doorbell_q;
-  logic [MaxQueues-1:0] enable_q;
-  logic [MaxQueues-1:0] pause_q;
-  logic [MaxQueues-1:0][1:0] priority_q;
-  logic [MaxQueues-1:0][7:0] weight_q;
-  logic [MaxQueues-1:0][7:0] slot_cap_q;
-  logic [MaxQueues-1:0][31:0] cpl_count_q;
-  err_code_e [MaxQueues-1:0] err_code_q;
-  logic [MaxQueues-1:0][31:0] err_bag_q;
-  logic [MaxQueues-1:0][31:0] err_tag_q;
-  logic [MaxQueues-1:0][31:0] cpl_base_lo_q;
-  logic [MaxQueues-1:0][15:0] cpl_base_hi_q;
-  ring_idx_t [MaxQueues-1:0] cpl_producer_q;
-  ring_idx_t [MaxQueues-1:0] cpl_consumer_q;
-  logic [MaxQueues-1:0] idle_q;
+  logic [NumQueues-1:0][31:0] ring_base_lo_q;
+  logic [NumQueues-1:0][15:0] ring_base_hi_q;
+  logic [NumQueues-1:0][3:0] ring_log2_q;
+  ring_idx_t [NumQueues-1:0] doorbell_q;
+  logic [NumQueues-1:0] enable_q;
+  logic [NumQueues-1:0] pause_q;
+  logic [NumQueues-1:0][1:0] priority_q;
+  logic [NumQueues-1:0][7:0] weight_q;
+  logic [NumQueues-1:0][7:0] slot_cap_q;
+  logic [NumQueues-1:0][31:0] cpl_count_q;
+  err_code_e [NumQueues-1:0] err_code_q;
+  logic [NumQueues-1:0][31:0] err_bag_q;
+  logic [NumQueues-1:0][31:0] err_tag_q;
+  logic [NumQueues-1:0][31:0] cpl_base_lo_q;
+  logic [NumQueues-1:0][15:0] cpl_base_hi_q;
+  ring_idx_t [NumQueues-1:0] cpl_producer_q;
+  ring_idx_t [NumQueues-1:0] cpl_consumer_q;
+  logic [NumQueues-1:0] idle_q;
 
-  logic [MaxQueues-1:0] err_clear;
-  logic [MaxQueues-1:0] err_record;
+  logic [QueueIndexWidth-1:0] read_index;
+  logic [QueueIndexWidth-1:0] write_index;
+  logic [NumQueues-1:0] err_clear;
+  logic [NumQueues-1:0] err_record;
+
+  // the decode of mrb_regs passes only queues below the configured count
+  assign read_index  = read_queue[QueueIndexWidth-1:0];
+  assign write_index = write_queue[QueueIndexWidth-1:0];
 
   // read data and writable offsets
   always_comb begin
@@ -58,53 +65,53 @@ module mrb_regs_queue
     write_allowed = 1'b0;
     unique case (read_offset)
       QRingBaseLo: begin
-        read_value = ring_base_lo_q[read_queue];
+        read_value = ring_base_lo_q[read_index];
         write_allowed = 1'b1;
       end
       QRingBaseHi: begin
-        read_value = 32'(ring_base_hi_q[read_queue]);
+        read_value = 32'(ring_base_hi_q[read_index]);
         write_allowed = 1'b1;
       end
       QRingSize: begin
-        read_value = 32'(ring_log2_q[read_queue]);
+        read_value = 32'(ring_log2_q[read_index]);
         write_allowed = 1'b1;
       end
       QDoorbell: begin
-        read_value = 32'(doorbell_q[read_queue]);
+        read_value = 32'(doorbell_q[read_index]);
         write_allowed = 1'b1;
       end
-      QConsumer: read_value = 32'(queue_consumer[read_queue]);
+      QConsumer: read_value = 32'(queue_consumer[read_index]);
       QConfig: begin
         read_value = {
           8'd0,
-          slot_cap_q[read_queue],
-          weight_q[read_queue],
+          slot_cap_q[read_index],
+          weight_q[read_index],
           4'd0,
-          priority_q[read_queue],
-          pause_q[read_queue],
-          enable_q[read_queue]
+          priority_q[read_index],
+          pause_q[read_index],
+          enable_q[read_index]
         };
         write_allowed = 1'b1;
       end
-      QCplCount: read_value = cpl_count_q[read_queue];
+      QCplCount: read_value = cpl_count_q[read_index];
       QErrStatus: begin
-        read_value = 32'(err_code_q[read_queue]);
+        read_value = 32'(err_code_q[read_index]);
         write_allowed = 1'b1;
       end
-      QErrBag: read_value = err_bag_q[read_queue];
-      QErrTag: read_value = err_tag_q[read_queue];
+      QErrBag: read_value = err_bag_q[read_index];
+      QErrTag: read_value = err_tag_q[read_index];
       QCplBaseLo: begin
-        read_value = cpl_base_lo_q[read_queue];
+        read_value = cpl_base_lo_q[read_index];
         write_allowed = 1'b1;
       end
       QCplBaseHi: begin
-        read_value = 32'(cpl_base_hi_q[read_queue]);
+        read_value = 32'(cpl_base_hi_q[read_index]);
         write_allowed = 1'b1;
       end
-      QCplProducer: read_value = 32'(cpl_producer_q[read_queue]);
-      QStatus: read_value = 32'(idle_q[read_queue]);
+      QCplProducer: read_value = 32'(cpl_producer_q[read_index]);
+      QStatus: read_value = 32'(idle_q[read_index]);
       QCplConsumer: begin
-        read_value = 32'(cpl_consumer_q[read_queue]);
+        read_value = 32'(cpl_consumer_q[read_index]);
         write_allowed = 1'b1;
       end
       default: read_mapped = 1'b0;
@@ -128,21 +135,21 @@ module mrb_regs_queue
       cpl_consumer_q <= '0;
     end else if (write_valid) begin
       unique case (write_offset)
-        QRingBaseLo: ring_base_lo_q[write_queue] <= wdata;
-        QRingBaseHi: ring_base_hi_q[write_queue] <= wdata[15:0];
+        QRingBaseLo: ring_base_lo_q[write_index] <= wdata;
+        QRingBaseHi: ring_base_hi_q[write_index] <= wdata[15:0];
         QRingSize:
-        ring_log2_q[write_queue] <= wdata > 32'(MaxRingLog2) ? 4'(MaxRingLog2) : wdata[3:0];
-        QDoorbell: doorbell_q[write_queue] <= wdata[RingIdxWidth-1:0];
+        ring_log2_q[write_index] <= wdata > 32'(MaxRingLog2) ? 4'(MaxRingLog2) : wdata[3:0];
+        QDoorbell: doorbell_q[write_index] <= wdata[RingIdxWidth-1:0];
         QConfig: begin
-          enable_q[write_queue] <= wdata[0];
-          pause_q[write_queue] <= wdata[1];
-          priority_q[write_queue] <= wdata[3:2];
-          weight_q[write_queue] <= wdata[15:8];
-          slot_cap_q[write_queue] <= wdata[23:16];
+          enable_q[write_index] <= wdata[0];
+          pause_q[write_index] <= wdata[1];
+          priority_q[write_index] <= wdata[3:2];
+          weight_q[write_index] <= wdata[15:8];
+          slot_cap_q[write_index] <= wdata[23:16];
         end
-        QCplBaseLo: cpl_base_lo_q[write_queue] <= wdata;
-        QCplBaseHi: cpl_base_hi_q[write_queue] <= wdata[15:0];
-        QCplConsumer: if (Train) cpl_consumer_q[write_queue] <= wdata[RingIdxWidth-1:0];
+        QCplBaseLo: cpl_base_lo_q[write_index] <= wdata;
+        QCplBaseHi: cpl_base_hi_q[write_index] <= wdata[15:0];
+        QCplConsumer: if (Train) cpl_consumer_q[write_index] <= wdata[RingIdxWidth-1:0];
         default: ;
       endcase
     end
@@ -165,8 +172,8 @@ module mrb_regs_queue
     if (!rst_n) begin
       cpl_count_q <= '0;
       cpl_producer_q <= '0;
-      err_code_q <= {MaxQueues{ErrNone}};
-      err_bag_q <= {MaxQueues{NoBadBag}};
+      err_code_q <= {NumQueues{ErrNone}};
+      err_bag_q <= {NumQueues{NoBadBag}};
       err_tag_q <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
@@ -185,8 +192,12 @@ module mrb_regs_queue
     end
   end
 
+  // queues beyond the configured count stay disabled with an empty ring
   always_comb begin
-    for (int q = 0; q < MaxQueues; q++) begin
+    queue_cfg = '0;
+    queue_producer = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_producer[q] = doorbell_q[q];
       queue_cfg[q].enable = enable_q[q];
       queue_cfg[q].pause = pause_q[q];
       queue_cfg[q].priority_level = priority_q[q];
@@ -197,8 +208,6 @@ module mrb_regs_queue
       queue_cfg[q].cpl_base = {cpl_base_hi_q[q], cpl_base_lo_q[q][31:6], 6'd0};
     end
   end
-
-  assign queue_producer = doorbell_q;
 
   // A queue is idle once it is disabled, the scheduler holds nothing of it and every job taken
   // from its ring has completed.

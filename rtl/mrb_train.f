@@ -44,6 +44,7 @@ rtl/mrb_axim_issue.sv
 rtl/mrb_axim_resp.sv
 rtl/mrb_axim_write.sv
 rtl/mrb_axim.sv
+rtl/mrb_dequant_lane.sv
 rtl/mrb_dequant.sv
 rtl/mrb_pool_in_fifo.sv
 rtl/mrb_pool_fold.sv

@@ -38,7 +38,9 @@ module tb_mrb_dequant;
   int unsigned ready_percent;
   int unsigned format_count  [5];
 
-  mrb_dequant u_dut (
+  mrb_dequant #(
+      .Cfg(MrbDefaultCfg)
+  ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),
