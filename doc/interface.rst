@@ -124,6 +124,11 @@ tables, and a ``LOCK_CMD`` with op 0 or 3. A ``LOCK_CMD`` lock of a new row
 while software holds 32 locks also completes with PSLVERR, and its only effect
 is on ``LOCK_STATUS`` (see Row patches).
 
+A block built with fewer queues or tables than 16 and 64 (``HW_CONFIG``
+gives the counts) holds no registers for the others. Their register blocks
+are unmapped addresses, so a read returns 0 with PSLVERR and a write has no
+effect. Their bits of ``DONE_STATUS`` and ``ERR_SUMMARY`` read as 0.
+
 .. list-table:: Global registers
    :header-rows: 1
 

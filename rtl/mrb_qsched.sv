@@ -46,6 +46,8 @@ module mrb_qsched
   typedef logic [InflightWidth-1:0] inflight_t;
   typedef logic [FreeCountWidth-1:0] free_count_t;
   typedef logic [SlotsPerPipe-1:0] slot_map_t;
+  typedef logic [SlotIndexWidth-1:0] slot_index_t;
+  typedef logic [QueueIndexWidth-1:0] queue_index_t;
 
   // per queue state
   ring_idx_t       [NumQueues-1:0]                consumer_q;
@@ -100,11 +102,11 @@ module mrb_qsched
   logic            [NumQueues-1:0]                top_mask;
   logic            [NumQueues-1:0]                masked_pick;
   logic            [NumQueues-1:0]                masked_above;
-  logic            [QueueIndexWidth-1:0]          masked_index;
+  queue_index_t                                   masked_index;
   logic                                           masked_valid;
   logic            [NumQueues-1:0]                candidate_pick;
   logic            [NumQueues-1:0]                candidate_above;
-  logic            [QueueIndexWidth-1:0]          candidate_index;
+  queue_index_t                                   candidate_index;
   logic            [NumQueues-1:0]                pick;
   logic            [NumQueues-1:0]                pick_above;
   queue_t                                         pick_queue;
@@ -113,7 +115,7 @@ module mrb_qsched
   logic                                           issue;
   logic                                           refill;
   logic                                           pick_pipe;
-  logic            [ NumPorts-1:0][SlotIndexWidth-1:0] first_free;
+  slot_index_t     [ NumPorts-1:0]                first_free;
   slot_t                                          pick_slot;
 
   // slot returns
@@ -446,7 +448,9 @@ module mrb_qsched
               free_map_q[p][s] <= 1'b1;
             end
           end
-          if (withdrawn && grant_q.pipe == p[0] && grant_q.slot == slot_t'(s)) free_map_q[p][s] <= 1'b1;
+          if (withdrawn && grant_q.pipe == p[0] && grant_q.slot == slot_t'(s)) begin
+            free_map_q[p][s] <= 1'b1;
+          end
           if (pipe_taken[p] && pick_slot == slot_t'(s)) free_map_q[p][s] <= 1'b0;
         end
         free_count_q[p] <= free_count_q[p] - free_count_t'(pipe_taken[p]) +

@@ -174,7 +174,7 @@ module tb_mrb_qsched #(
   endtask
 
   function automatic int cap_of(input int q);
-    return queue_cfg[q].slot_cap == 0 ? 128 : int'(queue_cfg[q].slot_cap);
+    return queue_cfg[q].slot_cap == 0 ? int'(Cfg.queue_slot_cap) : int'(queue_cfg[q].slot_cap);
   endfunction
 
   function automatic int offer_cost(input int q);
