@@ -66,6 +66,14 @@ registers, completion counts, first errors, idle bits and the intake hold are
 kept in ``mrb_regs_queue``, which ``mrb_regs`` instantiates beside its APB
 decode, lock command path and table registers.
 
+The per-queue state of ``mrb_regs``, ``mrb_regs_queue`` and ``mrb_qsched`` is
+built for ``Cfg.num_queues`` queues, and the free slot maps of ``mrb_qsched``
+for ``Cfg.slots_per_pipe`` slots per pipe. The per-queue ports keep the 16
+entries of ``MaxQueues`` and the queue and slot numbers keep their full
+widths. With fewer queues the outputs of the others are driven to zero and
+their inputs are ignored. A queue whose cap field is 0 is capped at
+``Cfg.queue_slot_cap`` bags (128 in the shipped configurations).
+
 ``job_pending[q]`` is registered. It is high while queue ``q`` is enabled,
 ``queue_intake_hold[q]`` is low and the producer differs from the consumer,
 where the consumer already counts a ``job_take`` of the same cycle, so the
@@ -782,6 +790,13 @@ is read into a two-entry skid only when the skid has room for the data with
 ``out_ready`` low, and an empty skid passes the read data straight out. This
 keeps ``out_ready`` away from the lanes and the buffer macros, and the unit
 moves one beat per cycle while its output is ready.
+
+Each of the 64 lanes is an ``mrb_dequant_lane``. It forms the product of the
+integer element and the scale significand, normalizes it to binary32 and adds
+the bias in its own ``mrb_fp_add``, and it widens a float element and passes
+it through the same adder with -0. ``mrb_dequant`` keeps what the lanes share:
+the unpacking of the beat, the scale decode, the sideband pipeline, the
+credits, the output buffer and the skid.
 
 A beat from ``mrb_dequant`` enters a two-entry skid in ``mrb_pool_acc``
 together with its banks, its weight and the copy count of its bag, which are
