@@ -139,7 +139,19 @@ every macro kind.
 Several units stay large at these sizes, because most of their logic is set
 by package constants rather than by ``Cfg``: the per-queue state of 16 queues
 (``MaxQueues``), which also sets the width of many unit ports, and the 64
-lanes and 512-bit beats of each pipe.
+lanes and 512-bit beats of each pipe. ``mrb_qsched``, ``mrb_regs`` and
+``mrb_regs_queue`` build their per-queue state for ``num_queues`` queues and
+their slot maps for ``slots_per_pipe`` slots, and only their per-queue ports
+keep 16 entries.
+
+``mrb_dequant`` is set by the beat alone, so it is sized in two parts. Its
+lane, ``mrb_dequant_lane``, is a layout top of its own
+(``make pnr-size UNIT=mrb_dequant_lane``). The rest of the unit, which holds
+the unpacking, the sideband pipeline, the output buffer and the skid, is
+sized with its 64 lanes left as black boxes
+(``make pnr-size UNIT=mrb_dequant SYNTH_BLACKBOXES=mrb_dequant_lane``). That
+run stops in the flow after the cell count, because the timing step does not
+read the black-box instances, and it has no layout.
 
 Unit sizes
 ----------
@@ -164,23 +176,29 @@ the units built on them are over that limit.
    * - ``mrb_fp_add``
      - 2,814
      - run
+   * - ``mrb_dequant_lane``
+     - 3,120
+     - not run
+   * - ``mrb_qsched``
+     - 4,579
+     - not run at these counts
    * - ``mrb_fp_mul``
      - 5,312
-     - run
-   * - ``mrb_qsched``
-     - 7,009
      - run
    * - ``mrb_fetch_slots``
      - 7,624
      - run, passes
+   * - ``mrb_regs``
+     - 11,460
+     - not run
    * - ``mrb_tblver``
      - 16,845
      - not run
    * - ``mrb_dedup``
      - 20,487
      - over the limit
-   * - ``mrb_regs``
-     - 20,688
+   * - ``mrb_dequant`` without its lanes
+     - 25,128 (47 macros)
      - over the limit
    * - ``mrb_axim``
      - 47,386
@@ -203,15 +221,15 @@ the units built on them are over that limit.
    * - ``mrb_out``
      - 191,169
      - over the limit
+   * - ``mrb_dequant``
+     - 198,710
+     - over the limit
    * - ``mrb_optim`` (``VARIANT=train``)
      - 372,825
      - over the limit
    * - ``mrb_pool``
      - 628,374
      - over the limit
-   * - ``mrb_dequant`` (no ``Cfg`` parameter)
-     - not synthesized at these sizes
-     - not run
 
 Layout results
 --------------
@@ -234,12 +252,14 @@ the reset paths. In that flow ``mrb_fetch_slots`` missed removal at WC by
 0.028 ps (``rst_n`` to ``weight_addr_q``). The rows of ``mrb_layout_rams``,
 ``mrb_fp_add``, ``mrb_fp_mul`` and ``mrb_qsched`` are from that flow, with
 no record of memory. ``mrb_fp_add`` and ``mrb_fp_mul`` have no
-reset pins, so the change does not affect them.
+reset pins, so the change does not affect them. The ``mrb_qsched`` row was
+also laid out with 16 queues and 64 slots per pipe, before the unit took its
+queue and slot counts from ``Cfg``.
 
-``mrb_tblver``, ``mrb_qsched`` (again, with the current flow), ``mrb_dedup``
-and ``mrb_regs`` have not been laid out. ``mrb_dedup`` and ``mrb_regs`` are
-still over ``PNR_MAX_CELLS``, which stays at 20,000 because no run has yet
-shown that the memory of the shared machine allows more.
+``mrb_tblver``, ``mrb_qsched`` (again, with the current flow),
+``mrb_dequant_lane``, ``mrb_dedup`` and ``mrb_regs`` have not been laid out.
+``mrb_dedup`` is still over ``PNR_MAX_CELLS``, which stays at 20,000 because
+no run has yet shown that the memory of the shared machine allows more.
 
 .. list-table::
    :header-rows: 1
@@ -395,5 +415,7 @@ blocks with a warning, which does not change the logic.
 
 These ran on the netlists of ``make pnr-size`` at ``MrbLayoutCfg``
 (``make gates UNIT=name``). The check was not run on ``mrb_pool`` (628,374
-cells) or on ``mrb_dequant``, which was not synthesized at these sizes.
+cells), ``mrb_dequant`` (198,710 cells) or ``mrb_dequant_lane``. The
+``mrb_qsched`` and ``mrb_regs`` rows are from netlists with 16 queues,
+before these units took their queue counts from ``Cfg``.
 No top-level test has been run on a synthesized netlist.
