@@ -415,7 +415,5 @@ blocks with a warning, which does not change the logic.
 
 These ran on the netlists of ``make pnr-size`` at ``MrbLayoutCfg``
 (``make gates UNIT=name``). The check was not run on ``mrb_pool`` (628,374
-cells), ``mrb_dequant`` (198,710 cells) or ``mrb_dequant_lane``. The
-``mrb_qsched`` and ``mrb_regs`` rows are from netlists with 16 queues,
-before these units took their queue counts from ``Cfg``.
+cells), ``mrb_dequant`` (198,710 cells) or ``mrb_dequant_lane``.
 No top-level test has been run on a synthesized netlist.
