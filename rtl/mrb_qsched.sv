@@ -137,7 +137,9 @@ module mrb_qsched
     end
   end
 
-  // queues beyond the configured count read as idle
+  // Queues beyond the configured count read as idle. The hold is applied again after the
+  // register, because it follows the consumer one cycle late and a take in the last cycle may
+  // have used the final completion entry.
   always_comb begin
     queue_consumer = '0;
     job_pending = '0;
@@ -163,8 +165,6 @@ module mrb_qsched
     end
   end
 
-  // The hold is applied again after the register (above), because it follows the consumer
-  // one cycle late and a take in the last cycle may have used the final completion entry.
 
   // A descriptor read is open from the cycle its request shows at the port until the job is
   // taken. Every read that is requested completes and is taken, also after the queue is disabled.
