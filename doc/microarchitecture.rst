@@ -628,6 +628,14 @@ the request. A request with ``direct`` set takes no row slot and reads no tag.
 It goes to ``miss`` with ``deliver`` set and ``fill`` clear in a cycle in which
 no row decision is made, and it is not counted as a hit or a miss.
 
+The tag store is 8 banks by set, with one single-port RAM per bank and way.
+Every RAM is driven from its own address, enable, write and data registers,
+so a read or write reaches the RAM in the cycle after its grant and a read
+returns its tags two cycles after the grant. A line then takes four stages
+from its grant: the pin cycle, the tag compare, the hit or victim choice, and,
+for the last line of a row, the row decision. ``hit_event`` and
+``miss_event`` are registered and follow the decision by one cycle.
+
 Either pipe allocates in any way of the set. The victim is a way that has no
 MSHR, is not pinned by a row of either pipe that hit it and has not been read
 out yet, and is not in a way group that the other port is filling in the same
@@ -651,6 +659,10 @@ without allocation.
        group of one bank in the same cycle, pipe 1 gets no MSHR.
      - Fill beats are never held back, so the two ports' fills must never
        write one RAM in one cycle. A read waits for the writes of its RAM.
+   * - A tag write is granted only to a bank with no read granted in the
+       cycle before, and its way stays busy for one cycle after the drain.
+     - The write reaches the RAM a cycle after the drain. A lookup that read
+       the old tag just before it finds the way busy in its hit stage.
    * - The cache keeps a copy of the 64 retire watermarks. Lane ``p`` of
        ``mark_table`` and ``mark_version`` reads table ``2k + p`` in cycle
        ``k`` of a sweep of 32 cycles.
@@ -671,16 +683,15 @@ different banks, and each bank has an invalidation read lane of its own. A
 release reads a round of up to eight lines in one cycle, and a row of more
 than eight lines takes a second round. Each lane compares the table, row and
 line of all ways, whatever their version, and the matching ways are cleared
-two cycles after the read. ``inval_done`` follows one cycle after the last
-clear.
+in the cycle the tags return, two cycles after the grant. No tag write of the
+bank can reach its RAM between that read and the clear. ``inval_done``
+follows one cycle after the last clear.
 
 In the first cycle of the walk every fill record of the row is marked. A
 marked fill still delivers to its own requester, but its lines are written
 as invalid and ``fill_done`` reports it as not installed, so its followers
 are replayed as misses. A lookup of the row that is in the pipe while the
-walk is active is decided as a miss and does not allocate. A tag write and a
-clear of the same way in one cycle leave the written tag, because the clear
-was matched on the tag that the write replaces.
+walk is active is decided as a miss and does not allocate.
 
 An invalidation lane takes its bank ahead of both lookup pipes, for one
 cycle per round, and waits while a tag write is pending in its bank. A tag

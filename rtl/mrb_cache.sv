@@ -39,7 +39,8 @@ module mrb_cache
   localparam int unsigned BankSetWidth = $clog2(Cfg.cache_sets / Cfg.cache_banks);
   localparam int unsigned Filters = Cfg.miss_filter;
   localparam int unsigned FilterWidth = $clog2(Filters);
-  localparam int unsigned SweepWidth = TableWidth - $clog2(NumPorts);
+  localparam int unsigned TableIndexWidth = $clog2(Cfg.num_tables);
+  localparam int unsigned SweepWidth = TableIndexWidth - $clog2(NumPorts);
 
   // tag banks
   logic [TagClients-1:0] tag_valid;
@@ -103,7 +104,7 @@ module mrb_cache
   row_key_t [NumPorts-1:0] filter_insert_key;
 
   // retire watermarks, a copy refreshed by a sweep of the mark lanes
-  version_t [MaxTables-1:0] watermark_q;
+  version_t [Cfg.num_tables-1:0] watermark_q;
   logic [SweepWidth-1:0] sweep_q;
 
   // invalidation
@@ -334,7 +335,7 @@ module mrb_cache
   // tables by at most one sweep. It only steers victim choice, and a copy
   // that lags is never ahead of the true watermark.
   for (genvar p = 0; p < NumPorts; p++) begin : g_mark
-    assign mark_table[p] = {sweep_q, $clog2(NumPorts)'(p)};
+    assign mark_table[p] = table_t'({sweep_q, $clog2(NumPorts)'(p)});
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,7 +343,7 @@ module mrb_cache
       watermark_q <= '0;
       sweep_q <= '0;
     end else begin
-      for (int p = 0; p < NumPorts; p++) watermark_q[mark_table[p]] <= mark_version[p];
+      for (int p = 0; p < NumPorts; p++) watermark_q[TableIndexWidth'(mark_table[p])] <= mark_version[p];
       sweep_q <= sweep_q + 1'b1;
     end
   end
@@ -381,6 +382,9 @@ module mrb_cache
   assert property (@(posedge clk) disable iff (!rst_n) inval_valid && !inval_ready |=> inval_valid);
   mrb_cache_filter_size :
   assert property (@(posedge clk) Filters > 1 && (Filters & (Filters - 1)) == 0);
+  mrb_cache_table_count :
+  assert property (@(posedge clk)
+      Cfg.num_tables > NumPorts && Cfg.num_tables <= MaxTables && (Cfg.num_tables & (Cfg.num_tables - 1)) == 0);
 `endif
 
 endmodule

@@ -4,7 +4,8 @@ module mrb_cache_inval
 #(
     parameter mrb_cfg_t Cfg = MrbDefaultCfg,
     localparam int unsigned SetWidth = $clog2(Cfg.cache_sets),
-    localparam int unsigned BankSetWidth = $clog2(Cfg.cache_sets / Cfg.cache_banks)
+    localparam int unsigned BankSetWidth = $clog2(Cfg.cache_sets / Cfg.cache_banks),
+    localparam int unsigned TableIndexWidth = $clog2(Cfg.num_tables)
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +54,7 @@ module mrb_cache_inval
   logic [RoundWidth-1:0] round_q;
   logic [Banks-1:0] granted_q;
   logic [1:0] settle_q;
-  line_count_t [MaxTables-1:0] table_lines_q;
+  line_count_t [Cfg.num_tables-1:0] table_lines_q;
   logic [NumPorts-1:0] install_valid_q;
   table_t [NumPorts-1:0] install_table_q;
   line_count_t [NumPorts-1:0] install_lines_q;
@@ -64,6 +65,9 @@ module mrb_cache_inval
   logic last_round;
   logic round_done;
 
+  logic [Banks-1:0] s0_valid_q;
+  line_idx_t [Banks-1:0] s0_line_q;
+  logic [Banks-1:0][SetWidth-1:0] s0_set_q;
   logic [Banks-1:0] s1_valid_q;
   line_idx_t [Banks-1:0] s1_line_q;
   logic [Banks-1:0][SetWidth-1:0] s1_set_q;
@@ -93,13 +97,18 @@ module mrb_cache_inval
     round_done = (lane_need & ~tag_grant) == '0;
   end
 
-  // every version of the line sits in the one set
+  // Every version of the line sits in the one set. The matching ways are
+  // cleared in the cycle the tags arrive, so no tag write can land between
+  // the read and the clear.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       for (int w = 0; w < Ways; w++) begin
         s1_match[b][w] = tag_line_valid[b][w] && tag_line[b][w].table_id == target_q.table_id &&
             tag_line[b][w].row == target_q.row && tag_line[b][w].line == s1_line_q[b];
       end
+      clear_valid[b] = s1_valid_q[b] && s1_match[b] != '0;
+      clear_addr[b]  = s1_set_q[b][SetWidth-1:BankWidth];
+      clear_ways[b]  = s1_match[b];
     end
   end
 
@@ -112,28 +121,28 @@ module mrb_cache_inval
       round_q <= '0;
       granted_q <= '0;
       settle_q <= '0;
+      s0_valid_q <= '0;
+      s0_line_q <= '0;
+      s0_set_q <= '0;
       s1_valid_q <= '0;
       s1_line_q <= '0;
       s1_set_q <= '0;
-      clear_valid <= '0;
-      clear_addr <= '0;
-      clear_ways <= '0;
     end else begin
       for (int b = 0; b < Banks; b++) begin
-        s1_valid_q[b]  <= lane_need[b] && tag_grant[b];
-        s1_line_q[b]   <= line_idx_t'(lane_line[b]);
-        s1_set_q[b]    <= lane_set[b];
-        clear_valid[b] <= s1_valid_q[b] && s1_match[b] != '0;
-        clear_addr[b]  <= s1_set_q[b][SetWidth-1:BankWidth];
-        clear_ways[b]  <= s1_match[b];
+        s0_valid_q[b] <= lane_need[b] && tag_grant[b];
+        s0_line_q[b]  <= line_idx_t'(lane_line[b]);
+        s0_set_q[b]   <= lane_set[b];
       end
+      s1_valid_q <= s0_valid_q;
+      s1_line_q  <= s0_line_q;
+      s1_set_q   <= s0_set_q;
       case (state_q)
         InvalIdle: begin
           if (inval_valid) begin
             state_q   <= InvalWalk;
             target_q  <= inval;
             base_q    <= SetWidth'(base_set(inval.table_id, inval.row, SetWidth));
-            lines_q   <= table_lines_q[inval.table_id];
+            lines_q   <= table_lines_q[TableIndexWidth'(inval.table_id)];
             round_q   <= '0;
             granted_q <= '0;
           end
@@ -173,10 +182,10 @@ module mrb_cache_inval
       install_table_q <= install_table;
       install_lines_q <= install_lines;
       for (int p = 0; p < NumPorts; p++) begin
-        if (install_valid_q[p] && install_lines_q[p] > table_lines_q[install_table_q[p]] &&
+        if (install_valid_q[p] && install_lines_q[p] > table_lines_q[TableIndexWidth'(install_table_q[p])] &&
             !(p == 1 && install_valid_q[0] && install_table_q[0] == install_table_q[1] &&
               install_lines_q[0] > install_lines_q[1])) begin
-          table_lines_q[install_table_q[p]] <= install_lines_q[p];
+          table_lines_q[TableIndexWidth'(install_table_q[p])] <= install_lines_q[p];
         end
       end
     end
@@ -186,7 +195,7 @@ module mrb_cache_inval
   mrb_cache_inval_known :
   assert property (@(posedge clk) disable iff (!rst_n) inval_valid |-> !$isunknown(inval));
   mrb_cache_inval_clear_before_done :
-  assert property (@(posedge clk) disable iff (!rst_n) inval_done |-> s1_valid_q == '0 && clear_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) inval_done |-> s0_valid_q == '0 && s1_valid_q == '0);
   for (genvar b = 0; b < Banks; b++) begin : g_check
     mrb_cache_inval_lane_bank :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -121,6 +121,9 @@ module mrb_cache_mshr
   logic [DrainPorts-1:0][MshrWidth-1:0] drain_idx;
   logic [Cfg.cache_banks-1:0] drain_bank_pending;
   logic [Records-1:0][1:0] drained;
+  logic [DrainPorts-1:0] settle_valid_q;
+  logic [DrainPorts-1:0][SetWidth-1:0] settle_set_q;
+  logic [DrainPorts-1:0][WayWidth-1:0] settle_way_q;
   logic complete_any;
   fill_idx_t complete_idx;
 
@@ -194,6 +197,9 @@ module mrb_cache_mshr
             mshr_q[m].set[BankWidth-1:0] == query_set[p][BankWidth-1:0]) begin
           query_owned[p][group_of(mshr_q[m].way)] = 1'b1;
         end
+      end
+      for (int d = 0; d < DrainPorts; d++) begin
+        if (settle_valid_q[d] && settle_set_q[d] == query_set[p]) query_busy[p][settle_way_q[d]] = 1'b1;
       end
       for (int r = Records - 1; r >= 0; r--) begin
         if (record_q[r].state != RecordFree && record_q[r].key == decide_key[p]) begin
@@ -291,6 +297,21 @@ module mrb_cache_mshr
   end
 
   assign drain_pending = drain_bank_pending;
+
+  // A tag write reaches its RAM a cycle after the drain, so its way stays
+  // busy for that cycle too. A lookup that read the old tag just before the
+  // write then finds the way busy in its hit stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_valid_q <= '0;
+      settle_set_q   <= '0;
+      settle_way_q   <= '0;
+    end else begin
+      settle_valid_q <= drain_valid;
+      settle_set_q   <= drain_set;
+      settle_way_q   <= drain_way;
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < Records; r++) begin

@@ -5,7 +5,8 @@ module mrb_cache_pipe
     parameter mrb_cfg_t Cfg = MrbDefaultCfg,
     parameter int unsigned Pipe = 0,
     localparam int unsigned SetWidth = $clog2(Cfg.cache_sets),
-    localparam int unsigned WayWidth = $clog2(Cfg.cache_ways)
+    localparam int unsigned WayWidth = $clog2(Cfg.cache_ways),
+    localparam int unsigned TableIndexWidth = $clog2(Cfg.num_tables)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,7 @@ module mrb_cache_pipe
     input logic tag_grant,
     input line_tag_t [Cfg.cache_ways-1:0] tag_line,
     input logic [Cfg.cache_ways-1:0] tag_line_valid,
-    input version_t [MaxTables-1:0] watermark,
+    input version_t [Cfg.num_tables-1:0] watermark,
 
     // line state
     output logic [SetWidth-1:0] query_set,
@@ -157,6 +158,10 @@ module mrb_cache_pipe
   logic [MissCountWidth-1:0] miss_count;
 
   // tag pipeline
+  logic s0_valid_q;
+  row_slot_t s0_slot_q;
+  line_idx_t s0_line_q;
+  logic [SetWidth-1:0] s0_set_q;
   logic s1_valid_q;
   row_slot_t s1_slot_q;
   line_idx_t s1_line_q;
@@ -186,6 +191,7 @@ module mrb_cache_pipe
   // decision
   logic s3_valid_q;
   row_slot_t s3_slot_q;
+  row_key_t s3_key_q;
   // verilator lint_off UNUSEDSIGNAL
   // the decision reads only the request and the per-row flags of its slot
   row_entry_t decide_entry;
@@ -285,7 +291,7 @@ module mrb_cache_pipe
     for (int w = 0; w < Ways; w++) begin
       s1_match[w] = tag_line_valid[w] && tag_line[w] == s1_tag;
       s1_usable[w] = !tag_line_valid[w] ||
-          $signed(tag_line[w].version - watermark[tag_line[w].table_id]) < 0;
+          $signed(tag_line[w].version - watermark[TableIndexWidth'(tag_line[w].table_id)]) < 0;
     end
     s1_pinned = pinned_ways(s1_set_q, pin_valid, pin_base, pin_lines, pin_ways) |
         pinned_ways(s1_set_q, other_pin_valid, other_pin_base, other_pin_lines, other_pin_ways);
@@ -345,11 +351,7 @@ module mrb_cache_pipe
   // row decision
   assign decide_entry = slot_q[s3_slot_q];
   assign decide_valid = s3_valid_q;
-  assign decide_key = '{
-          table_id: decide_entry.req.table_id,
-          version: decide_entry.req.version,
-          row: decide_entry.req.row
-      };
+  assign decide_key = s3_key_q;
   assign decide_inval = decide_entry.inval_seen ||
       (inval_active && inval_table == decide_entry.req.table_id && inval_row == decide_entry.req.row);
   assign decide_all_hit = decide_entry.hits == lines_mask(decide_entry.lines);
@@ -370,15 +372,13 @@ module mrb_cache_pipe
   assign alloc_valid = decide_alloc;
   assign alloc = '{
           fill_idx: record_idx,
-          table_id: decide_entry.req.table_id,
-          version: decide_entry.req.version,
-          row: decide_entry.req.row
+          table_id: decide_key.table_id,
+          version: decide_key.version,
+          row: decide_key.row
       };
   assign alloc_lines = decide_entry.lines;
   assign filter_insert = decide_miss && !decide_alloc && !decide_entry.replay && !decide_entry.candidate;
   assign filter_insert_key = decide_key;
-  assign hit_event = decide_hit;
-  assign miss_event = decide_miss;
 
   always_comb begin
     miss_push.addr = decide_entry.req.addr;
@@ -508,9 +508,13 @@ module mrb_cache_pipe
     end
   end
 
-  // tag pipeline registers
+  // tag pipeline registers, the tag RAMs answer two cycles after the grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+      s0_slot_q <= '0;
+      s0_line_q <= '0;
+      s0_set_q <= '0;
       s1_valid_q <= 1'b0;
       s1_slot_q <= '0;
       s1_line_q <= '0;
@@ -524,14 +528,21 @@ module mrb_cache_pipe
       s2_pinned_q <= '0;
       s3_valid_q <= 1'b0;
       s3_slot_q <= '0;
+      s3_key_q <= '0;
       note_valid <= 1'b0;
       note_set <= '0;
       note_way <= '0;
+      hit_event <= 1'b0;
+      miss_event <= 1'b0;
     end else begin
-      s1_valid_q <= tag_valid && tag_grant;
-      s1_slot_q <= issue_q;
-      s1_line_q <= issue_line_q;
-      s1_set_q <= tag_set;
+      s0_valid_q <= tag_valid && tag_grant;
+      s0_slot_q <= issue_q;
+      s0_line_q <= issue_line_q;
+      s0_set_q <= tag_set;
+      s1_valid_q <= s0_valid_q;
+      s1_slot_q <= s0_slot_q;
+      s1_line_q <= s0_line_q;
+      s1_set_q <= s0_set_q;
       s2_valid_q <= s1_valid_q;
       s2_slot_q <= s1_slot_q;
       s2_line_q <= s1_line_q;
@@ -544,6 +555,13 @@ module mrb_cache_pipe
       note_way <= s2_hit_way;
       s3_valid_q <= s2_valid_q && line_count_t'(s2_line_q) + 1'b1 == slot_q[s2_slot_q].lines;
       s3_slot_q <= s2_slot_q;
+      s3_key_q <= '{
+          table_id: slot_q[s2_slot_q].req.table_id,
+          version: slot_q[s2_slot_q].req.version,
+          row: slot_q[s2_slot_q].req.row
+      };
+      hit_event <= decide_hit;
+      miss_event <= decide_miss;
     end
   end
 
@@ -623,6 +641,10 @@ module mrb_cache_pipe
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q && s2_hit |-> !query_busy[s2_hit_way]);
   mrb_cache_pipe_decide_looked :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> decide_entry.state == SlotLookup);
+  mrb_cache_pipe_decide_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid_q |-> decide_key.table_id == decide_entry.req.table_id &&
+      decide_key.version == decide_entry.req.version && decide_key.row == decide_entry.req.row);
   mrb_cache_pipe_alloc_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_alloc |-> 32'(decide_entry.reserved) + 32'($countones(

@@ -37,9 +37,6 @@ module mrb_cache_tags
   localparam int unsigned BankSets = Cfg.cache_sets / Banks;
 
   logic [Cfg.cache_sets-1:0][Ways-1:0] line_valid_q;
-  logic [TagClients-1:0][Ways-1:0] s1_valid_q;
-  logic [TagClients-1:0][BankWidth-1:0] s1_bank_q;
-  logic [Banks-1:0][Ways-1:0] s1_inval_valid_q;
   logic [Banks-1:0] read_now;
   logic [Banks-1:0] read_last_q;
   logic [Banks-1:0][BankSetWidth-1:0] read_addr;
@@ -49,6 +46,25 @@ module mrb_cache_tags
   logic [Banks-1:0][Ways-1:0][$bits(line_tag_t)-1:0] ram_wdata;
   logic pipe_priority_q;
   logic pipe_conflict;
+
+  // RAM pins
+  logic [Banks-1:0][Ways-1:0] pin_enable_q;
+  logic [Banks-1:0][Ways-1:0] pin_write_q;
+  logic [Banks-1:0][Ways-1:0][BankSetWidth-1:0] pin_addr_q;
+  logic [Banks-1:0][Ways-1:0][$bits(line_tag_t)-1:0] pin_wdata_q;
+
+  // reads and writes in the pin cycle
+  logic [TagClients-1:0][BankWidth-1:0] s0_bank_q;
+  logic [Banks-1:0] s0_read_q;
+  logic [Banks-1:0][BankSetWidth-1:0] s0_read_addr_q;
+  logic [DrainPorts-1:0] s0_write_q;
+  logic [DrainPorts-1:0][SetWidth-1:0] s0_write_set_q;
+  logic [DrainPorts-1:0][WayWidth-1:0] s0_write_way_q;
+  logic [DrainPorts-1:0] s0_write_valid_q;
+
+  // read results
+  logic [TagClients-1:0][BankWidth-1:0] s1_bank_q;
+  logic [Banks-1:0][Ways-1:0] s1_valid_q;
 
   // bank arbitration, invalidation lanes first, pipes alternate on a clash
   assign pipe_conflict = rd_valid[0] && rd_valid[1] && rd_set[0][BankWidth-1:0] == rd_set[1][BankWidth-1:0];
@@ -77,8 +93,11 @@ module mrb_cache_tags
     end
   end
 
-  // a bank takes writes only once no read of it is in flight
-  assign bank_free = ~read_now & ~read_last_q;
+  // Reads and writes reach the RAMs a cycle after their grant, from the pin
+  // registers. A bank with a tag write pending grants no read, so it is free
+  // for the write once its last read grant is a cycle old. The free mask is
+  // taken from that register alone to keep the grants off the drain pick.
+  assign bank_free = ~read_last_q;
 
   always_comb begin
     ram_write = '0;
@@ -93,6 +112,31 @@ module mrb_cache_tags
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_enable_q <= '0;
+      pin_write_q  <= '0;
+      pin_addr_q   <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        for (int w = 0; w < Ways; w++) begin
+          pin_enable_q[b][w] <= read_now[b] || ram_write[b][w];
+          pin_write_q[b][w]  <= ram_write[b][w];
+          pin_addr_q[b][w]   <= ram_write[b][w] ? ram_write_addr[b][w] : read_addr[b];
+        end
+      end
+    end
+  end
+
+  // tag data are not reset
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (ram_write[b][w]) pin_wdata_q[b][w] <= ram_wdata[b][w];
+      end
+    end
+  end
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar w = 0; w < Ways; w++) begin : g_way
       mrb_ram_sp #(
@@ -100,52 +144,66 @@ module mrb_cache_tags
           .Depth(BankSets)
       ) u_ram (
           .clk   (clk),
-          .enable(read_now[b] || ram_write[b][w]),
-          .write (ram_write[b][w]),
-          .addr  (ram_write[b][w] ? ram_write_addr[b][w] : read_addr[b]),
-          .wdata (ram_wdata[b][w]),
+          .enable(pin_enable_q[b][w]),
+          .write (pin_write_q[b][w]),
+          .addr  (pin_addr_q[b][w]),
+          .wdata (pin_wdata_q[b][w]),
           .rdata (ram_rdata[b][w])
       );
     end
   end
 
-  // read results, one cycle after the grant
+  // read results, two cycles after the grant
   always_comb begin
     for (int c = 0; c < TagClients; c++) begin
-      rd_line_valid[c] = s1_valid_q[c];
+      rd_line_valid[c] = s1_valid_q[s1_bank_q[c]];
       for (int w = 0; w < Ways; w++) begin
         rd_tag[c][w] = line_tag_t'(ram_rdata[s1_bank_q[c]][w]);
       end
     end
     for (int b = 0; b < Banks; b++) begin
-      inval_line_valid[b] = s1_inval_valid_q[b];
+      inval_line_valid[b] = s1_valid_q[b];
       for (int w = 0; w < Ways; w++) inval_tag[b][w] = line_tag_t'(ram_rdata[b][w]);
     end
   end
 
+  // The valid bits are taken in the pin cycle of the read, beside the RAM
+  // read, and tag writes update them in their own pin cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= '0;
+      s0_bank_q <= '0;
+      s0_read_q <= '0;
+      s0_read_addr_q <= '0;
+      s0_write_q <= '0;
+      s0_write_set_q <= '0;
+      s0_write_way_q <= '0;
+      s0_write_valid_q <= '0;
       s1_bank_q <= '0;
-      s1_inval_valid_q <= '0;
+      s1_valid_q <= '0;
       read_last_q <= '0;
       pipe_priority_q <= 1'b0;
     end else begin
       read_last_q <= read_now;
       if (pipe_conflict) pipe_priority_q <= !pipe_priority_q;
       for (int c = 0; c < TagClients; c++) begin
-        s1_bank_q[c]  <= rd_set[c][BankWidth-1:0];
-        s1_valid_q[c] <= line_valid_q[rd_set[c]];
+        s0_bank_q[c] <= rd_set[c][BankWidth-1:0];
       end
+      s0_read_q <= read_now;
+      s0_read_addr_q <= read_addr;
+      s0_write_q <= wr_valid;
+      s0_write_set_q <= wr_set;
+      s0_write_way_q <= wr_way;
+      s0_write_valid_q <= wr_line_valid;
+      s1_bank_q <= s0_bank_q;
       for (int b = 0; b < Banks; b++) begin
-        s1_inval_valid_q[b] <= line_valid_q[{inval_addr[b], BankWidth'(b)}];
+        s1_valid_q[b] <= line_valid_q[{s0_read_addr_q[b], BankWidth'(b)}];
       end
     end
   end
 
-  // Valid bits live in flops so that reset clears them. A tag write of the
-  // cycle wins over a clear, because the clear was matched on the tag that
-  // the write replaces.
+  // Valid bits live in flops so that reset clears them. A clear lands in the
+  // cycle after its read, in which the bank takes no write, so a clear and a
+  // write never meet on one line.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_q <= '0;
@@ -156,7 +214,7 @@ module mrb_cache_tags
         end
       end
       for (int d = 0; d < DrainPorts; d++) begin
-        if (wr_valid[d]) line_valid_q[wr_set[d]][wr_way[d]] <= wr_line_valid[d];
+        if (s0_write_q[d]) line_valid_q[s0_write_set_q[d]][s0_write_way_q[d]] <= s0_write_valid_q[d];
       end
     end
   end
@@ -164,7 +222,11 @@ module mrb_cache_tags
 `ifndef SYNTHESIS
   for (genvar b = 0; b < Banks; b++) begin : g_check
     mrb_cache_tags_write_idle_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) (|ram_write[b]) |-> bank_free[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) (|ram_write[b]) |-> bank_free[b] && !read_now[b]);
+    mrb_cache_tags_pending_blocks :
+    assert property (@(posedge clk) disable iff (!rst_n) block[b] |-> !read_now[b]);
+    mrb_cache_tags_pins_one_use :
+    assert property (@(posedge clk) disable iff (!rst_n) (|pin_write_q[b]) |-> !s0_read_q[b]);
   end
   mrb_cache_tags_one_reader :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_grant[0] && rd_grant[1] && 
