@@ -719,8 +719,8 @@ release takes the cycles below from the cycle it is accepted to
 
 ``make test TEST=tb_mrb_cache`` (seed 1) measured 5 cycles for released rows
 of 2 and 4 lines and 6 cycles for a row of 9 lines. Under its random traffic,
-where tag writes can be pending in the row's banks, 575 releases took 5.9
-cycles on average and 10 at most.
+where tag writes can be pending in the row's banks, 649 releases took 5.9
+cycles on average and 9 at most.
 
 Memory ports
 ------------
