@@ -239,6 +239,11 @@ completes with one wait state. The version, count entry and watermark reads
 are one-hot AND-OR selects over the tables, which keeps the fanout of each
 table number bit to one decoder.
 
+``mrb_tblver`` holds every register of the unit. The table selects are in
+``mrb_tblver_select``, and the count updates of a cycle with the searches for
+a free and a dead entry are in ``mrb_tblver_entries``. Both are combinational
+over registered state.
+
 Row requests
 ------------
 
@@ -616,7 +621,8 @@ with every window entry in the first stage and with each ``alloc`` that
 arrives while it waits in the second, where an entry that ends in the same
 cycle no longer matches. A request takes two cycles from ``req`` to
 ``lookup``, and each pipe accepts one request per cycle. A request with
-``direct`` set never matches and is never a follower.
+``direct`` set never matches and is never a follower. ``merge_event`` is
+registered and pulses in the cycle after a request becomes a follower.
 
 ``mrb_cache`` looks up one line per cycle per pipe. A row that hits in every
 line is read out on ``hit`` as ``pipe_beat_t`` beats in row order, with the

@@ -161,7 +161,6 @@ module mrb_dedup
       lookup_valid[p] = out_valid_q[p];
       lookup[p] = out_q[p];
       lookup_replay[p] = out_replay_q[p];
-      merge_event[p] = in_follow[p];
     end
   end
 
@@ -212,7 +211,10 @@ module mrb_dedup
       chain_valid_q <= '0;
       chain_head_q <= '0;
       chain_tail_q <= '0;
+      merge_event <= '0;
     end else begin
+      // registered, so the match path ends here and not in the event counter's adder
+      merge_event <= in_follow;
       for (int p = 0; p < NumPorts; p++) begin
         if (req_ready[p]) begin
           pre_valid_q[p] <= req_valid[p];

@@ -68,6 +68,8 @@ module mrb_fetch_job
     input  queue_t                          header_sent_queue
 );
 
+  localparam int unsigned NumQueues = Cfg.num_queues;
+  localparam int unsigned QueueIndexWidth = NumQueues > 1 ? $clog2(NumQueues) : 1;
   localparam int unsigned InIssueWidth = 9;
   localparam int unsigned StopSources = NumPorts + 2;
   localparam int unsigned HeaderCountWidth = 4;
@@ -83,51 +85,52 @@ module mrb_fetch_job
     JobEnd   = 3'd4
   } job_state_e;
 
+  typedef logic [QueueIndexWidth-1:0] queue_index_t;
   typedef logic [InIssueWidth-1:0] in_issue_t;
   typedef logic [HeaderCountWidth-1:0] header_count_t;
 
   // per-queue job
-  job_state_e      [  MaxQueues-1:0]       state_q;
-  job_id_t         [  MaxQueues-1:0]       job_id_q;
-  ring_idx_t       [  MaxQueues-1:0]       ring_index_q;
-  job_op_e         [  MaxQueues-1:0]       op_q;
-  pool_mode_e      [  MaxQueues-1:0]       pool_q;
-  order_e          [  MaxQueues-1:0]       order_q;
-  oor_policy_e     [  MaxQueues-1:0]       oor_q;
-  logic            [  MaxQueues-1:0]       idx64_q;
-  logic            [  MaxQueues-1:0]       off64_q;
-  out_fmt_e        [  MaxQueues-1:0]       out_fmt_q;
-  table_t          [  MaxQueues-1:0]       table_q;
-  bag_count_t      [  MaxQueues-1:0]       num_bags_q;
-  logic            [  MaxQueues-1:0][31:0] tag_q;
-  addr_t           [  MaxQueues-1:0]       offsets_addr_q;
-  addr_t           [  MaxQueues-1:0]       indices_addr_q;
-  addr_t           [  MaxQueues-1:0]       weights_addr_q;
-  addr_t           [  MaxQueues-1:0]       output_addr_q;
-  logic            [  MaxQueues-1:0]       desc_error_q;
-  logic            [  MaxQueues-1:0]       desc_bad_q;
+  job_state_e      [  NumQueues-1:0]       state_q;
+  job_id_t         [  NumQueues-1:0]       job_id_q;
+  ring_idx_t       [  NumQueues-1:0]       ring_index_q;
+  job_op_e         [  NumQueues-1:0]       op_q;
+  pool_mode_e      [  NumQueues-1:0]       pool_q;
+  order_e          [  NumQueues-1:0]       order_q;
+  oor_policy_e     [  NumQueues-1:0]       oor_q;
+  logic            [  NumQueues-1:0]       idx64_q;
+  logic            [  NumQueues-1:0]       off64_q;
+  out_fmt_e        [  NumQueues-1:0]       out_fmt_q;
+  table_t          [  NumQueues-1:0]       table_q;
+  bag_count_t      [  NumQueues-1:0]       num_bags_q;
+  logic            [  NumQueues-1:0][31:0] tag_q;
+  addr_t           [  NumQueues-1:0]       offsets_addr_q;
+  addr_t           [  NumQueues-1:0]       indices_addr_q;
+  addr_t           [  NumQueues-1:0]       weights_addr_q;
+  addr_t           [  NumQueues-1:0]       output_addr_q;
+  logic            [  NumQueues-1:0]       desc_error_q;
+  logic            [  NumQueues-1:0]       desc_bad_q;
 
   // per-queue gradient job fields
-  optimizer_e      [  MaxQueues-1:0]       optimizer_q;
-  fp32_t           [  MaxQueues-1:0]       learning_rate_q;
-  fp32_t           [  MaxQueues-1:0]       epsilon_q;
-  logic            [  MaxQueues-1:0][31:0] seed_q;
-  addr_t           [  MaxQueues-1:0]       grads_addr_q;
-  addr_t           [  MaxQueues-1:0]       rows_addr_q;
-  addr_t           [  MaxQueues-1:0]       state_addr_q;
+  optimizer_e      [  NumQueues-1:0]       optimizer_q;
+  fp32_t           [  NumQueues-1:0]       learning_rate_q;
+  fp32_t           [  NumQueues-1:0]       epsilon_q;
+  logic            [  NumQueues-1:0][31:0] seed_q;
+  addr_t           [  NumQueues-1:0]       grads_addr_q;
+  addr_t           [  NumQueues-1:0]       rows_addr_q;
+  addr_t           [  NumQueues-1:0]       state_addr_q;
 
   // per-queue dispatch progress
-  bag_count_t      [  MaxQueues-1:0]       dispatched_q;
-  in_issue_t       [  MaxQueues-1:0]       in_issue_q;
-  logic            [  MaxQueues-1:0]       stopped_q;
-  err_code_e       [  MaxQueues-1:0]       error_q;
-  logic            [  MaxQueues-1:0][31:0] first_bad_q;
-  version_t        [  MaxQueues-1:0]       version_q;
-  dim_t            [  MaxQueues-1:0]       dim_q;
-  row_fmt_e        [  MaxQueues-1:0]       fmt_q;
-  header_count_t   [  MaxQueues-1:0]       headers_q;
-  addr_t           [  MaxQueues-1:0]       target_q;
-  logic            [  MaxQueues-1:0][ 5:0] units_q;
+  bag_count_t      [  NumQueues-1:0]       dispatched_q;
+  in_issue_t       [  NumQueues-1:0]       in_issue_q;
+  logic            [  NumQueues-1:0]       stopped_q;
+  err_code_e       [  NumQueues-1:0]       error_q;
+  logic            [  NumQueues-1:0][31:0] first_bad_q;
+  version_t        [  NumQueues-1:0]       version_q;
+  dim_t            [  NumQueues-1:0]       dim_q;
+  row_fmt_e        [  NumQueues-1:0]       fmt_q;
+  header_count_t   [  NumQueues-1:0]       headers_q;
+  addr_t           [  NumQueues-1:0]       target_q;
+  logic            [  NumQueues-1:0][ 5:0] units_q;
 
   // dispatch check stage
   logic                                    d1_valid_q;
@@ -156,11 +159,15 @@ module mrb_fetch_job
   logic                                    ready_q;
   logic                                    grant_fire;
   queue_t                                  grant_queue;
+  queue_index_t                            grant_index;
+  queue_index_t                            d1_index;
   logic                                    grant_grad;
 
   logic            [  MaxQueues-1:0]       queue_idle;
   logic                                    load_any;
   queue_t                                  load_pick;
+  queue_index_t                            load_index;
+  queue_index_t                            l1_index;
   ring_idx_t                               load_ring_index;
   logic                                    load_error;
   logic                                    l1_valid_q;
@@ -168,18 +175,20 @@ module mrb_fetch_job
   job_desc_t                               load_desc;
   logic                                    load_bad;
 
-  logic            [  MaxQueues-1:0]       end_request;
-  queue_t                                  end_pick;
+  logic            [  NumQueues-1:0]       end_request;
+  queue_index_t                            end_pick;
+  queue_index_t                            job_end_index;
   logic                                    end_any;
   logic                                    end_load;
 
-  queue_t                                  check_queue;
-  logic            [  MaxQueues-1:0]       check_vector;
+  queue_index_t                            check_queue;
+  logic            [  NumQueues-1:0]       check_vector;
   logic                                    check_valid;
 
   logic            [StopSources-1:0]       source_valid;
   stop_event_t     [StopSources-1:0]       source;
-  logic            [  MaxQueues-1:0]       stop_now;
+  logic            [  NumQueues-1:0]       stop_now;
+  queue_index_t                            former_index;
 
   function automatic logic desc_usable(input row_fmt_e fmt, input dim_t dim, input stride_t stride);
     logic dim_ok;
@@ -219,15 +228,21 @@ module mrb_fetch_job
       .load_bad        (load_bad)
   );
 
+  // queues past the configured count never load
   always_comb begin
-    for (int q = 0; q < MaxQueues; q++) begin
+    queue_idle = '0;
+    for (int q = 0; q < NumQueues; q++) begin
       queue_idle[q]  = state_q[q] == JobIdle;
       end_request[q] = state_q[q] == JobEnd;
     end
   end
 
+  assign load_index = queue_index_t'(load_pick);
+  assign l1_index = queue_index_t'(l1_queue_q);
+  assign job_end_index = queue_index_t'(job_end.queue_id);
+
   mrb_rr_arb #(
-      .Width(MaxQueues)
+      .Width(NumQueues)
   ) u_end_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -244,18 +259,18 @@ module mrb_fetch_job
   always_comb begin
     check_valid = 1'b0;
     check_queue = '0;
-    for (int q = 0; q < MaxQueues; q++) begin
+    for (int q = 0; q < NumQueues; q++) begin
       check_vector[q] = state_q[q] == JobCheck;
       if (check_vector[q]) begin
         check_valid = 1'b1;
-        check_queue = queue_t'(q);
+        check_queue = queue_index_t'(q);
       end
     end
   end
 
   assign start_valid = check_valid && !desc_error_q[check_queue] && !desc_bad_q[check_queue] &&
       num_bags_q[check_queue] != '0;
-  assign start_queue = check_queue;
+  assign start_queue = queue_t'(check_queue);
   assign start_offsets_addr = offsets_addr_q[check_queue];
   assign start_indices_addr = indices_addr_q[check_queue];
   assign start_weights_addr = weights_addr_q[check_queue];
@@ -271,26 +286,30 @@ module mrb_fetch_job
   always_comb begin
     stop_now = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      if (stop_valid[p] && stop[p].job == job_id_q[stop[p].queue_id]) begin
-        stop_now[stop[p].queue_id] = 1'b1;
-      end
+      automatic queue_index_t index = queue_index_t'(stop[p].queue_id);
+      if (stop_valid[p] && stop[p].job == job_id_q[index]) stop_now[index] = 1'b1;
     end
+    offer_valid = '0;
     for (int q = 0; q < MaxQueues; q++) begin
+      offer[q].rows = offer_rows[q] > row_count_t'(OfferRowsMax) ? OfferRowsMax :
+          offer_rows[q][OfferWidth-1:0];
+    end
+    for (int q = 0; q < NumQueues; q++) begin
       offer_valid[q] = state_q[q] == JobRun && offer_present[q] && !stopped_q[q] && !stop_now[q] &&
           headers_q[q] == '0;
-      offer[q].rows  = offer_rows[q] > row_count_t'(OfferRowsMax) ? OfferRowsMax :
-          offer_rows[q][OfferWidth-1:0];
     end
   end
 
-  assign stopped = stopped_q;
+  assign stopped = MaxQueues'(stopped_q);
 
   // dispatch, gradient bags leave later through their pipe's address stage
   assign grant_ready = ready_q && !header_busy;
   assign grant_fire = grant_valid && grant_ready;
   assign grant_queue = grant.queue_id;
-  assign grant_grad = op_q[grant_queue] == OpGrad;
-  assign snap_table = table_q[grant_queue];
+  assign grant_index = queue_index_t'(grant_queue);
+  assign d1_index = queue_index_t'(d1_grant_q.queue_id);
+  assign grant_grad = op_q[grant_index] == OpGrad;
+  assign snap_table = table_q[grant_index];
   assign snap_take = grant_fire;
   assign take_valid = grant_fire;
   assign take_queue = grant_queue;
@@ -303,10 +322,10 @@ module mrb_fetch_job
   assign bag_valid = d1_valid_q && !d1_grad;
 
   always_comb begin
-    queue_t q;
-    q = d1_grant_q.queue_id;
+    queue_index_t q;
+    q = d1_index;
     bag = '0;
-    bag.queue_id = q;
+    bag.queue_id = d1_grant_q.queue_id;
     bag.pipe = d1_grant_q.pipe;
     bag.slot = d1_grant_q.slot;
     bag.job = job_id_q[q];
@@ -325,25 +344,28 @@ module mrb_fetch_job
   end
 
   // snapshot check, one cycle after the grant
-  assign d1_grad = op_q[d1_grant_q.queue_id] == OpGrad;
-  assign d1_bad_desc = !desc_usable(d1_desc.fmt, d1_desc.dim, d1_desc.stride) ||
-      (d1_grad && d1_first_q && fmt_is_quant(d1_desc.fmt));
+  assign d1_grad = op_q[d1_index] == OpGrad;
+  assign d1_bad_desc = !desc_usable(
+      d1_desc.fmt, d1_desc.dim, d1_desc.stride
+  ) || (d1_grad && d1_first_q && fmt_is_quant(
+      d1_desc.fmt
+  ));
   assign d1_shape = !d1_first_q &&
       (d1_desc.dim != d1_job_dim_q || (d1_grad && d1_desc.fmt != d1_job_fmt_q));
   assign d1_row_bad = d1_grad && (d1_row_wide_bad_q || d1_row_q >= d1_desc.rows);
-  assign d1_range_stop = d1_row_bad && oor_q[d1_grant_q.queue_id] == OorAbort;
+  assign d1_range_stop = d1_row_bad && oor_q[d1_index] == OorAbort;
   assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape || d1_range_stop);
-  assign d1_units = d1_first_q ?
-      vector_units(d1_grad || out_fmt_q[d1_grant_q.queue_id] == OutFp32, d1_desc.dim) :
-      units_q[d1_grant_q.queue_id];
+  assign d1_units = d1_first_q ? vector_units(
+      d1_grad || out_fmt_q[d1_index] == OutFp32, d1_desc.dim
+  ) : units_q[d1_index];
 
   always_comb begin
-    queue_t q;
-    q = d1_grant_q.queue_id;
+    queue_index_t q;
+    q = d1_index;
     init_valid = '0;
     init_valid[d1_grant_q.pipe] = d1_valid_q;
     init.slot = d1_grant_q.slot;
-    init.queue_id = q;
+    init.queue_id = d1_grant_q.queue_id;
     init.job = job_id_q[q];
     init.bag = d1_bag_q;
     init.rows = d1_rows_q;
@@ -373,7 +395,7 @@ module mrb_fetch_job
       init.desc.stride = {4'h0, d1_units, 6'h00};
     end
 
-    init.header.queue_id = q;
+    init.header.queue_id = d1_grant_q.queue_id;
     init.header.pipe = d1_grant_q.pipe;
     init.header.slot = d1_grant_q.slot;
     init.header.job = job_id_q[q];
@@ -400,15 +422,17 @@ module mrb_fetch_job
   end
 
   // stop sources: the snapshot check, the offset former and both pipes
+  assign former_index = queue_index_t'(former_error_queue);
+
   always_comb begin
     source_valid[0] = d1_poison;
     source[0].queue_id = d1_grant_q.queue_id;
-    source[0].job = job_id_q[d1_grant_q.queue_id];
+    source[0].job = job_id_q[d1_index];
     source[0].bag = d1_bag_q;
     source[0].error = d1_bad_desc ? ErrBadDesc : d1_shape ? ErrShapeChange : ErrIndexRange;
     source_valid[1] = former_error_valid;
     source[1].queue_id = former_error_queue;
-    source[1].job = job_id_q[former_error_queue];
+    source[1].job = job_id_q[former_index];
     source[1].bag = former_error_bag;
     source[1].error = former_error_code;
     for (int p = 0; p < NumPorts; p++) begin
@@ -476,13 +500,13 @@ module mrb_fetch_job
 
       // load into an idle queue, then check
       if (load_any) begin
-        state_q[load_pick] <= JobLoad;
-        ring_index_q[load_pick] <= load_ring_index;
-        desc_error_q[load_pick] <= load_error;
+        state_q[load_index] <= JobLoad;
+        ring_index_q[load_index] <= load_ring_index;
+        desc_error_q[load_index] <= load_error;
       end
 
       if (l1_valid_q) begin
-        automatic queue_t q = l1_queue_q;
+        automatic queue_index_t q = l1_index;
         state_q[q] <= JobCheck;
         op_q[q] <= load_desc.op;
         pool_q[q] <= load_desc.pool;
@@ -533,34 +557,33 @@ module mrb_fetch_job
       // dispatch
       d1_valid_q <= grant_fire;
       if (grant_fire) begin
-        d1_first_q <= dispatched_q[grant_queue] == '0;
+        d1_first_q <= dispatched_q[grant_index] == '0;
         d1_grant_q <= grant;
         d1_bag_q <= offer_bag[grant_queue];
         d1_rows_q <= offer_rows[grant_queue];
         d1_index_addr_q <= offer_index_addr[grant_queue];
         d1_weight_addr_q <= offer_weight_addr[grant_queue];
-        d1_job_dim_q <= dim_q[grant_queue];
-        d1_job_fmt_q <= fmt_q[grant_queue];
+        d1_job_dim_q <= dim_q[grant_index];
+        d1_job_fmt_q <= fmt_q[grant_index];
         d1_row_q <= offer_row[grant_queue];
         d1_row_wide_bad_q <= offer_row_bad[grant_queue];
         d1_state_addr_q <= offer_state_addr[grant_queue];
-        dispatched_q[grant_queue] <= dispatched_q[grant_queue] + 1'b1;
+        dispatched_q[grant_index] <= dispatched_q[grant_index] + 1'b1;
       end
       if (d1_valid_q && d1_first_q) begin
-        dim_q[d1_grant_q.queue_id] <= d1_desc.dim;
-        fmt_q[d1_grant_q.queue_id] <= d1_desc.fmt;
-        version_q[d1_grant_q.queue_id] <= d1_version;
+        dim_q[d1_index] <= d1_desc.dim;
+        fmt_q[d1_index] <= d1_desc.fmt;
+        version_q[d1_index] <= d1_version;
       end
 
       // output vector address of the queue's next lookup bag
       if (d1_valid_q) begin
-        units_q[d1_grant_q.queue_id]  <= d1_units;
-        target_q[d1_grant_q.queue_id] <= target_q[d1_grant_q.queue_id] +
-            AddrWidth'({d1_units, 6'h00});
+        units_q[d1_index]  <= d1_units;
+        target_q[d1_index] <= target_q[d1_index] + AddrWidth'({d1_units, 6'h00});
       end
 
       // gradient bags granted but not yet sent
-      for (int q = 0; q < MaxQueues; q++) begin
+      for (int q = 0; q < NumQueues; q++) begin
         automatic header_count_t count = headers_q[q];
         if (grant_fire && grant_grad && grant_queue == queue_t'(q)) count = count + 1'b1;
         if (header_sent_valid && header_sent_queue == queue_t'(q)) count = count - 1'b1;
@@ -568,7 +591,7 @@ module mrb_fetch_job
       end
 
       // bags still issuing rows, per queue
-      for (int q = 0; q < MaxQueues; q++) begin
+      for (int q = 0; q < NumQueues; q++) begin
         automatic in_issue_t count = in_issue_q[q];
         if (grant_fire && grant_queue == queue_t'(q) && offer_rows[q] != '0) begin
           count = count + 1'b1;
@@ -580,7 +603,7 @@ module mrb_fetch_job
       end
 
       // stops keep the lowest bad bag
-      for (int q = 0; q < MaxQueues; q++) begin
+      for (int q = 0; q < NumQueues; q++) begin
         automatic logic [31:0] lowest = first_bad_q[q];
         automatic err_code_e code = error_q[q];
         automatic logic hit = 1'b0;
@@ -603,7 +626,7 @@ module mrb_fetch_job
 
       // the record waits for the last row of every dispatched bag, so an abort found late
       // still reaches it
-      for (int q = 0; q < MaxQueues; q++) begin
+      for (int q = 0; q < NumQueues; q++) begin
         if (state_q[q] == JobRun && (stopped_q[q] || dispatched_q[q] == num_bags_q[q]) &&
             in_issue_q[q] == '0 && headers_q[q] == '0 && !bags_busy[q] &&
             !(d1_valid_q && d1_grant_q.queue_id == queue_t'(q))) begin
@@ -614,11 +637,11 @@ module mrb_fetch_job
       // completion to mrb_out
       if (job_end_valid && job_end_ready) begin
         job_end_valid <= 1'b0;
-        state_q[job_end.queue_id] <= JobIdle;
+        state_q[job_end_index] <= JobIdle;
       end
       if (end_load) begin
         job_end_valid <= 1'b1;
-        job_end.queue_id <= end_pick;
+        job_end.queue_id <= queue_t'(end_pick);
         job_end.job <= job_id_q[end_pick];
         job_end.op <= op_q[end_pick];
         job_end.tag <= tag_q[end_pick];
@@ -641,8 +664,11 @@ module mrb_fetch_job
   mrb_fetch_job_grant_offered :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> offer_valid[grant_queue]);
   mrb_fetch_job_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_valid_q |-> state_q[l1_index] == JobLoad);
+  mrb_fetch_job_queue_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l1_valid_q |-> state_q[l1_queue_q] == JobLoad);
+      (!grant_valid || 32'(grant_queue) < NumQueues) && (!load_any || 32'(load_pick) < NumQueues) &&
+      (!former_error_valid || 32'(former_error_queue) < NumQueues));
   mrb_fetch_job_one_check :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_vector));
   // target_q and units_q of a queue are updated one cycle after its grant
@@ -651,14 +677,14 @@ module mrb_fetch_job
       grant_fire |-> !(d1_valid_q && d1_grant_q.queue_id == grant_queue));
   mrb_fetch_job_header_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      header_sent_valid |-> headers_q[header_sent_queue] != '0);
+      header_sent_valid |-> headers_q[queue_index_t'(header_sent_queue)] != '0);
   mrb_fetch_job_header_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire && grant_grad |-> headers_q[grant_queue] != '1);
+      grant_fire && grant_grad |-> headers_q[grant_index] != '1);
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     mrb_fetch_job_issued_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        issued_valid[p] |-> in_issue_q[issued_queue[p]] != '0);
+        issued_valid[p] |-> in_issue_q[queue_index_t'(issued_queue[p])] != '0);
   end
 `endif
 

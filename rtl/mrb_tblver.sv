@@ -53,18 +53,6 @@ module mrb_tblver
     return count > bag_total_t'(ReleaseLanes) ? tail_low_t'(ReleaseLanes + 1) : tail_low_t'(count);
   endfunction
 
-  typedef logic [NumTables-1:0] table_mask_t;
-
-  function automatic table_mask_t table_bit(input table_t table_id);
-    table_mask_t mask;
-    mask = '0;
-    mask[table_id] = 1'b1;
-    return mask;
-  endfunction
-
-  typedef logic [2*$bits(version_t)-1:0] info_word_t;
-  typedef logic [$bits(version_t)+$bits(count_idx_t)-1:0] snap_word_t;
-
   // per table, the active descriptors are in the RAMs
   logic [NumTables-1:0] written_q;
   version_t version_q[NumTables];
@@ -110,9 +98,9 @@ module mrb_tblver
   entry_t commit_head;
   entry_t alloc_idx_q;
   logic alloc_found_q;
-  entry_mask_t alloc_rest;
   entry_t alloc_keep_idx;
   entry_t alloc_next_idx;
+  logic alloc_next_found;
   logic commit_ack_q;
   table_t commit_ack_table_q;
   version_t commit_version_q;
@@ -121,12 +109,9 @@ module mrb_tblver
   logic take_new;
   entry_t commit_entry;
   entry_t take_idx;
-  entry_mask_t take_hits;
   entry_t [ReleaseLanes-1:0] release_idx;
-  entry_mask_t [ReleaseLanes-1:0] release_hits;
 
   // unlinking, one dead entry per cycle
-  entry_mask_t unlink_candidates;
   entry_t unlink_pick;
   logic unlink_any;
   logic unlink_valid_q;
@@ -146,15 +131,8 @@ module mrb_tblver
   logic advance;
 
   // table reads
-  table_mask_t snap_select;
-  table_mask_t info_select;
-  snap_word_t [NumTables-1:0] snap_words;
-  snap_word_t snap_word;
   version_t snap_version;
   entry_t snap_current;
-  info_word_t [NumTables-1:0] info_words;
-  info_word_t info_word;
-  table_mask_t [NumPorts-1:0] mark_select;
 
   // registered snapshot and descriptor reads
   tbl_desc_t snap_rdata;
@@ -166,61 +144,21 @@ module mrb_tblver
   tbl_desc_t snap_new_desc_q;
   logic info_written_q;
 
-  // The table reads are one-hot AND-OR selects rather than index muxes. Each
-  // decoded select then drives one bit slice, where a binary mux tree has its
-  // low table bit driving every leaf of every field. Every bit is a reduction
-  // over its column, because an OR accumulated across the loop maps to a
-  // chain 64 gates deep.
-  assign snap_select = table_bit(snap_table);
-  assign info_select = table_bit(info_table);
-
-  always_comb begin
-    for (int t = 0; t < NumTables; t++) begin
-      snap_words[t] = {version_q[t], count_idx_t'(current_q[t])};
-      info_words[t] = {version_q[t], retired_q[t]};
-    end
-  end
-
-  for (genvar b = 0; b < $bits(snap_word_t); b++) begin : g_snap_bit
-    table_mask_t column;
-
-    always_comb begin
-      for (int t = 0; t < NumTables; t++) column[t] = snap_words[t][b];
-    end
-
-    assign snap_word[b] = |(column & snap_select);
-  end
-
-  assign snap_version = snap_word[$bits(snap_word_t)-1-:$bits(version_t)];
-  assign snap_current = entry_t'(snap_word[$bits(count_idx_t)-1:0]);
-
-  for (genvar b = 0; b < $bits(info_word_t); b++) begin : g_info_bit
-    table_mask_t column;
-
-    always_comb begin
-      for (int t = 0; t < NumTables; t++) column[t] = info_words[t][b];
-    end
-
-    assign info_word[b] = |(column & info_select);
-  end
-
-  assign {info_version, info_retired} = info_word;
-
-  for (genvar b = 0; b < $bits(version_t); b++) begin : g_mark_bit
-    table_mask_t column;
-
-    always_comb begin
-      for (int t = 0; t < NumTables; t++) column[t] = retired_q[t][b];
-    end
-
-    for (genvar p = 0; p < NumPorts; p++) begin : g_port
-      assign mark_version[p][b] = |(column & mark_select[p]);
-    end
-  end
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_mark
-    assign mark_select[p] = table_bit(mark_table[p]);
-  end
+  mrb_tblver_select #(
+      .Cfg(Cfg)
+  ) u_select (
+      .table_version(version_q),
+      .table_retired(retired_q),
+      .table_current(current_q),
+      .snap_table   (snap_table),
+      .snap_version (snap_version),
+      .snap_current (snap_current),
+      .info_table   (info_table),
+      .info_version (info_version),
+      .info_retired (info_retired),
+      .mark_table   (mark_table),
+      .mark_version (mark_version)
+  );
 
   assign commit_ack = commit_ack_q;
   assign commit_ack_table = commit_ack_table_q;
@@ -303,31 +241,36 @@ module mrb_tblver
   assign snap.count_idx = snap_idx_q;
   assign info_desc = info_written_q ? info_rdata : '0;
 
-  // count updates, decoded once per port
-  assign take_hits = snap_take ? entry_bit(take_idx) : '0;
-
+  // count updates and the free and dead entry searches
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
     assign release_idx[lane]  = entry_t'(count_release_idx[lane]);
-    assign release_hits[lane] = count_release_valid[lane] ? entry_bit(release_idx[lane]) : '0;
     assign release_tail[lane] = count_release_valid[lane] && release_idx[lane] == commit_tail_q;
   end
 
-  always_comb begin
-    for (int e = 0; e < NumEntries; e++) begin
-      count_d[e] = count_q[e] + bag_total_t'(take_hits[e]);
-      for (int lane = 0; lane < ReleaseLanes; lane++) begin
-        count_d[e] = count_d[e] - bag_total_t'(release_hits[lane][e]);
-      end
-    end
-  end
-
-  // A superseded entry dies when its count reaches zero. The test is local
-  // to the entry, so no release index is decoded twice.
-  always_comb begin
-    for (int e = 0; e < NumEntries; e++) begin
-      dies[e] = superseded_q[e] && count_q[e] != '0 && count_d[e] == '0;
-    end
-  end
+  mrb_tblver_entries #(
+      .Cfg         (Cfg),
+      .ReleaseLanes(ReleaseLanes),
+      .CountWidth  (BagCountWidth)
+  ) u_entries (
+      .count           (count_q),
+      .superseded      (superseded_q),
+      .free            (free_q),
+      .dead            (dead_q),
+      .take_valid      (snap_take),
+      .take_idx        (take_idx),
+      .release_valid   (count_release_valid),
+      .release_idx     (release_idx),
+      .alloc_idx       (alloc_idx_q),
+      .unlink_valid    (unlink_valid_q),
+      .unlink_idx      (unlink_idx_q),
+      .count_next      (count_d),
+      .dies            (dies),
+      .alloc_keep_idx  (alloc_keep_idx),
+      .alloc_next_idx  (alloc_next_idx),
+      .alloc_next_found(alloc_next_found),
+      .unlink_pick     (unlink_pick),
+      .unlink_any      (unlink_any)
+  );
 
   // commit handshake, shadow read then copy; a commit that needs an entry
   // waits for one to show in the allocation register
@@ -373,43 +316,6 @@ module mrb_tblver
   // more than the pool holds when every slot has a superseded bag.
   assign commit_retag = commit_fire && tail_clear;
   assign commit_alloc = commit_fire && !commit_retag;
-
-  // Both searches run on registered state and the allocation picks one at the
-  // end, so the commit decision never feeds the 192-entry search.
-  assign alloc_rest   = free_q & ~entry_bit(alloc_idx_q);
-
-  mrb_prio_enc #(
-      .Width(NumEntries)
-  ) u_keep_enc (
-      .request    (free_q),
-      .grant      (),
-      .grant_index(alloc_keep_idx),
-      .grant_valid(),
-      .above      ()
-  );
-
-  mrb_prio_enc #(
-      .Width(NumEntries)
-  ) u_next_enc (
-      .request    (alloc_rest),
-      .grant      (),
-      .grant_index(alloc_next_idx),
-      .grant_valid(),
-      .above      ()
-  );
-
-  // unlink the lowest dead entry, leaving out the one unlinked in this cycle
-  assign unlink_candidates = dead_q & ~(unlink_valid_q ? entry_bit(unlink_idx_q) : '0);
-
-  mrb_prio_enc #(
-      .Width(NumEntries)
-  ) u_unlink_enc (
-      .request    (unlink_candidates),
-      .grant      (),
-      .grant_index(unlink_pick),
-      .grant_valid(unlink_any),
-      .above      ()
-  );
 
   assign unlink_table = owner_q[unlink_idx_q];
   assign unlink_head = head_q[unlink_table] == unlink_idx_q;
@@ -493,7 +399,7 @@ module mrb_tblver
       if (stage_valid) staged_q[stage_table] <= 1'b1;
       retire_event_q <= advance;
       alloc_idx_q    <= commit_alloc ? alloc_next_idx : alloc_keep_idx;
-      alloc_found_q  <= commit_alloc ? alloc_rest != '0 : free_q != '0;
+      alloc_found_q  <= commit_alloc ? alloc_next_found : free_q != '0;
     end
   end
 

@@ -26,6 +26,8 @@ rtl/mrb_fetch_index_pool.sv
 rtl/mrb_fetch_slots.sv
 rtl/mrb_fetch_issue.sv
 rtl/mrb_fetch.sv
+rtl/mrb_tblver_select.sv
+rtl/mrb_tblver_entries.sv
 rtl/mrb_tblver.sv
 rtl/mrb_rowlock_hold.sv
 rtl/mrb_rowlock_order.sv
