@@ -155,6 +155,10 @@ of the next job of the same queue. It carries the number of bags dispatched
 and any error found by ``mrb_fetch`` with the lowest bag it concerns. A job
 rejected before dispatch sends ``job_end`` with no bags.
 
+The per-queue job state of ``mrb_fetch_job`` is sized by ``Cfg.num_queues``.
+Its ports keep ``MaxQueues`` lanes, and a lane above ``Cfg.num_queues``
+never loads a job and never offers a bag.
+
 Gradient bags
 -------------
 
