@@ -163,6 +163,10 @@ of the next job of the same queue. It carries the number of bags dispatched
 and any error found by ``mrb_fetch`` with the lowest bag it concerns. A job
 rejected before dispatch sends ``job_end`` with no bags.
 
+The per-queue job state of ``mrb_fetch_job`` is sized by ``Cfg.num_queues``.
+Its ports keep ``MaxQueues`` lanes, and a lane above ``Cfg.num_queues``
+never loads a job and never offers a bag.
+
 Gradient bags
 -------------
 
@@ -246,6 +250,11 @@ phase of a transfer and from its register after it, so a table read still
 completes with one wait state. The version, count entry and watermark reads
 are one-hot AND-OR selects over the tables, which keeps the fanout of each
 table number bit to one decoder.
+
+``mrb_tblver`` holds every register of the unit. The table selects are in
+``mrb_tblver_select``, and the count updates of a cycle with the searches for
+a free and a dead entry are in ``mrb_tblver_entries``. Both are combinational
+over registered state.
 
 Row requests
 ------------
@@ -624,7 +633,8 @@ with every window entry in the first stage and with each ``alloc`` that
 arrives while it waits in the second, where an entry that ends in the same
 cycle no longer matches. A request takes two cycles from ``req`` to
 ``lookup``, and each pipe accepts one request per cycle. A request with
-``direct`` set never matches and is never a follower.
+``direct`` set never matches and is never a follower. ``merge_event`` is
+registered and pulses in the cycle after a request becomes a follower.
 
 ``mrb_cache`` looks up one line per cycle per pipe. A row that hits in every
 line is read out on ``hit`` as ``pipe_beat_t`` beats in row order, with the
