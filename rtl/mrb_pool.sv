@@ -43,116 +43,79 @@ module mrb_pool
 
   localparam int unsigned Slots = Cfg.slots_per_pipe;
   localparam int unsigned HeadPorts = 2;
-  localparam int unsigned RowEndPort = 0;
-  localparam int unsigned RetirePort = 1;
-  localparam int unsigned SlotIndexWidth = Slots > 1 ? $clog2(Slots) : 1;
-
-  typedef logic [SeqWidth:0] rows_t;
 
   // slot context, written when a bag opens
-  pool_mode_e                        mode_q                 [Slots];
-  row_fmt_e                          fmt_q                  [Slots];
-  dim_t                              dim_q                  [Slots];
-  entry_count_t                      expected_q             [Slots];
-  beat_count_t                       row_beats_q            [Slots];
-  copy_log2_t                        copies_log2_q          [Slots];
-  logic         [         Slots-1:0] ordered_q;
+  pool_mode_e                  mode_q                 [Slots];
+  row_fmt_e                    fmt_q                  [Slots];
+  dim_t                        dim_q                  [Slots];
+  beat_count_t                 row_beats_q            [Slots];
+  copy_log2_t                  copies_log2_q          [Slots];
 
-  // deterministic order: next position per bag and one retired run waiting for it
-  seq_t                              head_q                 [Slots];
-  logic         [         Slots-1:0] head_window_q;
-  logic         [         Slots-1:0] run_valid_q;
-  seq_t                              run_start_q            [Slots];
-  seq_t                              run_end_q              [Slots];
-  logic         [     HeadPorts-1:0] moved_q;
-  slot_t        [     HeadPorts-1:0] moved_slot_q;
-  seq_t         [     HeadPorts-1:0] moved_seq_q;
-  logic         [     HeadPorts-1:0] moved_found;
-  logic                              row_end;
-  logic         [         Slots-1:0] run_ready;
-  logic         [         Slots-1:0] run_grant;
-  logic                              run_fire;
-  seq_t                              run_end;
-  slot_t                             run_slot;
-  logic         [SlotIndexWidth-1:0] run_index;
-  logic                              window_release_valid_q;
-  beat_count_t                       window_release_beats_q;
-  logic         [         Slots-1:0] head_pending_q;
-  logic         [         Slots-1:0] head_send_grant;
-  seq_t                              head_send_seq;
-  logic                              head_send;
-  slot_t                             head_send_slot;
-  logic         [SlotIndexWidth-1:0] head_send_index;
-  logic                              head_valid_q;
-  head_update_t                      head_q_out;
+  // deterministic order
+  logic        [HeadPorts-1:0] moved_valid;
+  slot_t       [HeadPorts-1:0] moved_slot;
+  seq_t        [HeadPorts-1:0] moved_seq;
+  logic        [HeadPorts-1:0] moved_found;
+  logic                        row_end;
+  logic        [    Slots-1:0] settling;
+  logic                        window_release_valid_q;
+  beat_count_t                 window_release_beats_q;
 
   // row accounting
-  entry_count_t                      accounted_q            [Slots];
-  // only MEAN reads the summed count, and lookup bags stay within 65,535 rows, so the count
-  // is kept at the output width and may wrap on a long gradient segment
-  rows_t                             counted_q              [Slots];
-  logic         [         Slots-1:0] error_q;
-  logic         [         Slots-1:0] zero_q;
-  logic         [         Slots-1:0] done_pending_q;
+  logic        [    Slots-1:0] zero;
+  // verilator lint_off UNUSEDSIGNAL
+  // the done flags are read only by assertions
+  logic        [    Slots-1:0] pending;
+  // verilator lint_on UNUSEDSIGNAL
 
   // input, closed until the first cycle after reset
-  logic                              active_q;
-  logic                              port_push_ready;
-  pipe_beat_t                        fifo_beat;
-  logic                              fifo_valid;
-  logic                              fifo_ready;
-  logic         [               1:0] source_request;
-  logic         [               1:0] source_grant;
-  logic                              source_index;
-  logic                              source_valid;
-  logic                              source_take;
-  pipe_beat_t                        source_beat;
+  logic                        active_q;
+  logic                        port_push_ready;
+  pipe_beat_t                  fifo_beat;
+  logic                        fifo_valid;
+  logic                        fifo_ready;
+  logic        [          1:0] source_request;
+  logic        [          1:0] source_grant;
+  logic                        source_index;
+  logic                        source_valid;
+  logic                        source_take;
+  pipe_beat_t                  source_beat;
 
   // sorting stage: straight to the pipe or into the window
-  logic                              stage_valid_q;
-  pipe_beat_t                        stage_q;
-  logic                              stage_ordered;
-  logic                              stage_hold;
-  logic                              stage_direct;
-  logic                              stage_leave;
-  logic                              window_write;
-  logic                              window_write_ready;
-  logic                              window_valid;
-  pipe_beat_t                        window_beat;
+  logic                        stage_valid_q;
+  pipe_beat_t                  stage_q;
+  logic                        stage_ordered;
+  logic                        stage_hold;
+  logic                        stage_head;
+  logic                        stage_direct;
+  logic                        stage_leave;
+  logic                        window_write;
+  logic                        window_write_ready;
+  logic                        window_valid;
+  pipe_beat_t                  window_beat;
 
   // pipe input: direct beats and window drains
-  logic         [               1:0] pipe_request;
-  logic         [               1:0] pipe_grant;
-  logic                              pipe_index;
-  logic                              pipe_valid;
-  logic                              take;
+  logic        [          1:0] pipe_request;
+  logic        [          1:0] pipe_grant;
+  logic                        pipe_index;
+  logic                        pipe_valid;
+  logic                        take;
   // whether a beat came from the cache does not change how it is summed
   // verilator lint_off UNUSEDSIGNAL
-  pipe_beat_t                        taken;
+  pipe_beat_t                  taken;
   // verilator lint_on UNUSEDSIGNAL
-  logic                              deq_in_valid_q;
-  deq_in_t                           deq_in_q;
-  logic                              delivered_valid_q;
-  logic                              delivered_epoch_q;
+  logic                        deq_in_valid_q;
+  deq_in_t                     deq_in_q;
+  logic                        delivered_valid_q;
+  logic                        delivered_epoch_q;
 
-  logic                              retire_fire;
+  logic                        retire_fire;
 
   // accumulator side
-  logic                              row_done_valid;
-  slot_t                             row_done_slot;
-  logic                              drain_take;
-  logic                              acc_drain_ready;
-
-  // done output
-  logic                              done_valid_q;
-  bag_done_t                         done_q;
-  logic                              done_pick_valid;
-  slot_t                             done_pick;
-  logic         [         Slots-1:0] done_ready;
-  logic         [         Slots-1:0] done_grant;
-  rows_t                             done_rows;
-  logic                              done_error;
-  logic         [SlotIndexWidth-1:0] done_index;
+  logic                        row_done_valid;
+  slot_t                       row_done_slot;
+  logic                        drain_take;
+  logic                        acc_drain_ready;
 
   mrb_pool_in_fifo #(
       .T    (pipe_beat_t),
@@ -209,16 +172,9 @@ module mrb_pool
     if (source_take) stage_q <= source_beat;
   end
 
-  // A beat waits one cycle while its own bag's head moves, because the window
-  // reports whether the new head row is stored only in the cycle after.
-  assign stage_ordered = ordered_q[stage_q.slot];
-  assign stage_hold = stage_ordered &&
-      ((moved_q[RowEndPort] && moved_slot_q[RowEndPort] == stage_q.slot) ||
-       (moved_q[RetirePort] && moved_slot_q[RetirePort] == stage_q.slot));
-  assign stage_direct = !stage_ordered || !stage_q.reserved ||
-      (stage_q.seq == head_q[stage_q.slot] && !head_window_q[stage_q.slot]);
+  assign stage_direct = !stage_ordered || !stage_q.reserved || stage_head;
   assign window_write = stage_valid_q && !stage_hold && !stage_direct;
-  assign stage_leave = (window_write && window_write_ready) || (take && pipe_grant[0]);
+  assign stage_leave  = (window_write && window_write_ready) || (take && pipe_grant[0]);
 
   mrb_pool_window #(
       .Cfg(Cfg)
@@ -229,9 +185,9 @@ module mrb_pool
       .write_beat     (stage_q),
       .write_row_beats(row_beats_q[stage_q.slot]),
       .write_ready    (window_write_ready),
-      .head_valid     (moved_q),
-      .head_slot      (moved_slot_q),
-      .head_seq       (moved_seq_q),
+      .head_valid     (moved_valid),
+      .head_slot      (moved_slot),
+      .head_seq       (moved_seq),
       .head_found     (moved_found),
       .out_valid      (window_valid),
       .out_beat       (window_beat),
@@ -309,53 +265,6 @@ module mrb_pool
     end
   end
 
-  // Head updates go out one a cycle with the slot's current head, so a late
-  // update never moves the fetch side's head backwards. A bag's done waits
-  // until its head has settled and been sent, so no update reaches a slot
-  // after it is reused.
-  mrb_prio_enc #(
-      .Width(Slots)
-  ) u_head_pick (
-      .request    (head_pending_q),
-      .grant      (head_send_grant),
-      .grant_index(head_send_index),
-      .grant_valid(head_send),
-      .above      ()
-  );
-
-  assign head_send_slot = slot_t'(head_send_index);
-
-  // the picked slot's state is read through the one-hot grant, not the index
-  always_comb begin
-    head_send_seq = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      head_send_seq = head_send_seq | (head_send_grant[slot] ? head_q[slot] : '0);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_pending_q <= '0;
-      head_valid_q   <= 1'b0;
-      head_q_out     <= '0;
-    end else begin
-      head_valid_q <= head_send;
-      if (head_send) begin
-        head_q_out.slot <= head_send_slot;
-        head_q_out.seq  <= head_send_seq;
-      end
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (head_send_grant[slot]) head_pending_q[slot] <= 1'b0;
-      end
-      for (int port = 0; port < HeadPorts; port++) begin
-        if (moved_q[port]) head_pending_q[moved_slot_q[port]] <= 1'b1;
-      end
-    end
-  end
-
-  assign head_valid = head_valid_q;
-  assign head = head_q_out;
-
   assign window_release_valid = window_release_valid_q;
   assign window_release_beats = window_release_beats_q;
 
@@ -374,207 +283,67 @@ module mrb_pool
       mode_q[bag.slot]        <= bag.pool;
       fmt_q[bag.slot]         <= bag.fmt;
       dim_q[bag.slot]         <= bag.dim;
-      expected_q[bag.slot]    <= bag.rows;
       row_beats_q[bag.slot]   <= row_data_beats(bag.fmt, bag.dim);
       copies_log2_q[bag.slot] <= bag_copies_log2(bag.order, bag.dim);
     end
   end
 
-  // head moves: a row end, or a retired run that the head has reached
-  assign row_end = take && ordered_q[taken.slot] && taken.last;
-
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      run_ready[slot] = run_valid_q[slot] && run_start_q[slot] == head_q[slot];
-    end
-  end
-
-  mrb_prio_enc #(
-      .Width(Slots)
-  ) u_run_pick (
-      .request    (run_ready),
-      .grant      (run_grant),
-      .grant_index(run_index),
-      .grant_valid(run_fire),
-      .above      ()
+  mrb_pool_head #(
+      .Cfg(Cfg)
+  ) u_head (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .open_valid   (bag_valid),
+      .open_slot    (bag.slot),
+      .open_ordered (bag.order == OrderDeterministic),
+      .row_valid    (take),
+      .row_slot     (taken.slot),
+      .row_seq      (taken.seq),
+      .row_last     (taken.last),
+      .row_end      (row_end),
+      .accept       (active_q),
+      .retire_valid (retire_valid),
+      .retire       (retire),
+      .retire_ready (retire_ready),
+      .stage_slot   (stage_q.slot),
+      .stage_seq    (stage_q.seq),
+      .stage_ordered(stage_ordered),
+      .stage_hold   (stage_hold),
+      .stage_head   (stage_head),
+      .moved_valid  (moved_valid),
+      .moved_slot   (moved_slot),
+      .moved_seq    (moved_seq),
+      .moved_found  (moved_found),
+      .settling     (settling),
+      .head_valid   (head_valid),
+      .head         (head)
   );
 
-  assign run_slot = slot_t'(run_index);
-
-  always_comb begin
-    run_end = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      run_end = run_end | (run_grant[slot] ? run_end_q[slot] : '0);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ordered_q     <= '0;
-      head_window_q <= '0;
-      run_valid_q   <= '0;
-      moved_q       <= '0;
-      moved_slot_q  <= '0;
-      moved_seq_q   <= '0;
-      for (int slot = 0; slot < Slots; slot++) begin
-        head_q[slot]      <= '0;
-        run_start_q[slot] <= '0;
-        run_end_q[slot]   <= '0;
-      end
-    end else begin
-      for (int port = 0; port < HeadPorts; port++) begin
-        if (moved_found[port]) head_window_q[moved_slot_q[port]] <= 1'b1;
-      end
-
-      moved_q[RowEndPort] <= row_end;
-      if (row_end) begin
-        head_q[taken.slot] <= taken.seq + 1'b1;
-        head_window_q[taken.slot] <= 1'b0;
-        moved_slot_q[RowEndPort] <= taken.slot;
-        moved_seq_q[RowEndPort] <= taken.seq + 1'b1;
-      end
-
-      moved_q[RetirePort] <= run_fire;
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (run_grant[slot]) begin
-          head_q[slot]      <= run_end_q[slot];
-          run_valid_q[slot] <= 1'b0;
-        end
-      end
-      if (run_fire) begin
-        moved_slot_q[RetirePort] <= run_slot;
-        moved_seq_q[RetirePort]  <= run_end;
-      end
-
-      // retired runs of one bag arrive in order, so a run that follows the
-      // waiting one is merged into it
-      if (retire_fire && ordered_q[retire.slot]) begin
-        if (run_valid_q[retire.slot] && !run_grant[retire.slot]) begin
-          run_end_q[retire.slot] <= retire.seq + seq_t'(retire.count);
-        end else begin
-          run_valid_q[retire.slot] <= 1'b1;
-          run_start_q[retire.slot] <= retire.seq;
-          run_end_q[retire.slot]   <= retire.seq + seq_t'(retire.count);
-        end
-      end
-
-      if (bag_valid) begin
-        ordered_q[bag.slot]     <= bag.order == OrderDeterministic;
-        head_q[bag.slot]        <= '0;
-        head_window_q[bag.slot] <= 1'b0;
-        run_valid_q[bag.slot]   <= 1'b0;
-      end
-    end
-  end
-
-  // rows are accounted when their last beat is written, and retired rows at once
-  assign retire_ready = active_q && !(ordered_q[retire.slot] && run_valid_q[retire.slot] &&
-                                      run_end_q[retire.slot] != retire.seq);
   assign retire_fire = retire_valid && retire_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        accounted_q[slot] <= '0;
-        counted_q[slot]   <= '0;
-      end
-      error_q        <= '0;
-      zero_q         <= '0;
-      done_pending_q <= '0;
-    end else begin
-      if (bag_valid) begin
-        accounted_q[bag.slot]    <= '0;
-        counted_q[bag.slot]      <= '0;
-        error_q[bag.slot]        <= 1'b0;
-        zero_q[bag.slot]         <= 1'b0;
-        done_pending_q[bag.slot] <= bag.rows == '0;
-      end
-
-      if (source_take && source_beat.error) error_q[source_beat.slot] <= 1'b1;
-
-      if (row_done_valid && retire_fire && retire.slot == row_done_slot) begin
-        accounted_q[row_done_slot] <= accounted_q[row_done_slot] + 1'b1 + retire.count;
-        counted_q[row_done_slot] <= counted_q[row_done_slot] + 1'b1 +
-            (retire.kind == RetireZero ? rows_t'(retire.count) : '0);
-        if (accounted_q[row_done_slot] + 1'b1 + retire.count == expected_q[row_done_slot]) begin
-          done_pending_q[row_done_slot] <= 1'b1;
-        end
-      end else begin
-        if (row_done_valid) begin
-          accounted_q[row_done_slot] <= accounted_q[row_done_slot] + 1'b1;
-          counted_q[row_done_slot]   <= counted_q[row_done_slot] + 1'b1;
-          if (accounted_q[row_done_slot] + 1'b1 == expected_q[row_done_slot]) begin
-            done_pending_q[row_done_slot] <= 1'b1;
-          end
-        end
-        if (retire_fire) begin
-          accounted_q[retire.slot] <= accounted_q[retire.slot] + retire.count;
-          if (retire.kind == RetireZero) begin
-            counted_q[retire.slot] <= counted_q[retire.slot] + rows_t'(retire.count);
-          end
-          if (accounted_q[retire.slot] + retire.count == expected_q[retire.slot]) begin
-            done_pending_q[retire.slot] <= 1'b1;
-          end
-        end
-      end
-
-      if (retire_fire && retire.kind == RetireZero) zero_q[retire.slot] <= 1'b1;
-      if (retire_fire && retire.kind == RetirePoison) error_q[retire.slot] <= 1'b1;
-
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (done_grant[slot]) done_pending_q[slot] <= 1'b0;
-      end
-    end
-  end
-
-  // one done pulse a cycle, lowest slot first
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      done_ready[slot] = done_pending_q[slot] && !head_pending_q[slot] && !run_valid_q[slot] &&
-          !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == slot_t'(slot)) &&
-          !(moved_q[RetirePort] && moved_slot_q[RetirePort] == slot_t'(slot));
-    end
-  end
-
-  mrb_prio_enc #(
-      .Width(Slots)
-  ) u_done_pick (
-      .request    (done_ready),
-      .grant      (done_grant),
-      .grant_index(done_index),
-      .grant_valid(done_pick_valid),
-      .above      ()
+  // rows are accounted when their last beat is written, and retired rows at once
+  mrb_pool_rows #(
+      .Cfg(Cfg)
+  ) u_rows (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .open_valid    (bag_valid),
+      .open_slot     (bag.slot),
+      .open_rows     (bag.rows),
+      .row_done_valid(row_done_valid),
+      .row_done_slot (row_done_slot),
+      .retire_valid  (retire_fire),
+      .retire        (retire),
+      .error_valid   (source_take && source_beat.error),
+      .error_slot    (source_beat.slot),
+      .settling      (settling),
+      .zero          (zero),
+      .pending       (pending),
+      .done_valid    (done_valid),
+      .done          (done)
   );
 
-  assign done_pick = slot_t'(done_index);
-
-  always_comb begin
-    done_rows  = '0;
-    done_error = 1'b0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      done_rows  = done_rows | (done_grant[slot] ? counted_q[slot] : '0);
-      done_error = done_error | (done_grant[slot] && error_q[slot]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_q <= 1'b0;
-      done_q       <= '0;
-    end else begin
-      done_valid_q <= done_pick_valid;
-      if (done_pick_valid) begin
-        done_q.slot  <= done_pick;
-        done_q.rows  <= done_rows;
-        done_q.error <= done_error;
-      end
-    end
-  end
-
-  assign done_valid = done_valid_q;
-  assign done = done_q;
-
-  assign drain_take = drain_valid && drain_ready;
+  assign drain_take  = drain_valid && drain_ready;
   assign drain_ready = acc_drain_ready && active_q;
 
   mrb_pool_acc #(
@@ -596,7 +365,7 @@ module mrb_pool
       .drain_slot       (drain_slot),
       .drain_mode       (mode_q[drain_slot]),
       .drain_dim        (dim_q[drain_slot]),
-      .drain_zero       (zero_q[drain_slot]),
+      .drain_zero       (zero[drain_slot]),
       .drain_copies_log2(copies_log2_q[drain_slot]),
       .drain_ready      (acc_drain_ready),
       .acc_valid        (acc_valid),
@@ -605,13 +374,6 @@ module mrb_pool
   );
 
 `ifndef SYNTHESIS
-  // sequence numbers wrap in a gradient segment, so order is taken modulo 2^SeqWidth
-  function automatic logic seq_behind(input seq_t seq, input seq_t reference);
-    seq_t distance;
-    distance = seq - reference;
-    return distance[SeqWidth-1];
-  endfunction
-
   logic [Slots-1:0] open_q;
   logic [Slots-1:0] finished_q;
 
@@ -621,7 +383,7 @@ module mrb_pool
       finished_q <= '0;
     end else begin
       if (drain_take) open_q[drain_slot] <= 1'b0;
-      if (done_pick_valid) finished_q[done_pick] <= 1'b1;
+      if (done_valid) finished_q[done.slot] <= 1'b1;
       if (bag_valid) begin
         open_q[bag.slot]     <= 1'b1;
         finished_q[bag.slot] <= 1'b0;
@@ -634,28 +396,11 @@ module mrb_pool
   mrb_pool_beat_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       source_take |-> open_q[source_beat.slot] && !finished_q[source_beat.slot]);
-  mrb_pool_head_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take && ordered_q[taken.slot] |-> taken.seq == head_q[taken.slot]);
-  mrb_pool_head_one_move :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(row_end && run_fire && run_slot == taken.slot));
-  mrb_pool_run_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_fire && ordered_q[retire.slot] |-> !seq_behind(
-      retire.seq, head_q[retire.slot]
-  ));
-  mrb_pool_open_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bag_valid |-> !(moved_q[RowEndPort] && moved_slot_q[RowEndPort] == bag.slot) &&
-      !(moved_q[RetirePort] && moved_slot_q[RetirePort] == bag.slot));
   mrb_pool_unreserved_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid_q && stage_ordered && !stage_q.reserved && !stage_hold |->
-      stage_q.seq == head_q[stage_q.slot] && !head_window_q[stage_q.slot]);
-  mrb_pool_head_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_send |-> ordered_q[head_send_slot] && open_q[head_send_slot]);
+      stage_valid_q && stage_ordered && !stage_q.reserved && !stage_hold |-> stage_head);
+  mrb_pool_head_open :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> open_q[head.slot]);
   mrb_pool_window_arrival :
   assert property (@(posedge clk) disable iff (!rst_n) window_write |-> stage_ordered);
   mrb_pool_stage_stable :
@@ -668,10 +413,10 @@ module mrb_pool
       retire_fire |-> open_q[retire.slot] && !finished_q[retire.slot]);
   mrb_pool_drain_finished :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_take |-> finished_q[drain_slot] && !done_pending_q[drain_slot]);
-  mrb_pool_no_overcount :
+      drain_take |-> finished_q[drain_slot] && !pending[drain_slot]);
+  mrb_pool_row_done_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_done_valid |-> accounted_q[row_done_slot] < expected_q[row_done_slot]);
+      row_done_valid |-> open_q[row_done_slot] && !finished_q[row_done_slot]);
   mrb_pool_port_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       port_valid && !port_ready |=> port_valid && $stable(
@@ -687,8 +432,6 @@ module mrb_pool
       deq_in_valid && !deq_in_ready |=> deq_in_valid && $stable(
       deq_in
   ));
-  mrb_pool_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !$isunknown(done));
 `endif
 
 endmodule
