@@ -827,9 +827,20 @@ words. A drain read that has waited for its bank holds the skid for one
 cycle to make a free slot.
 
 ``done`` is pulsed when every row of a bag is accounted for, with the number
-of rows counted for MEAN and the error flag. ``mrb_out`` then asks for the
-accumulator with ``drain`` and receives it on ``acc`` as beats of sixteen
-binary32 lanes. The pool queues two drain commands, so the vectors of one pipe
+of rows counted for MEAN and the error flag. Each slot keeps the number of
+rows still to come, loaded from ``bag.rows`` when the bag opens. A row whose
+last beat is written back and a retired run are registered as one-hot slot
+vectors, and the retire count is registered once per group of 16 slots. In
+the next cycle every slot subtracts its retire count and its row in one
+adder, with the row as the carry in, and sets its done flag when the result
+is zero. No slot's count is read through a slot index, and ``done`` follows
+the write of a bag's last row by three cycles. The input stage, the slot
+context and the accumulators are in ``mrb_pool``, the heads and retired runs
+in ``mrb_pool_head`` and the row counts and the ``done`` pick in
+``mrb_pool_rows``.
+
+After ``done``, ``mrb_out`` asks for the accumulator with ``drain`` and
+receives it on ``acc`` as beats of sixteen binary32 lanes. The pool queues two drain commands, so the vectors of one pipe
 leave back to back. When the last stream beat of the vector is accepted,
 ``mrb_out`` pulses ``slot_free`` and ``count_release``. After the completion
 record of a job is accepted it pulses ``job_done``.
