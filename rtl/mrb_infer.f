@@ -47,6 +47,7 @@ rtl/mrb_pool_in_fifo.sv
 rtl/mrb_pool_fold.sv
 rtl/mrb_pool_acc.sv
 rtl/mrb_pool_window.sv
+rtl/mrb_pool_decode.sv
 rtl/mrb_pool_head.sv
 rtl/mrb_pool_rows.sv
 rtl/mrb_pool.sv

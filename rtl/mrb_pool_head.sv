@@ -58,6 +58,9 @@ module mrb_pool_head
   slot_t                             run_slot;
   logic         [SlotIndexWidth-1:0] run_index;
   logic                              retire_fire;
+  logic         [         Slots-1:0] retire_blocked;
+  logic         [         Slots-1:0] retire_hit;
+  seq_t                              retire_end;
 
   // head updates out
   logic         [         Slots-1:0] head_pending_q;
@@ -158,9 +161,25 @@ module mrb_pool_head
     end
   end
 
-  assign retire_ready = accept && !(ordered_q[retire.slot] && run_valid_q[retire.slot] &&
-                                    run_end_q[retire.slot] != retire.seq);
-  assign retire_fire = retire_valid && retire_ready;
+  // Every slot compares its own waiting run, so the retire slot selects a
+  // single bit and retire_ready drives only the predecode of the write.
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      retire_blocked[slot] = ordered_q[slot] && run_valid_q[slot] && run_end_q[slot] != retire.seq;
+    end
+  end
+
+  assign retire_ready = accept && !retire_blocked[retire.slot];
+  assign retire_fire  = retire_valid && retire_ready;
+  assign retire_end   = retire.seq + seq_t'(retire.count);
+
+  mrb_pool_decode #(
+      .Slots(Slots)
+  ) u_retire_decode (
+      .valid(retire_fire),
+      .slot (retire.slot),
+      .hit  (retire_hit)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,13 +223,15 @@ module mrb_pool_head
 
       // retired runs of one bag arrive in order, so a run that follows the
       // waiting one is merged into it
-      if (retire_fire && ordered_q[retire.slot]) begin
-        if (run_valid_q[retire.slot] && !run_grant[retire.slot]) begin
-          run_end_q[retire.slot] <= retire.seq + seq_t'(retire.count);
-        end else begin
-          run_valid_q[retire.slot] <= 1'b1;
-          run_start_q[retire.slot] <= retire.seq;
-          run_end_q[retire.slot]   <= retire.seq + seq_t'(retire.count);
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (retire_hit[slot] && ordered_q[slot]) begin
+          if (run_valid_q[slot] && !run_grant[slot]) begin
+            run_end_q[slot] <= retire_end;
+          end else begin
+            run_valid_q[slot] <= 1'b1;
+            run_start_q[slot] <= retire.seq;
+            run_end_q[slot]   <= retire_end;
+          end
         end
       end
 

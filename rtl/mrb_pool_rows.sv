@@ -25,34 +25,16 @@ module mrb_pool_rows
     output bag_done_t                done
 );
 
-  localparam int unsigned LowWidth = SlotWidth / 2;
-  localparam int unsigned HighWidth = SlotWidth - LowWidth;
-  localparam int unsigned LowSlots = 1 << LowWidth;
-  localparam int unsigned HighSlots = 1 << HighWidth;
   localparam int unsigned GroupSlots = 16;
   localparam int unsigned Groups = (Slots + GroupSlots - 1) / GroupSlots;
   localparam int unsigned SlotIndexWidth = Slots > 1 ? $clog2(Slots) : 1;
 
   typedef logic [SeqWidth:0] rows_t;
 
-  // two 1-of-8 predecodes and an AND per slot, so no slot bit drives 64 compares
-  function automatic logic [Slots-1:0] slot_decode(input logic valid, input slot_t slot);
-    logic [ LowSlots-1:0] low;
-    logic [HighSlots-1:0] high;
-    for (int index = 0; index < LowSlots; index++) begin
-      low[index] = slot[LowWidth-1:0] == LowWidth'(index);
-    end
-    for (int index = 0; index < HighSlots; index++) begin
-      high[index] = valid && slot[SlotWidth-1:LowWidth] == HighWidth'(index);
-    end
-    for (int index = 0; index < Slots; index++) begin
-      slot_decode[index] = high[index/LowSlots] && low[index%LowSlots];
-    end
-  endfunction
-
   logic         [         Slots-1:0] open_hit;
   logic         [         Slots-1:0] retire_hit;
   logic         [         Slots-1:0] error_hit;
+  logic         [         Slots-1:0] row_hit;
 
   // registered events
   logic         [         Slots-1:0] row_hit_q;
@@ -82,9 +64,37 @@ module mrb_pool_rows
   logic                              done_valid_q;
   bag_done_t                         done_q;
 
-  assign open_hit   = slot_decode(open_valid, open_slot);
-  assign retire_hit = slot_decode(retire_valid, retire.slot);
-  assign error_hit  = slot_decode(error_valid, error_slot);
+  mrb_pool_decode #(
+      .Slots(Slots)
+  ) u_open_decode (
+      .valid(open_valid),
+      .slot (open_slot),
+      .hit  (open_hit)
+  );
+
+  mrb_pool_decode #(
+      .Slots(Slots)
+  ) u_row_decode (
+      .valid(row_done_valid),
+      .slot (row_done_slot),
+      .hit  (row_hit)
+  );
+
+  mrb_pool_decode #(
+      .Slots(Slots)
+  ) u_retire_decode (
+      .valid(retire_valid),
+      .slot (retire.slot),
+      .hit  (retire_hit)
+  );
+
+  mrb_pool_decode #(
+      .Slots(Slots)
+  ) u_error_decode (
+      .valid(error_valid),
+      .slot (error_slot),
+      .hit  (error_hit)
+  );
 
   // A row end and a retire are counted one cycle after they arrive, from a
   // one-hot slot vector and a retire count copied per group of slots.
@@ -97,7 +107,7 @@ module mrb_pool_rows
         zero_amount_q[group]   <= '0;
       end
     end else begin
-      row_hit_q    <= slot_decode(row_done_valid, row_done_slot);
+      row_hit_q    <= row_hit;
       retire_hit_q <= retire_hit;
       for (int group = 0; group < Groups; group++) begin
         retire_amount_q[group] <= '0;
