@@ -10,6 +10,9 @@ module tb_mrb_pool;
   localparam real DrainTarget = 0.9;
   localparam real ArrivalTarget = 0.9;
   localparam int LoneDims[5] = '{8, 64, 128, 256, 512};
+  localparam int unsigned WindowBeats = Cfg.window_beats;
+  localparam int SplitRounds = 4;
+  localparam int SplitFillers = 64;
 
   // beats of one row, in order
   class row_stream;
@@ -186,6 +189,16 @@ module tb_mrb_pool;
   int row_credit;
   int beat_credit;
   int reserved_rows;
+  bit directed_mode;
+  slot_t opened_slot;
+
+  // window buffers as seen at the window's own write and drain
+  int window_owner[WindowBeats];
+  bit window_held[WindowBeats];
+  int window_tail[int];
+  int window_written[int];
+  int window_drained[int];
+  int stale_links;
 
   function automatic int random_range(input int low, input int high);
     return low + int'($urandom % (high - low + 1));
@@ -392,6 +405,7 @@ module tb_mrb_pool;
       model.ordered_sum[e] = '0;
     end
     bags[slot] = model;
+    opened_slot = slot;
 
     bag_next = '0;
     bag_next.slot = slot;
@@ -520,6 +534,7 @@ module tb_mrb_pool;
     bag_model model;
     issue_item item;
     bit reserve;
+    if (directed_mode) return;
     foreach (bags[i]) begin
       if (bags[i] != null && bags[i].items.size() != 0) begin
         model = bags[i];
@@ -662,7 +677,8 @@ module tb_mrb_pool;
       // next port and hit beats
       if ((!port_valid || port_ready) && $urandom % 100 < port_busy_percent) begin
         pipe_beat_t beat;
-        beat = next_beat(port_streams, speed_mode || (lone_mode && !lone_interleave), found);
+        beat = next_beat(port_streams,
+                         speed_mode || directed_mode || (lone_mode && !lone_interleave), found);
         if (found) begin
           port_valid <= 1'b1;
           port_beat  <= beat;
@@ -689,6 +705,52 @@ module tb_mrb_pool;
       acc_ready <= $urandom % 100 < acc_ready_percent;
 
       if (cycle - last_progress > WatchdogCycles) fail("no progress");
+    end
+  end
+
+  function automatic int row_key(input slot_t slot, input seq_t seq);
+    return int'(slot) * 65536 + int'(seq);
+  endfunction
+
+  // A write of a row whose stored beats have all drained finds the row's last buffer free or
+  // reused. It counts as a stale link when that buffer now holds a beat of another row that
+  // already has a later beat linked behind it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (window_held[i]) window_held[i] = 1'b0;
+      window_tail.delete();
+      window_written.delete();
+      window_drained.delete();
+    end else begin
+      int drain_key;
+      int key;
+      int tail;
+      bit drain_now;
+      drain_now = dut.u_window.drain_fire;
+      drain_key = drain_now ? window_owner[int'(dut.u_window.drain_ptr)] : -1;
+      if (dut.u_window.write_fire) begin
+        key = row_key(dut.u_window.write_beat.slot, dut.u_window.write_beat.seq);
+        if (dut.u_window.write_beat.beat == '0) begin
+          window_written[key] = 0;
+          window_drained[key] = 0;
+        end else if (window_written[key] == window_drained[key] + int'(drain_key == key)) begin
+          tail = window_tail[key];
+          if (window_held[tail] && !(drain_now && int'(dut.u_window.drain_ptr) == tail) &&
+              window_owner[tail] != key && window_tail[window_owner[tail]] != tail) begin
+            stale_links++;
+          end
+        end
+      end
+      if (drain_now) begin
+        window_held[int'(dut.u_window.drain_ptr)] = 1'b0;
+        if (window_drained.exists(drain_key)) window_drained[drain_key]++;
+      end
+      if (dut.u_window.write_fire) begin
+        window_held[int'(dut.u_window.write_ptr)] = 1'b1;
+        window_owner[int'(dut.u_window.write_ptr)] = key;
+        window_tail[key] = int'(dut.u_window.write_ptr);
+        window_written[key]++;
+      end
     end
   end
 
@@ -791,6 +853,131 @@ module tb_mrb_pool;
       fail($sformatf("%s drains are not back to back", label));
   endtask
 
+  // one index-order BF16 bag, opened alone
+  task automatic open_directed(input int dim, input int rows, output bag_model model);
+    int opened_before;
+    lone_mode = 1'b1;
+    lone_ordered = 1'b1;
+    lone_pool = PoolSum;
+    lone_dim = dim;
+    lone_rows = rows;
+    open_limit = open_bags() + 1;
+    opened_before = bags_opened;
+    generate_on = 1'b1;
+    force_open = 1'b1;
+    while (bags_opened == opened_before) @(posedge clk);
+    generate_on = 1'b0;
+    lone_mode = 1'b0;
+    model = bags[opened_slot];
+  endtask
+
+  // every row of a directed bag at once, the head row without window space
+  function automatic void issue_directed(input bag_model model, ref row_stream rows[$]);
+    rows.delete();
+    while (model.items.size() != 0) begin
+      issue_item item;
+      bit reserve;
+      item = model.items.pop_front();
+      reserve = item.seq != model.fetch_head;
+      if (reserve) begin
+        if (row_credit < 1 || beat_credit < model.beats) fail("directed bag exceeds the window");
+        row_credit--;
+        beat_credit -= model.beats;
+        reserved_rows++;
+      end
+      foreach (item.stream.beats[b]) item.stream.beats[b].reserved = reserve;
+      rows.push_back(item.stream);
+    end
+  endfunction
+
+  function automatic void send_beats(input row_stream row, input int first, input int count);
+    row_stream piece;
+    piece = new();
+    piece.start = cycle;
+    for (int b = first; b < first + count; b++) piece.beats.push_back(row.beats[b]);
+    port_streams.push_back(piece);
+  endfunction
+
+  task automatic wait_stored(input slot_t slot, input int seq, input int written, input int drained,
+                             input string what);
+    int key;
+    longint unsigned start;
+    key   = row_key(slot, seq_t'(seq));
+    start = cycle;
+    while (window_written[key] != written || window_drained[key] != drained) begin
+      if (cycle - start > 2000)
+        fail($sformatf("%s: slot %0d row %0d not in the window", what, slot, seq));
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_closed(input bag_model model, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (bags[model.slot] == model) begin
+      if (cycle - start > 20000) fail($sformatf("%s: slot %0d not drained", what, model.slot));
+      @(posedge clk);
+    end
+  endtask
+
+  // The split row drains its first beats once its bag's head reaches it, which frees its last
+  // buffer. Filler bags whose head row is held back then fill the window until one of their rows
+  // has a beat in that buffer with a later beat linked behind it, and only then do the split
+  // row's late beats arrive.
+  task automatic run_split_row(input int round);
+    bag_model split;
+    bag_model filler;
+    bag_model held;
+    row_stream split_rows[$];
+    row_stream filler_rows[$];
+    row_stream held_head;
+    int split_key;
+    int early;
+    int buffer;
+    int links_before;
+    open_directed(round % 2 == 0 ? 128 : 192, 2, split);
+    issue_directed(split, split_rows);
+    early = random_range(1, split.beats - 1);
+    send_beats(split_rows[1], 0, early);
+    wait_stored(split.slot, 1, early, 0, "first beats");
+    send_beats(split_rows[0], 0, split.beats);
+    wait_stored(split.slot, 1, early, early, "first beats drained");
+    split_key = row_key(split.slot, 1);
+    buffer = window_tail[split_key];
+
+    held = null;
+    for (int attempt = 0; attempt < SplitFillers && held == null; attempt++) begin
+      int dim;
+      int beats;
+      int rows;
+      int owner;
+      dim   = 32 * random_range(2, 6);
+      beats = int'(row_data_beats(FmtBf16, dim_t'(dim)));
+      rows  = random_range(4, row_credit < beat_credit / beats ? row_credit : beat_credit / beats);
+      open_directed(dim, rows + 1, filler);
+      issue_directed(filler, filler_rows);
+      for (int r = 1; r <= rows; r++) send_beats(filler_rows[r], 0, beats);
+      wait_stored(filler.slot, rows, beats, 0, "filler rows");
+      owner = window_owner[buffer];
+      if (window_held[buffer] && owner != split_key && window_tail[owner] != buffer) begin
+        held = filler;
+        held_head = filler_rows[0];
+      end else begin
+        send_beats(filler_rows[0], 0, beats);
+        wait_closed(filler, "filler bag");
+      end
+    end
+    if (held == null) fail($sformatf("round %0d: no filler row reused buffer %0d", round, buffer));
+
+    links_before = stale_links;
+    send_beats(split_rows[1], early, split.beats - early);
+    wait_closed(split, "split bag");
+    if (stale_links == links_before)
+      fail($sformatf("round %0d: the late beats met no reused buffer", round));
+    send_beats(held_head, 0, held.beats);
+    wait_closed(held, "held filler bag");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -806,6 +993,8 @@ module tb_mrb_pool;
     lone_pool = PoolSum;
     lone_dim = 128;
     lone_rows = 0;
+    directed_mode = 1'b0;
+    stale_links = 0;
     burst_mode = 1'b0;
     take_count = 0;
     take_first = 0;
@@ -873,6 +1062,16 @@ module tb_mrb_pool;
       run_lone_bag(LoneDims[d], PoolSum, 1'b1, 64, 1'b0, 1'b0);
       run_lone_bag(LoneDims[d], PoolMax, 1'b1, 32, 1'b0, 1'b0);
     end
+
+    // late beats of index-order rows after their last buffer went to another row
+    directed_mode = 1'b1;
+    port_busy_percent = 100;
+    hit_busy_percent = 0;
+    stale_links = 0;
+    for (int round = 0; round < SplitRounds; round++) run_split_row(round);
+    wait_idle();
+    directed_mode = 1'b0;
+    $display("late beats met %0d reused buffers", stale_links);
 
     $display("bags checked %0d, beats %0d", bags_checked, beats_sent);
     if (errors != 0) fail($sformatf("%0d element mismatches", errors));
