@@ -538,6 +538,6 @@
 `ifdef MRB_TB_TRAIN
         "optim_rate": test_optim_rate();
 `endif
-        default: known = 0;
+        default: run_regmap_test(name, known);
       endcase
     endtask

@@ -63,6 +63,7 @@ module tb_mrb_infer;
 `include "mrb_tests.svh"
 `include "mrb_tests_load.svh"
 `include "mrb_tests_numerics.svh"
+`include "mrb_tests_regmap.svh"
 `include "mrb_tests_ctrl.svh"
   endclass
 
