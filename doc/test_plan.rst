@@ -84,7 +84,7 @@ Unit tests
        lone bags of dimensions 8 to 512 in every mode and both orders, a lone
        BF16 bag of dimension 128 taken at one beat per cycle (fails below
        90% of cycles, rows whole or mixed), vectors with copies drained
-       back to back
+       back to back, late beats of a split row (below)
    * - ``tb_mrb_out``
      - ``mrb_out``
      - per-queue order, packing, conversions, MEAN scale, records, MEAN at
@@ -112,6 +112,19 @@ Unit tests
    * - ``tb_mrb_bfm``
      - testbench models
      - memory and stream sink protocol checks flag bad traffic
+
+The split-row case of ``tb_mrb_pool`` runs four rounds. A deterministic
+BF16 bag of two rows returns the first beats of its second row, which wait in
+the reorder window, and then its head row, so the window drains those beats
+and frees the row's last buffer. Filler bags whose head row is held back then
+fill the window, one bag at a time, until a beat of a filler row that has a
+later beat behind it stands in that buffer. Only then do the late beats of the
+split row arrive, after which the filler bag is released. The bench follows
+the window's buffer writes and drains (``write_ptr`` and ``drain_ptr`` of
+``mrb_pool_window``) to know when the buffer has been taken, and fails when no
+filler takes it within 64 bags or when a late beat meets no such buffer. Every
+vector is checked bit for bit against the bench's index-order sum. With the
+link write of a drained row put back (mutant m49), this case fails.
 
 Top-level tests
 ---------------
@@ -152,6 +165,17 @@ and RREADY, and the stream sink for TVALID.
      - PREADY low throughout, the written register and ``EVENT_STATUS`` at
        their reset values, a final job correct; fails when no read is
        outstanding at a reset
+   * - ``reset_regs``
+     - After the first reset, and again after a reset in mid-traffic that
+       follows writes to ``IRQ_MASK``, two commits, a lock, four completed
+       jobs and one aborted by an index out of range, every register of the
+       map is read: the global registers, all twelve counters, every queue
+       and every table.
+     - the values of the register map (``ID``, ``HW_CONFIG``, ``ERR_BAG``
+       0xFFFFFFFF, ``STATUS.idle`` 1, and 0 for every other register,
+       ``COUNTER[11]`` at most the cycles since the release), PSLVERR and 0
+       on the holes of the map and on tables past the last; fails when the
+       state before the reset was not changed or no read is outstanding
    * - ``window_split_row``
      - Six rounds of a deterministic bag of two FP32 rows of dimension 64,
        the second of which crosses a 4 KiB boundary after two beats. The

@@ -14,6 +14,7 @@
       logic [15:0] unmapped[15];
       logic [31:0] value;
       int errors_before;
+      int accesses_before;
       global_zero = '{16'h0010, 16'h0014, 16'h0018, 16'h001c, 16'h0020, 16'h0100, 16'h0104, 16'h0108,
                       16'h010c, 16'h0110, 16'h0114, 16'h0118, 16'h011c, 16'h0120, 16'h0140, 16'h0144,
                       16'h0148};
@@ -22,6 +23,7 @@
       unmapped = '{16'h0008, 16'h000c, 16'h0024, 16'h00fc, 16'h0124, 16'h013c, 16'h014c, 16'h01fc,
                    16'h0230, 16'h03fc, 16'h0800, 16'h0ffc, 16'h1800, 16'h1ffc, 16'hfffc};
       errors_before = error_count;
+      accesses_before = u_host.apb_accesses;
 
       // global registers
       u_host.expect_reg(u_host.RegId, 32'h4D52_4231);
@@ -52,6 +54,8 @@
 
       // holes in the map and tables past the last
       foreach (unmapped[i]) expect_unmapped(unmapped[i]);
+      tb_note($sformatf("%s: %0d reads, COUNTER[11] %0d", when, u_host.apb_accesses - accesses_before,
+                        value));
       if (error_count != errors_before)
         tb_error($sformatf("%s: %0d registers differ from the map", when, error_count - errors_before));
     endtask
