@@ -564,8 +564,7 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
    * - Test
      - Stimulus
      - Checks
-   * - every test of ``infer.list`` except ``reset_apb`` and
-       ``commit_next_bag``, which have not run on ``mrb_train``
+   * - every test of ``infer.list``
      - as on ``mrb_infer``, with the write ready pattern taking the place of
        the stream backpressure
      - as on ``mrb_infer``; both throughput tests meet the same targets
