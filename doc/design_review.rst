@@ -871,14 +871,15 @@ synthesized after these changes.
        check that a link is written only from a buffer that holds an
        undrained beat and that a new beat never takes such a buffer. The
        first takes the fixed link condition as given, so it does not catch
-       the old link write: with that write put back, ``tb_mrb_pool`` passes,
-       because no test reaches a stale buffer that holds another row's beat.
+       the old link write. That write is kept as mutant m49, which the
+       split-row case of ``tb_mrb_pool`` kills, because it hands the split
+       row's last buffer to a held row before the late beats arrive.
        A variant of the assertion on every write of an existing row failed
        ``tb_mrb_pool`` at cycle 141 on the old write, on a stale buffer that
        was free. The cause was found on a traced run of the old commit.
-     - ``tb_mrb_pool``, ``reset_apb``, ``window_split_row`` (late beats of
-       a row that crosses a 4 KiB boundary, into emptied rows under filler
-       traffic)
+     - ``tb_mrb_pool`` (split-row case), ``reset_apb``,
+       ``window_split_row`` (late beats of a row that crosses a 4 KiB
+       boundary, into emptied rows under filler traffic)
 
 Drain guarantee
 ---------------

@@ -365,12 +365,6 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
-- The window fault that made `reset_apb` fail (a late beat of a drained row
-  linked from a buffer that may hold another row's beat) is fixed, but no
-  test reaches its corrupting case. With the old link write put back,
-  `tb_mrb_pool` passes, and `window_split_row` sends late beats into
-  drained rows without meeting a reused buffer still in use. No mutant row
-  keeps the fault.
 - The training build of `mrb_out` (its completion record) has not been
   synthesized; the units of the table above are those of `mrb_infer`.
 - The retire watermark can trail a dying version by a few cycles, because
