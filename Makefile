@@ -15,7 +15,7 @@ YOSYS ?= yosys
 
 VARIANTS := infer train
 
-.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal synth pnr pnr-report pnr-size gates clean
+.PHONY: all lint lint-verilator lint-slang lint-header elab test coverage perf mutants model formal formal-deep synth pnr pnr-report pnr-size gates clean
 
 all: lint test elab
 
@@ -94,6 +94,14 @@ model:
 formal:
 	@JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/run.sh; proofs=$$?; \
 	JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/faults.sh; faults=$$?; \
+	[ $$proofs -eq 0 ] && [ $$faults -eq 0 ]
+
+# the longer runs, outside CI, with their own planted faults
+formal-deep:
+	@SBY_DIR=formal/sby/deep FORMAL_TIMEOUT=3600 JOBS=$(JOBS) BUILD=$(BUILD)/deep PROOFS="$(PROOFS)" \
+	  bash formal/run.sh; proofs=$$?; \
+	SBY_DIR=formal/sby/deep FAULTS_TABLE=formal/faults_deep.tsv FAULT_TIMEOUT=3600 JOBS=$(JOBS) \
+	  BUILD=$(BUILD)/deep PROOFS="$(PROOFS)" bash formal/faults.sh; faults=$$?; \
 	[ $$proofs -eq 0 ] && [ $$faults -eq 0 ]
 
 FLOW_HOME ?= /opt/orfs/flow

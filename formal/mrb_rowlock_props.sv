@@ -6,7 +6,9 @@ module mrb_rowlock_props
     parameter int unsigned HostSlots = 32,
     parameter int unsigned CountWidth = 16,
     parameter int unsigned LeaveSlack = 8,
-    parameter int unsigned CommandBound = 4096
+    parameter int unsigned CommandBound = 4096,
+    localparam int unsigned NumLocks = Cfg.row_locks,
+    localparam int unsigned LockIdxWidth = $clog2(NumLocks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +33,12 @@ module mrb_rowlock_props
     input logic [NumPorts-1:0] delivered_epoch,
     input logic inval_valid,
     input logic inval_ready,
-    input logic inval_done
+    input logic inval_done,
+    input logic [NumPorts-1:0] token_pick,
+    input logic [NumLocks-1:0] lock_blocking,
+    input lock_key_t [NumLocks-1:0] lock_key,
+    input logic lock_done_valid,
+    input logic [LockIdxWidth-1:0] lock_done_idx
 );
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
@@ -293,7 +300,8 @@ module mrb_rowlock_props
     end
   end
 
-  // one request per pipe is followed at a time, the next one taken after the last has left
+  // One request per pipe is followed at a time, one accepted with token_pick after the last has
+  // left.
   for (genvar p = 0; p < NumPorts; p++) begin : g_pipe
     logic accept;
     logic depart;
@@ -305,6 +313,9 @@ module mrb_rowlock_props
     count_t held_q;
     count_t budget_q;
     lock_key_t checked_key;
+    logic token_new_q;
+    logic [NumLocks-1:0] wait_locks_q;
+    logic [NumLocks-1:0] locks_done;
 
     function automatic logic same_request(input row_req_t a, input row_req_t b);
       row_req_t left;
@@ -324,6 +335,11 @@ module mrb_rowlock_props
     assign token_sent[p] = token_depart && !token_q.direct;
     assign token_sent_key[p] = token_key;
 
+    always_comb begin
+      locks_done = '0;
+      if (lock_done_valid) locks_done[lock_done_idx] = 1'b1;
+    end
+
     // a lock of the token's row taken, acknowledged or being released
     always_comb begin
       key_locked = host_cmd_valid_q && host_cmd_key_q == token_key;
@@ -340,14 +356,28 @@ module mrb_rowlock_props
       if (!rst_n) begin
         token_inside_q <= 1'b0;
         token_q <= '0;
+        token_new_q <= 1'b0;
+        wait_locks_q <= '0;
         held_q <= '0;
         budget_q <= '0;
       end else begin
+        token_new_q <= 1'b0;
         if (token_depart) begin
           token_inside_q <= 1'b0;
-        end else if (!token_inside_q && accept) begin
+        end else if (!token_inside_q && accept && token_pick[p]) begin
           token_inside_q <= 1'b1;
           token_q <= req[p];
+          token_new_q <= 1'b1;
+        end
+
+        // the blocking locks of the token's row as its first check sees them, each until its release
+        if (token_new_q) begin
+          for (int i = 0; i < NumLocks; i++) begin
+            wait_locks_q[i] <= lock_blocking[i] && lock_key[i] == token_key && !token_q.direct &&
+                !locks_done[i];
+          end
+        end else begin
+          wait_locks_q <= wait_locks_q & ~locks_done;
         end
         held_q <= held_q + count_t'(accept) - count_t'(depart);
 
@@ -363,6 +393,8 @@ module mrb_rowlock_props
     mrb_rowlock_held_no_pass :
     assert property (@(posedge clk) disable iff (!rst_n)
         !depart || checked[p].direct || !held(checked_key));
+    mrb_rowlock_blocked_no_pass :
+    assert property (@(posedge clk) disable iff (!rst_n) !token_depart || wait_locks_q == '0);
     mrb_rowlock_leave_bound :
     assert property (@(posedge clk) disable iff (!rst_n) !token_inside_q || budget_q != '0);
     mrb_rowlock_no_phantom :

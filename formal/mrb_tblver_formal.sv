@@ -323,9 +323,89 @@ module mrb_tblver_formal
   snap_one_desc :
   assert property (@(posedge clk) !rst_n || snap.desc == model_desc_q[snap_table_q[0]]);
 
-  // The watermark comes from the linked count entries and their versions, which the induction
-  // does not tie to the bags, so the bounded run alone checks that it never passes the version
-  // of a bag in flight or landing.
+`ifdef TBLVER_RETIRE
+  // Each table's live entries form a list from its head to its current entry in version order,
+  // the watermark is the head's version, and a bag's version is its entry's, so the watermark
+  // never passes a bag in flight. Entries 0 and 1 start at version 0 without a store write.
+  localparam int unsigned AgeLimit = 8;
+
+  version_t [NumEntries-1:0] entry_version_q;
+  logic [NumEntries-1:0] entry_stored_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_version_q <= '0;
+      entry_stored_q  <= '0;
+    end else if (u_dut.commit_fire) begin
+      entry_version_q[u_dut.commit_entry] <= u_dut.commit_next_version;
+      entry_stored_q[u_dut.commit_entry]  <= 1'b1;
+    end
+  end
+
+  function automatic logic live(input int e);
+    return !u_dut.free_q[e];
+  endfunction
+
+  function automatic version_t age(input int e);
+    return u_dut.version_q[u_dut.owner_q[e][0]] - entry_version_q[e];
+  endfunction
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry_order
+    version_stored :
+    assert property (@(posedge clk) !rst_n || !entry_stored_q[e] ||
+      u_dut.u_version.memory_q[e] == entry_version_q[e]);
+    version_unstored :
+    assert property (@(posedge clk) !rst_n || entry_stored_q[e] || !live(e) ||
+      e < NumTables && entry_version_q[e] == '0);
+    live_owner :
+    assert property (@(posedge clk) !rst_n || !live(e) || 32'(u_dut.owner_q[e]) < NumTables);
+    live_young :
+    assert property (@(posedge clk) !rst_n || !live(e) || 32'(age(e)) < AgeLimit);
+    counted_young :
+    assert property (@(posedge clk) !rst_n || !live(e) || u_dut.count_q[e] == '0 ||
+      32'(age(e)) <= CommitsPerBag);
+    link_back :
+    assert property (@(posedge clk) !rst_n || !live(e) ||
+      e == 32'(u_dut.head_q[u_dut.owner_q[e][0]]) ||
+      live(32'(u_dut.prev_q[e])) && u_dut.owner_q[u_dut.prev_q[e]] == u_dut.owner_q[e] &&
+      32'(u_dut.next_q[u_dut.prev_q[e]]) == e && age(32'(u_dut.prev_q[e])) > age(e));
+    link_forward :
+    assert property (@(posedge clk) !rst_n || !live(e) ||
+      e == 32'(u_dut.current_q[u_dut.owner_q[e][0]]) ||
+      live(32'(u_dut.next_q[e])) && u_dut.owner_q[u_dut.next_q[e]] == u_dut.owner_q[e] &&
+      32'(u_dut.prev_q[u_dut.next_q[e]]) == e);
+    head_oldest :
+    assert property (@(posedge clk) !rst_n || !live(e) ||
+      age(32'(u_dut.head_q[u_dut.owner_q[e][0]])) >= age(e));
+  end
+
+  for (genvar t = 0; t < NumTables; t++) begin : g_table_order
+    version_current :
+    assert property (@(posedge clk) !rst_n || entry_version_q[u_dut.current_q[t]] == u_dut.version_q[t]);
+    head_live :
+    assert property (@(posedge clk) !rst_n || live(32'(u_dut.head_q[t])) &&
+      u_dut.owner_q[u_dut.head_q[t]] == table_t'(t));
+    watermark_head :
+    assert property (@(posedge clk) !rst_n ||
+      (u_dut.refresh_valid_q && u_dut.refresh_table_q == table_t'(t) ?
+      u_dut.u_version.rdata == entry_version_q[u_dut.head_q[t]] &&
+      32'(entry_version_q[u_dut.head_q[t]] - u_dut.retired_q[t]) < AgeLimit :
+      u_dut.retired_q[t] == entry_version_q[u_dut.head_q[t]]));
+  end
+
+  for (genvar bag = 0; bag < Bags; bag++) begin : g_bag_order
+    bag_version_entry :
+    assert property (@(posedge clk) !rst_n || !bag_valid_q[bag] ||
+      entry_version_q[bag_idx_q[bag][1:0]] == bag_version_q[bag]);
+  end
+  landing_version_entry :
+  assert property (@(posedge clk) !rst_n || !landing_q ||
+    entry_version_q[snap.count_idx[1:0]] == snap.version);
+`endif
+
+  // The watermark comes from the linked count entries and their versions. The TBLVER_RETIRE
+  // invariants tie them to the bags, and without them only the bounded run checks that it
+  // never passes the version of a bag in flight or landing.
 `ifdef TBLVER_BOUNDED
   for (genvar bag = 0; bag < Bags; bag++) begin : g_retire
     retire_zero :

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof in formal/sby and prints one result line per proof.
+# Runs every SymbiYosys proof in formal/sby, or in SBY_DIR, and prints one result line per proof.
 set -u
 
 jobs=${JOBS:-4}
 build=${BUILD:-build}
 limit=${FORMAL_TIMEOUT:-600}
 only=${PROOFS:-}
+configs=${SBY_DIR:-formal/sby}
 work=$build/formal
 mkdir -p "$work"
 
 run_proof() {
   local name=$1
-  local config=formal/sby/$name.sby
+  local config=$configs/$name.sby
   local dir=$work/$name
   local mode depth status
 
@@ -38,7 +39,7 @@ run_proof() {
 }
 
 names=()
-for config in formal/sby/*.sby; do
+for config in "$configs"/*.sby; do
   name=$(basename "$config" .sby)
   if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then
     continue

@@ -74,5 +74,10 @@ bind mrb_rowlock mrb_rowlock_props #(
     .delivered_epoch(delivered_epoch),
     .inval_valid    (inval_valid),
     .inval_ready    (inval_ready),
-    .inval_done     (inval_done)
+    .inval_done     (inval_done),
+    .token_pick     ('1),
+    .lock_blocking  (entry_valid_q & entry_blocking_q),
+    .lock_key       (entry_key_q),
+    .lock_done_valid(done_valid),
+    .lock_done_idx  (done_idx)
 );

@@ -8,13 +8,11 @@ depth 13
 smtbmc bitwuzla
 
 [script]
-read_slang fakeram7_128x64.sv mrb_pkg.sv mrb_ram_sp.sv mrb_dedup.sv mrb_dedup_props.sv mrb_dedup_formal.sv --top mrb_dedup_formal
+read_slang fakeram7_128x64.sv mrb_dedup_props.sv mrb_dedup_formal.sv -y rtl --top mrb_dedup_formal
 prep -top mrb_dedup_formal
 
 [files]
+rtl
 formal/fakeram7_128x64.sv
-rtl/mrb_pkg.sv
-rtl/mrb_ram_sp.sv
-rtl/mrb_dedup.sv
 formal/mrb_dedup_props.sv
 formal/mrb_dedup_formal.sv

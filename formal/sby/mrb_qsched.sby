@@ -6,13 +6,10 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang mrb_pkg.sv mrb_prio_enc.sv mrb_fetch_pkg.sv mrb_qsched.sv mrb_qsched_props.sv mrb_qsched_formal.sv --top mrb_qsched_formal
+read_slang mrb_qsched_props.sv mrb_qsched_formal.sv -y rtl --top mrb_qsched_formal
 prep -top mrb_qsched_formal
 
 [files]
-rtl/mrb_pkg.sv
-rtl/mrb_prio_enc.sv
-rtl/mrb_fetch_pkg.sv
-rtl/mrb_qsched.sv
+rtl
 formal/mrb_qsched_props.sv
 formal/mrb_qsched_formal.sv

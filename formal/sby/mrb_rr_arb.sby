@@ -5,10 +5,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang mrb_prio_enc.sv mrb_rr_arb.sv mrb_rr_arb_formal.sv --top mrb_rr_arb_formal
+read_slang mrb_rr_arb_formal.sv -y rtl --top mrb_rr_arb_formal
 prep -top mrb_rr_arb_formal
 
 [files]
-rtl/mrb_prio_enc.sv
-rtl/mrb_rr_arb.sv
+rtl
 formal/mrb_rr_arb_formal.sv

@@ -6,12 +6,10 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang mrb_pkg.sv mrb_prio_enc.sv mrb_ram_1r1w_model.sv mrb_tblver.sv mrb_tblver_formal.sv --top mrb_tblver_formal
+read_slang mrb_ram_1r1w_model.sv mrb_tblver_formal.sv -y rtl --top mrb_tblver_formal
 prep -top mrb_tblver_formal
 
 [files]
-rtl/mrb_pkg.sv
-rtl/mrb_prio_enc.sv
+rtl
 formal/mrb_ram_1r1w_model.sv
-rtl/mrb_tblver.sv
 formal/mrb_tblver_formal.sv

@@ -6,12 +6,10 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -D TBLVER_BOUNDED mrb_pkg.sv mrb_prio_enc.sv mrb_ram_1r1w_model.sv mrb_tblver.sv mrb_tblver_formal.sv --top mrb_tblver_formal
+read_slang -D TBLVER_BOUNDED mrb_ram_1r1w_model.sv mrb_tblver_formal.sv -y rtl --top mrb_tblver_formal
 prep -top mrb_tblver_formal
 
 [files]
-rtl/mrb_pkg.sv
-rtl/mrb_prio_enc.sv
+rtl
 formal/mrb_ram_1r1w_model.sv
-rtl/mrb_tblver.sv
 formal/mrb_tblver_formal.sv
