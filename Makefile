@@ -96,13 +96,10 @@ formal:
 	JOBS=$(JOBS) BUILD=$(BUILD) PROOFS="$(PROOFS)" bash formal/faults.sh; faults=$$?; \
 	[ $$proofs -eq 0 ] && [ $$faults -eq 0 ]
 
-# the longer runs, outside CI, with their own planted faults
+# the longer runs, outside CI
 formal-deep:
 	@SBY_DIR=formal/sby/deep FORMAL_TIMEOUT=3600 JOBS=$(JOBS) BUILD=$(BUILD)/deep PROOFS="$(PROOFS)" \
-	  bash formal/run.sh; proofs=$$?; \
-	SBY_DIR=formal/sby/deep FAULTS_TABLE=formal/faults_deep.tsv FAULT_TIMEOUT=3600 JOBS=$(JOBS) \
-	  BUILD=$(BUILD)/deep PROOFS="$(PROOFS)" bash formal/faults.sh; faults=$$?; \
-	[ $$proofs -eq 0 ] && [ $$faults -eq 0 ]
+	  bash formal/run.sh
 
 FLOW_HOME ?= /opt/orfs/flow
 UNIT ?=

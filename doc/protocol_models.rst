@@ -277,6 +277,6 @@ Not covered
 * The recent-miss filter itself, which is replaced by a free choice at every miss.
 * Read errors (SLVERR, DECERR) on a fill and poisoned bags.
 * Reorder window, accumulators and pipe input arbitration. Delivery of a beat is a single step.
-* The RTL of the lock table itself. ``make formal`` checks ``mrb_rowlock`` at its ports with SymbiYosys, bounded from reset, for one holder per row, the hold of requests while a row is held, the drain before an acknowledge and progress bounds (Test plan, Formal proofs).
+* The RTL of the lock table itself. ``make formal`` checks ``mrb_rowlock`` at its ports with SymbiYosys for one holder per row, the hold of requests while a row is held, the drain before an acknowledge and progress bounds. One run is bounded from reset, and a second starts from a driven lock, held read and release of one row and reaches the re-entry of the held read and a second grant of the row (Test plan, Formal proofs).
 * Livelock over more than one state. The rumur liveness check did not finish on the row protocol model within 5 minutes, so progress is checked only as the absence of a deadlock.
 * In the cache pipeline model, memory beats and hit reads may occur several times in one cycle, which allows more behaviour than the data array ports do.

@@ -670,7 +670,10 @@ Other shadows (slots, write IDs, runs, bags in flight) are kept in the
 harness, and each property is stated against them as one clocked expression.
 Inputs are free except for assumptions that state the unit's contract from
 the microarchitecture manual. Reset is asserted in the first cycle only, so a
-reset in mid-operation is not covered.
+reset in mid-operation is not covered. A ``.sby`` file names only the files of
+``formal/`` that it reads. The RTL is found by the library search of
+``read_slang`` (``-y rtl``), which takes each module and package from the file
+of its name, so a unit split into more files needs no change to the proof.
 
 Three harnesses close by k-induction (smtbmc with yices). Each also asserts
 invariants that tie its shadow to the unit's registers by hierarchical name
@@ -679,11 +682,15 @@ them, a pending grant holding its slot), and these are proved along with the
 properties. The arbiter is proved with abc pdr. Three runs are bounded from
 reset: ``mrb_dedup`` (bitwuzla), whose follower lists are not tied to a
 shadow, ``mrb_tblver_bounded`` (bitwuzla), which adds the properties of
-the retire watermark to the ``mrb_tblver`` harness, and ``mrb_rowlock`` (abc bmc3). ``make formal`` runs
-every proof with a limit of 600 s, prints one line per proof (proved,
+the retire watermark to the ``mrb_tblver`` harness, and ``mrb_rowlock`` (abc bmc3).
+A fourth, ``mrb_rowlock_release`` (abc bmc3), runs the lock harness at a
+smaller size from a driven start and is described below. ``make formal`` runs
+every proof in ``formal/sby/`` with a limit of 600 s, prints one line per proof (proved,
 bounded depth N or failed) and exits non-zero on anything else, a time-out or
 an undecided induction included. It then runs the planted faults described
-below. The run times are given below the fault tables.
+below. The run times are given below the fault tables. ``make formal-deep``
+runs the longer proofs in ``formal/sby/deep/`` the same way, with a limit of
+3,600 s. CI does not run it.
 
 The ``mrb_dedup`` checker follows one request per pipe, the token. A
 request becomes the token when it is accepted with ``token_pick`` high while
@@ -707,18 +714,32 @@ checker counts the requests handed out on ``checked`` and not yet
 delivered, per ``epoch``, and records for each waiting lock whether each
 epoch count has been zero since the lock was taken. It follows one request
 per pipe as the ``mrb_dedup`` checker does, matching it on ``checked`` by
-every field but ``epoch``. A token that is not ``direct`` stays on record
+every field but ``epoch``, and takes a request as the token only with its
+``token_pick`` high. The testbenches tie ``token_pick`` high, and the harness
+chooses a pipe, slot and sequence number in the reset cycle as the
+``mrb_dedup`` harness does, so no other request inside carries the token's
+fields. A token that is not ``direct`` stays on record
 after it is handed out, with its row and epoch, until the count of that
 epoch is zero, so a lock of its row must not be acknowledged before then.
-The token's row is busy while a lock of it is
+The checker records the locks of the token's row that block in the cycle
+after the token is accepted, when it is compared, and the token must not
+leave before the release acknowledge of each of them. A lock placed behind
+another lock of its row blocks only once that lock has been freed, so a read
+held by the first lock may pass when it re-enters, and the second lock then
+waits for it to be delivered. The token's row is busy while a lock of it is
 waiting, held or being released. Once it is not, the token must leave within
 N + 8 cycles in which ``checked_ready`` of its pipe is high, where N is the
 number of requests its pipe held at that point. A host command must be taken
 within ``CommandBound`` cycles of ``lock_cmd_valid`` while no host command is
 in progress, and an optimizer command within the same bound. The bound is
-4,096 cycles in the testbenches and 6 in the proof. The checker tracks as
+4,096 cycles in the testbenches, 6 in the proof from reset and 8 in the
+release run, where a relock at the full host share of 1 waits for the lock
+engine to empty before its lookup and is taken 7 cycles after
+``lock_cmd_valid``. The checker tracks as
 many host rows as the host share of the lock table (32 in the testbenches),
-and a new host grant must find one of them free.
+and a new host grant must find one of them free. The checker reads the blocking
+entries, their keys and the release done signal of the lock table by name,
+and every other input is at the ports.
 
 Every property that is stated at a unit's ports is also written as a
 concurrent assertion in a checker module (``formal/mrb_qsched_props.sv``,
@@ -864,15 +885,23 @@ assume these contract terms from the checker instance.
        rows than its share.
      - ``mrb_rowlock``, 4 lock entries (a host share of 2 and 2 optimizer
        tickets), 2 slots and 4 hold entries per pipe, keys of table 0 and
-       rows 0 and 1
-     - bounded, depth 17
+       rows 0 and 1, and ``mrb_rowlock_release``, 2 lock entries (a host
+       share of 1 and 1 ticket), row 0 only
+     - bounded, depths 17 and 40
      - the same assertions
    * - ``mrb_rowlock_held_no_pass``
      - No request of a held row is handed out on ``checked``, except a
        ``direct`` one, from the lock acknowledge until the release
        acknowledge, that cycle excluded.
      - as above
-     - bounded, depth 17
+     - bounded, depths 17 and 40
+     - the same assertion
+   * - ``mrb_rowlock_blocked_no_pass``
+     - A token that is not ``direct`` and whose row has a blocking lock in
+       the cycle after it is accepted is not handed out on ``checked``
+       before the release acknowledge of that lock.
+     - as above
+     - bounded, depths 17 and 40
      - the same assertion
    * - ``mrb_rowlock_drained_host``, ``mrb_rowlock_drained_opt``
      - When a lock is acknowledged, the count of requests handed out and
@@ -880,24 +909,24 @@ assume these contract terms from the checker instance.
        taken, so every request handed out before has delivered, and no
        followed request of its row is still in flight.
      - as above
-     - bounded, depth 17
+     - bounded, depths 17 and 40
      - the same assertions
    * - ``mrb_rowlock_leave_bound``, ``mrb_rowlock_no_phantom``
      - The token leaves within the bound above once its row is no longer
        locked, so a held request re-enters and leaves after the release.
      - as above
-     - bounded, depth 17
+     - bounded, depths 17 and 40
      - the same assertions
    * - ``mrb_rowlock_host_bound``, ``mrb_rowlock_opt_bound``
      - A lock command is taken within the command bound above.
      - as above
-     - bounded, depth 17
+     - bounded, depths 17 and 40
      - the same assertions
    * - ``mrb_rowlock_host_ack_known``, ``mrb_rowlock_opt_ack_known``
      - An acknowledge answers a command in progress, of its own kind and
        ticket.
      - as above
-     - bounded, depth 17
+     - bounded, depths 17 and 40
      - the same assertions
    * - ``wait_bound``, ``grant_onehot``, ``grant_requested``
      - A held request is granted before a fourth grant to another
@@ -935,7 +964,14 @@ The assumptions are as follows:
   an epoch with a request handed out and not yet delivered, and ``inval_done`` comes
   only for an invalidation taken. ``checked_ready`` and ``inval_ready`` are
   free. The four-read bound per slot that ``mrb_fetch`` keeps is not
-  assumed.
+  assumed. The token's slot and sequence number are accepted once.
+* ``mrb_rowlock_release``: as ``mrb_rowlock``, with every lock and read of
+  row 0. The harness first drives a host lock of the row until its
+  acknowledge, then the token, a read of the row on pipe 0, until it is
+  held, then the host's release until its acknowledge at step 26. Until
+  then no other command or read is offered, ``checked_ready`` and
+  ``inval_ready`` are high, nothing is delivered and ``inval_done`` follows
+  each invalidation by a cycle. Every input is free from step 27.
 * ``mrb_rr_arb``: a request is held until it is granted with ``advance``.
 
 A commit can wait up to four cycles for a count entry. When the committing
@@ -1100,6 +1136,16 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - a grant clears the blocking bit of its entry in place of setting
        the acknowledged bit, so the row opens at its acknowledge
      - ``mrb_rowlock_held_no_pass``, step 12
+   * - f24
+     - ``mrb_rowlock_release``, 37
+     - the released list of held reads is never walked, so a held read
+       never re-enters after the release
+     - ``mrb_rowlock_leave_bound``, step 36
+   * - f25
+     - ``mrb_rowlock_release``, 37
+     - a read that re-enters the check takes the fields on the request port,
+       so the held read is lost
+     - ``mrb_rowlock_leave_bound``, step 36
    * - t01
      - ``mrb_tblver``, 6
      - a take in the cycle its table's commit fires reports the old
@@ -1165,13 +1211,27 @@ and drain at them, the hold of requests after them and the first optimizer
 release acknowledge at its last step, but nothing after a release. Every
 planted fault of the lock table fails by step 13. Past step 13 each step of
 abc bmc3 costs about three times the one before (at a load of about 10, step
-15 took 28 s and step 16 took 79 s), so a re-entry after a release, which
-needs about 26 steps by a reading of the pipeline, and a second grant of a
-row are covered by simulation only, through the bound checker in
-``tb_mrb_rowlock`` and the top-level tests. A fault that stops the hold
-lists from re-entering their reads after a release needs the same depth and
-is not planted. An abc pdr run of the lock harness proved 4 of its 18
-assertions in 15 min and was stopped.
+15 took 28 s and step 16 took 79 s). An abc pdr run of the lock harness
+proved 4 of its 18 assertions in 15 min and was stopped.
+
+The release and re-entry path is checked by ``mrb_rowlock_release``, the
+same harness compiled with ``ROWLOCK_RELEASE_RUN``. It has two lock entries,
+a host share of 1 and one optimizer ticket, and every lock and read is of
+row 0. From reset at this size a cover run reached a second grant of the
+row at step 19, the re-entry of a held read at step 20 and a host release
+acknowledge at step 21, but a bounded run from reset took 30 s for step 18
+and each further step about twice the one before. The release run therefore
+starts from the driven sequence given in the assumptions, which reaches the
+release acknowledge at step 26, and leaves every input free from step 27 to
+its depth of 40. In that window the held read passes the check again at
+step 30 and leaves at step 31, and a second lock of the row, from either
+client, is granted at step 35. The run checks every property of the
+checker, so a held read re-enters and leaves within the leave bound after
+the release, and a second grant of the row comes only after the first lock
+is released and with the drain. It covers only the states reached from that
+one start in 13 free cycles, with one held read on pipe 0, and no release of
+an optimizer lock with reads held. Faults f24 and f25 stop a held read from
+re-entering and are found at step 36 by the leave bound.
 
 The figures below come from one run of ``make formal JOBS=2`` on a shared
 machine whose load stood between 13 and 15 on 8 cores, so they are upper

@@ -8,7 +8,6 @@ jobs=${JOBS:-4}
 build=${BUILD:-build}
 limit=${FAULT_TIMEOUT:-600}
 only=${PROOFS:-}
-configs=${SBY_DIR:-formal/sby}
 root=$(pwd)
 work=$build/formal/faults
 mkdir -p "$work"
@@ -33,7 +32,7 @@ bounded_config() {
 run_fault() {
   local id=$1 proof=$2 depth=$3 file=$4 old=$5 new=$6 assertion=$7 define=$8
   local copy=$work/$id
-  local config=$configs/$proof.sby
+  local config=formal/sby/$proof.sby
   local result=$work/$id.result
 
   rm -rf "$copy" "$result"

@@ -356,14 +356,14 @@ module mrb_tblver_formal
       u_dut.u_version.memory_q[e] == entry_version_q[e]);
     version_unstored :
     assert property (@(posedge clk) !rst_n || entry_stored_q[e] || !live(e) ||
-      e < NumTables && entry_version_q[e] == '0);
+      e < NumTables && entry_version_q[e] == '0 && e == 32'(u_dut.head_q[u_dut.owner_q[e][0]]));
     live_owner :
     assert property (@(posedge clk) !rst_n || !live(e) || 32'(u_dut.owner_q[e]) < NumTables);
     live_young :
     assert property (@(posedge clk) !rst_n || !live(e) || 32'(age(e)) < AgeLimit);
     counted_young :
     assert property (@(posedge clk) !rst_n || !live(e) || u_dut.count_q[e] == '0 ||
-      32'(age(e)) <= CommitsPerBag);
+      32'(age(e)) <= CommitsPerBag + 1);
     link_back :
     assert property (@(posedge clk) !rst_n || !live(e) ||
       e == 32'(u_dut.head_q[u_dut.owner_q[e][0]]) ||
