@@ -1186,13 +1186,23 @@ passed its base case but had not decided the induction step after 15 min, so
 retire-at-zero stays bounded. Every ``mrb_dedup`` property is bounded at
 depth 13, the depth at which fault f07 fails, because its follower is
 stranded at step 4 and the leave bound runs out at step 12. Depth 13 takes
-about 2 min (table below), and the next step alone took more than 3 min of
-bitwuzla time. A k-induction run of ``mrb_dedup`` at depth 4 fails in its
-induction step on ``mrb_dedup_leave_once``, from an unreachable state in
-which a request with the identity of the departed token is still inside.
-Closing it would need invariants that place each request in exactly one
-stage or follower list and tie the leave budget to the token's place in its
-queue, and these were not written.
+about 2 min (table below). ``make formal-deep`` runs the same harness to
+depth 14 (``mrb_dedup_deep``), which took 5.5 min in one run, of which step
+13 took 3.4 min. Step 14 was undecided after 11 min of bitwuzla time.
+
+A k-induction run of ``mrb_dedup`` at depth 6 fails in its induction step on
+``mrb_dedup_leave_once``. Its first state cannot be reached from reset: the
+token of pipe 1 is inside while the record of the last token to leave
+already holds the token's slot and sequence number, and 127 of the 128
+follower entries of the two pipes are marked in use although no window entry
+or replay chain holds a list. Tying the token to the record of its identity
+is not enough on its own, because a replay reads whatever entry its chain
+points to, in use or not. Closing the induction needs invariants that each entry in use lies on exactly one list (a window
+entry's or the replay chain), that every list runs from its head to its tail
+through entries in use without a cycle, and that the token is in exactly one
+stage or list entry. With 64 entries per pipe and lists that are joined when
+two fills end together, these need a ghost list and position for every
+entry, and they were not written.
 
 The ``mrb_rowlock`` proof runs on four lock entries. The host share is the
 ``HostLocks`` parameter of ``mrb_rowlock`` (32 in the product), and the

@@ -25,8 +25,6 @@ module mrb_rowlock_formal
     input logic [1:0] token_seq_in
 );
 
-  // The hold pool of four reads per pipe is below the sizing rule, which serves mrb_fetch
-  // only. A read is taken only with a claim on the pool, so the check never overflows it.
   // The release run has two lock entries, one per share and one optimizer ticket, so that it
   // reaches a second grant of a row after the first one's release.
 `ifdef ROWLOCK_RELEASE_RUN
@@ -47,6 +45,8 @@ module mrb_rowlock_formal
   localparam int unsigned CommandBound = 6;
 `endif
 
+  // The hold pool of four reads per pipe is below the sizing rule, which serves mrb_fetch
+  // only. A read is taken only with a claim on the pool, so the check never overflows it.
   function automatic mrb_cfg_t formal_cfg();
     mrb_cfg_t cfg;
     cfg = MrbDefaultCfg;

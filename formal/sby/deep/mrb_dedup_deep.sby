@@ -1,7 +1,8 @@
-# The mrb_dedup harness of formal/sby/mrb_dedup.sby, bounded from reset at depth 15.
+# The mrb_dedup harness, bounded from reset at depth 14. Step 13 took 3.4 min of bitwuzla time, and
+# step 14 was undecided after 11 min.
 [options]
 mode bmc
-depth 15
+depth 14
 
 [engines]
 smtbmc bitwuzla
