@@ -1085,9 +1085,8 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
    * - f12
      - ``mrb_rowlock``, 17
      - the check never holds a request
-     - ``mrb_rowlock_drained_opt``, step 11 (a request of the row is
-       handed out after the lock blocks and is still in flight at the
-       acknowledge)
+     - ``mrb_rowlock_blocked_no_pass``, step 11 (a request of the row is
+       handed out while the lock blocks)
    * - f13
      - ``mrb_rowlock``, 17
      - a lock is granted without waiting for the older epoch to drain
@@ -1113,7 +1112,8 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - ``mrb_rowlock``, 17
      - a host lock of a row the optimizer holds is taken for a relock and
        acknowledged at once
-     - ``mrb_rowlock_one_holder_host``, step 12
+     - ``mrb_rowlock_drained_host``, step 12 (the acknowledge comes without
+       a drain)
    * - f19
      - ``mrb_rowlock``, 17
      - the compare stage keeps a request after it moves on, so the
@@ -1245,7 +1245,7 @@ re-entering and are found at step 36 by the leave bound.
 
 The figures below come from one run of ``make formal JOBS=2`` on a shared
 machine whose load stood between 13 and 15 on 8 cores, so they are upper
-figures. The run took 6.2 min of wall time and 8.4 min of CPU time.
+figures. The run took 7.0 min of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1255,34 +1255,40 @@ figures. The run took 6.2 min of wall time and 8.4 min of CPU time.
      - Wall time
    * - ``mrb_axim_write``
      - k-induction, depth 3
-     - 26 s
+     - 19 s
    * - ``mrb_qsched``
      - k-induction, depth 4
      - 2 s
    * - ``mrb_rr_arb``
      - abc pdr
-     - below 1 s
+     - 1 s
    * - ``mrb_tblver``
      - k-induction, depth 8
-     - 20 s
+     - 34 s
    * - ``mrb_tblver_bounded``
      - bounded, depth 10
-     - 14 s
+     - 15 s
    * - ``mrb_dedup``
      - bounded, depth 13
-     - 130 s
+     - 125 s
    * - ``mrb_rowlock``
      - bounded, depth 17
-     - 151 s
+     - 121 s
+   * - ``mrb_rowlock_release``
+     - bounded, depth 40
+     - 69 s
    * - faults of ``mrb_dedup`` (6)
      - bounded, depths 8 to 13
-     - 203 s summed over the runs, of which f07 took 115 s
+     - 174 s summed over the runs, of which f07 took 95 s
    * - faults of ``mrb_rowlock`` (13)
      - bounded, depth 17
-     - 127 s summed over the runs, 3 to 28 s each
+     - 191 s summed over the runs, 4 to 49 s each
+   * - faults of ``mrb_rowlock_release`` (2)
+     - bounded, depth 37
+     - 39 s summed over the runs
    * - faults of ``mrb_tblver`` (6)
      - bounded, depth 6
-     - 6 s summed over the runs
+     - 8 s summed over the runs
 
 Each proof and each fault run uses one solver process, and a run of
 ``mrb_tblver_bounded`` has taken up to 33 min at a load of 78.
