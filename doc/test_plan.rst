@@ -1178,12 +1178,23 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
 The retire watermark of ``mrb_tblver`` is bounded at depth 10 from reset,
 which covers a version retired after its last release but not a long
 history. An abc pdr run of ``mrb_tblver_bounded`` proved the count and entry
-invariants in 12 min but not ``retire_zero``. A k-induction run at depth 8
-with further invariants (the watermark equals the version of the table's
-head entry outside a refresh, every entry's version lies between the
-watermark and the table's version, and the links run in version order)
-passed its base case but had not decided the induction step after 15 min, so
-retire-at-zero stays bounded. Every ``mrb_dedup`` property is bounded at
+invariants in 12 min but not ``retire_zero``. The harness holds a further set
+of invariants under ``TBLVER_RETIRE``. It mirrors each entry's version from
+the commits that write the version store, and asserts that an entry not yet
+written is the head of its table, that the links run both ways between live
+entries of one table with the older entry first, that the head is the oldest
+live entry, that an entry with bags is at most three commits old and any
+live entry at most seven, that the watermark is the head's version outside a
+refresh, and that a bag's version is its entry's. An induction at depth 4 of
+an earlier set failed from a state in which an unwritten entry stood behind
+an older head, so that a refresh read a version never written, and the
+invariant on unwritten entries was added for it. ``make formal-deep`` runs
+these invariants with ``retire_zero`` as ``mrb_tblver_retire`` (k-induction,
+depth 8). Its base case passed in 25 s, and its induction step was
+undecided when it was stopped after 10 min. No run to the target's limit of
+3,600 s has been made, so retire-at-zero stays bounded.
+
+Every ``mrb_dedup`` property is bounded at
 depth 13, the depth at which fault f07 fails, because its follower is
 stranded at step 4 and the leave bound runs out at step 12. Depth 13 takes
 about 2 min (table below). ``make formal-deep`` runs the same harness to
