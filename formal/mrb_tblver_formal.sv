@@ -404,8 +404,8 @@ module mrb_tblver_formal
 `endif
 
   // The watermark comes from the linked count entries and their versions. The TBLVER_RETIRE
-  // invariants tie them to the bags, and without them only the bounded run checks that it
-  // never passes the version of a bag in flight or landing.
+  // invariants tie them to the bags for an induction that has not closed, so the bounded run
+  // checks that the watermark never passes the version of a bag in flight or landing.
 `ifdef TBLVER_BOUNDED
   for (genvar bag = 0; bag < Bags; bag++) begin : g_retire
     retire_zero :

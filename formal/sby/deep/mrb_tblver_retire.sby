@@ -1,3 +1,5 @@
+# Retire-at-zero by k-induction, with the order invariants of the count entries. The one run made
+# passed its base case in 25 s and had not decided the induction step after 10 min.
 [options]
 mode prove
 depth 8
