@@ -1255,8 +1255,9 @@ an optimizer lock with reads held. Faults f24 and f25 stop a held read from
 re-entering and are found at step 36 by the leave bound.
 
 The figures below come from one run of ``make formal JOBS=2`` on a shared
-machine whose load stood between 13 and 15 on 8 cores, so they are upper
-figures. The run took 7.0 min of wall time.
+machine whose load stood between 12 and 14 on 8 cores, so they are upper
+figures. The run took 8.3 min of wall time, and an earlier run of the same
+proofs took 7.0 min.
 
 .. list-table::
    :header-rows: 1
@@ -1266,40 +1267,40 @@ figures. The run took 7.0 min of wall time.
      - Wall time
    * - ``mrb_axim_write``
      - k-induction, depth 3
-     - 19 s
+     - 22 s
    * - ``mrb_qsched``
      - k-induction, depth 4
      - 2 s
    * - ``mrb_rr_arb``
      - abc pdr
-     - 1 s
+     - below 1 s
    * - ``mrb_tblver``
      - k-induction, depth 8
-     - 34 s
+     - 35 s
    * - ``mrb_tblver_bounded``
      - bounded, depth 10
-     - 15 s
+     - 19 s
    * - ``mrb_dedup``
      - bounded, depth 13
-     - 125 s
+     - 121 s
    * - ``mrb_rowlock``
      - bounded, depth 17
-     - 121 s
+     - 137 s
    * - ``mrb_rowlock_release``
      - bounded, depth 40
-     - 69 s
+     - 91 s
    * - faults of ``mrb_dedup`` (6)
      - bounded, depths 8 to 13
-     - 174 s summed over the runs, of which f07 took 95 s
+     - 233 s summed over the runs, of which f07 took 120 s
    * - faults of ``mrb_rowlock`` (13)
      - bounded, depth 17
-     - 191 s summed over the runs, 4 to 49 s each
+     - 242 s summed over the runs, 4 to 60 s each
    * - faults of ``mrb_rowlock_release`` (2)
      - bounded, depth 37
-     - 39 s summed over the runs
+     - 45 s summed over the runs
    * - faults of ``mrb_tblver`` (6)
      - bounded, depth 6
-     - 8 s summed over the runs
+     - 6 s summed over the runs
 
 Each proof and each fault run uses one solver process, and a run of
 ``mrb_tblver_bounded`` has taken up to 33 min at a load of 78.
