@@ -734,8 +734,8 @@ within ``CommandBound`` cycles of ``lock_cmd_valid`` while no host command is
 in progress, and an optimizer command within the same bound. The bound is
 4,096 cycles in the testbenches, 6 in the proof from reset and 8 in the
 release run, where a relock at the full host share of 1 waits for the lock
-engine to empty before its lookup and is taken 7 cycles after
-``lock_cmd_valid``. The checker tracks as
+engine to empty before its lookup. There it was taken 6 cycles after
+``lock_cmd_valid`` rose, a cycle later than a bound of 6 allows. The checker tracks as
 many host rows as the host share of the lock table (32 in the testbenches),
 and a new host grant must find one of them free. The checker reads the blocking
 entries, their keys and the release done signal of the lock table by name,

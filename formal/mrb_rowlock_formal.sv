@@ -37,8 +37,9 @@ module mrb_rowlock_formal
   localparam int unsigned HostLocks = 2;
 `endif
 
-  // A relock at the full host share waits for the lock engine to empty before its lookup, which
-  // the release run reaches and which takes 7 cycles from lock_cmd_valid.
+  // A relock at the full host share waits for the lock engine to empty before its lookup. The
+  // release run reaches it, and it can be taken 6 cycles after lock_cmd_valid, a cycle later
+  // than a bound of 6 allows.
 `ifdef ROWLOCK_RELEASE_RUN
   localparam int unsigned CommandBound = 8;
 `else
