@@ -4,8 +4,10 @@ proc heading {file title} {
   close $channel
 }
 
-# summary and path sections at the slow corner, hold at the fast corner
-proc timing_report {report name corner period cells area} {
+# summary and path sections at the slow corner, hold at the fast corner; a
+# variant timed from unit models also takes the worst of its units' own
+# internal setup and hold slacks, given as a list of name, internal, hold
+proc timing_report {report name corner period cells area {units {}}} {
   set wns [worst_slack -max -corner $corner]
   set tns [total_negative_slack -max -corner $corner]
   set hold_wns [worst_slack -min -corner BC]
@@ -15,6 +17,16 @@ proc timing_report {report name corner period cells area} {
   foreach path [find_timing_paths -from [all_registers] -to [all_registers] \
                   -path_delay max -corner $corner] {
     set internal_wns [get_property $path slack]
+  }
+
+  set boundary [list $wns $internal_wns $hold_wns]
+  foreach unit $units {
+    lassign $unit unit_name unit_internal unit_hold
+    if {$unit_internal ne "none"} {
+      set wns [expr {min($wns, $unit_internal)}]
+      set internal_wns [expr {$internal_wns eq {} ? $unit_internal : min($internal_wns, $unit_internal)}]
+    }
+    set hold_wns [expr {min($hold_wns, $unit_hold)}]
   }
 
   set channel [open $report w]
@@ -27,6 +39,13 @@ proc timing_report {report name corner period cells area} {
     puts $channel [format "internal_wns_ps %.1f" $internal_wns]
   } else {
     puts $channel "internal_wns_ps none"
+  }
+  if {$units ne {}} {
+    lassign $boundary glue_wns glue_internal glue_hold
+    puts $channel [format "glue_wns_ps %.1f" $glue_wns]
+    puts $channel [format "glue_internal_wns_ps %s" \
+      [expr {$glue_internal eq {} ? "none" : [format %.1f $glue_internal]}]]
+    puts $channel [format "glue_hold_wns_ps %.1f" $glue_hold]
   }
   close $channel
 

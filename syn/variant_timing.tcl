@@ -1,94 +1,109 @@
-define_corners WC BC
-foreach lib $::env(WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(BC_LIBS) {
-  read_liberty -corner BC $lib
-}
-foreach netlist $::env(NETLISTS) {
-  read_verilog $netlist
-}
 set top $::env(DESIGN_NAME)
+set units $::env(UNITS)
+set work $::env(WORK)
+
+# every unit stands as its own timing model, one library per corner
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIBS) {
+    read_liberty -corner $corner $lib
+  }
+  foreach unit $units {
+    read_liberty -corner $corner [file join $work $unit model ${unit}_$corner.lib]
+  }
+}
+read_verilog $::env(NETLIST)
 link_design $top
 read_sdc $::env(SDC_FILE)
 
-set report $::env(UNIT_REPORT)
-set corner WC
-
-source [file join [file dirname [info script]] timing_report.tcl]
-
-# leaf cells and area under one instance, summed once per module
-proc totals {inst} {
-  global module_totals
+# shortest delays into the unit outputs for hold, since the models carry the longest
+set instances {}
+foreach inst [get_cells *] {
   set module [get_property $inst ref_name]
-  if {[info exists module_totals($module)]} {
-    return $module_totals($module)
+  if {$module ni $units} {
+    continue
   }
-  set cells 0
-  set area 0.0
-  set children [$inst child_iterator]
-  while {[$children has_next]} {
-    set child [$children next]
-    set lib_cell [get_property $child liberty_cell]
-    if {$lib_cell ne {} && $lib_cell ne "NULL"} {
-      incr cells
-      set area [expr {$area + [get_property $lib_cell area]}]
-    } else {
-      lassign [totals $child] child_cells child_area
-      incr cells $child_cells
-      set area [expr {$area + $child_area}]
+  set name [get_full_name $inst]
+  lappend instances [list $name $module]
+  set channel [open [file join $work $module model ${module}_hold.txt]]
+  while {[gets $channel line] >= 0} {
+    lassign $line port registered combinational
+    foreach edge [get_timing_edges -to [get_pins $name/$port]] {
+      set from [get_property $edge from_pin]
+      set delay [expr {[get_property $from is_clock] ? $registered : $combinational}]
+      if {$delay ne "-"} {
+        set_assigned_delay -cell -scene BC -min -from $from -to $name/$port $delay
+      }
     }
   }
-  $children finish
-  set module_totals($module) [list $cells $area]
-  return $module_totals($module)
+  close $channel
 }
 
-# units by instance path, found by their module names
-proc unit_rows {inst path units} {
-  set rows {}
-  set children [$inst child_iterator]
-  while {[$children has_next]} {
-    set child [$children next]
-    if {[get_property $child liberty_cell] ni {{} NULL}} {
-      continue
+set report $::env(UNIT_REPORT)
+set corner WC
+source [file join [file dirname [info script]] timing_report.tcl]
+
+# figures of one unit from its own report
+proc unit_figures {unit} {
+  set channel [open [file join $::env(WORK) $unit report.txt]]
+  set text [read $channel]
+  close $channel
+  set figures {}
+  foreach {key pattern} [list \
+      wns "\n$unit wns_ps=(\\S+) " cells " cells=(\\d+) " area " area_um2=(\\S+)\n" \
+      internal "\ninternal_wns_ps (\\S+)\n" hold "\nhold_wns_ps (\\S+)\n"] {
+    if {![regexp $pattern $text -> value]} {
+      error "variant: no $key figure in the report of $unit"
     }
-    set name "$path/[get_property $child name]"
-    if {[get_property $child ref_name] in $units} {
-      lappend rows [list $name {*}[totals $child]]
-    } else {
-      lappend rows {*}[unit_rows $child $name $units]
-    }
+    dict set figures $key $value
   }
-  $children finish
-  return $rows
+  return $figures
+}
+
+# glue cells, then every unit instance from its own run
+set glue_cells 0
+set glue_area 0.0
+foreach inst [get_cells *] {
+  set lib_cell [get_property $inst liberty_cell]
+  if {[get_property $inst ref_name] ni $units} {
+    incr glue_cells
+    set glue_area [expr {$glue_area + [get_property $lib_cell area]}]
+  }
+}
+set cells $glue_cells
+set area $glue_area
+set rows {}
+set unit_slacks {}
+foreach instance [lsort -index 0 $instances] {
+  lassign $instance name module
+  set figures [unit_figures $module]
+  incr cells [dict get $figures cells]
+  set area [expr {$area + [dict get $figures area]}]
+  lappend rows [list "$top/$name ($module)" {*}[dict values $figures]]
+  lappend unit_slacks [list $name [dict get $figures internal] [dict get $figures hold]]
 }
 
 set period [get_property [lindex [all_clocks] 0] period]
-lassign [totals [sta::top_instance]] cells area
-timing_report $report $top $corner $period $cells $area
+timing_report $report $top $corner $period $cells $area $unit_slacks
 
 heading $report "area"
 set channel [open $report a]
-puts $channel [format "design area %.1f um^2, %d cells" $area $cells]
+puts $channel [format "design area %.1f um^2, %d cells, glue %.1f um^2, %d cells" \
+  $area $cells $glue_area $glue_cells]
 close $channel
 
-# the glue is what lies outside every unit
+# internal paths of a unit are those of its own run
 heading $report "units"
-set rows [unit_rows [sta::top_instance] $top $::env(UNITS)]
-set unit_cells 0
-set unit_area 0.0
 set channel [open $report a]
-puts $channel [format "%-60s %10s %14s" scope cells area_um2]
+puts $channel [format "%-60s %10s %14s %10s %10s %10s" scope cells area_um2 wns_ps \
+  internal_ps hold_ps]
 puts $channel [format "%-60s %10d %14.1f" $top $cells $area]
-foreach row [lsort -index 0 $rows] {
-  lassign $row name row_cells row_area
-  puts $channel [format "%-60s %10d %14.1f" $name $row_cells $row_area]
-  incr unit_cells $row_cells
-  set unit_area [expr {$unit_area + $row_area}]
+foreach row $rows {
+  lassign $row scope wns row_cells row_area internal hold
+  puts $channel [format "%-60s %10d %14.1f %10s %10s %10s" $scope $row_cells $row_area $wns \
+    $internal $hold]
 }
-puts $channel [format "%-60s %10d %14.1f" "$top (glue)" [expr {$cells - $unit_cells}] \
-  [expr {$area - $unit_area}]]
+puts $channel [format "%-60s %10d %14.1f" "$top (glue)" $glue_cells $glue_area]
 close $channel
 
 heading $report "end"
