@@ -114,8 +114,8 @@ SYN_UNITS_train := $(SYN_UNITS_infer) mrb_optim
 SYN_UNITS ?= $(SYN_UNITS_$(VARIANT))
 
 # with UNIT, one flow run of that module (the variant's top gives the flat
-# run); without it, the whole variant bottom up, and SYN_RESUME=1 takes up a
-# bottom-up run that stopped, from the same elaborated design
+# run); without it, the whole variant bottom up, and SYN_RESUME=1 runs again
+# only the units whose split design changed and times the variant again
 synth:
 ifeq ($(UNIT),)
 	@[ -n "$(SYN_RESUME)" ] || rm -rf $(BUILD)/syn/$(TOP)_bottom_up

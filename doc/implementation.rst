@@ -52,6 +52,71 @@ data folded into a 32-bit signature. It checks the macro settings of the
 flow in a small run, because most units that hold macros are over the layout
 limit.
 
+Synthesis
+---------
+
+``make synth VARIANT=infer`` (or ``train``) synthesizes a variant at full size
+bottom up, in ``build/syn/mrb_<variant>_bottom_up``. The variant is elaborated
+once and split into one design per unit, with the parameters the unit has
+inside the variant, and a glue design that holds the units as black boxes
+(``syn/split_units.tcl``). Each unit is mapped by its own flow run, at most
+``SYN_JOBS`` at once. ``repair_design`` then buffers and sizes it for the
+library's slew and capacitance limits, and ``syn/unit_timing.tcl`` writes the
+unit's report (``<unit>/report.txt``) with its setup slack at WC, its hold
+slack at BC, its worst paths, cells and area. The paths inside a unit are
+judged in that report. The glue is mapped flat.
+
+The variant is timed in OpenSTA from the glue netlist, with a Liberty timing
+model of each unit in place of its netlist, because the stitched netlist of a
+variant does not fit in 24 GB. ``syn/unit_model.tcl`` writes the models of a
+unit at WC and at BC from its repaired netlist (``write_timing_model``), and
+``syn/variant_timing.tcl`` times the glue with them under
+``syn/constraint.sdc``, setup at WC and hold at BC. The variant's report
+(``report.txt`` in the run folder) has the sections of a unit report. Its
+summary slacks are the worst of the glue analysis and of the units' own
+register-to-register and hold slacks, which it also gives apart
+(``glue_wns_ps``), and its unit table lists each unit instance with the
+figures of its own run. ``syn/unit_summary.sh`` checks every unit report and
+the variant report, and fails on a missing section or a negative slack.
+
+.. list-table:: Unit timing model
+   :header-rows: 1
+
+   * - Path in the unit
+     - Arc of the model
+   * - Input to register
+     - Setup and hold check against ``clk``, one value per edge, the worst
+       over the paths from that input
+   * - Register to output
+     - Clock-to-output arc of the longest path, tabled over the output load
+       with the driving cell's own table
+   * - Input to output
+     - Combinational arc of the longest path, tabled over the output load
+   * - Register to register
+     - None
+   * - Reset input
+     - None, since the false path to the reset pins stays in force
+
+``write_timing_model`` sets the port delays and loads of the constraints aside
+while it writes the model, so the unit's constraints are read unchanged. The
+clock keeps its definition, and the model's ``clk`` pin is a clock pin with the
+ideal clock's zero insertion delay. Note that the model gives a
+clock-to-output or combinational arc the longest path's delay for hold as well
+as setup. To avoid passing a short path on hold, the shortest delay into each
+output at BC, from a register and from any input, is written beside the model
+(``<unit>_hold.txt``) and assigned as the minimum delay of those arcs in the
+glue run. The checks at a unit input are single values taken at the ideal
+input slew of the constraints, so the slew of a weak glue driver is not seen
+by the first gates inside the unit, and a setup slack across units can be
+optimistic by that much.
+
+``make synth VARIANT=infer SYN_RESUME=1`` elaborates and splits the variant
+again in the same folder and keeps every unit whose split design is
+byte-identical to the one its report was made from. It runs every other unit
+again, remaps the glue if its split design changed, and times the variant
+again. The split designs carry the source lines of the RTL, so an edit to a
+package reruns every unit that uses it.
+
 Layout sizes
 ------------
 
