@@ -42,7 +42,8 @@ model() {
   mkdir -p "$work/$name/model"
   /usr/bin/time -f "$name model elapsed_s=%e peak_kib=%M" -o "$work/$name/model/time.txt" \
     env DESIGN_NAME="$name" NETLIST="$(results "$name" "$name")/1_3_repaired.v" MODEL_DIR="$work/$name/model" \
-    SDC_FILE="$repo/syn/constraint.sdc" sta -no_init -exit "$repo/syn/unit_model.tcl" >"$work/$name/model/model.log" 2>&1
+    SDC_FILE="$repo/syn/constraint.sdc" sta -no_init -exit "$repo/syn/unit_model.tcl" >"$work/$name/model/model.log" 2>&1 ||
+    { echo "synth: $name model failed, see $work/$name/model/model.log" >&2; tail -5 "$work/$name/model/model.log" >&2; return 1; }
 }
 
 # one unit from its split design, with its own timing report and model
@@ -51,7 +52,7 @@ unit() {
   local log=$work/$name/flow.log
   if kept "$name" "$name" report.txt; then
     if [ ! -s "$work/$name/model/${name}_hold.txt" ]; then
-      model "$name" || { echo "synth: $name model failed, see $work/$name/model/model.log" >&2; return 1; }
+      model "$name" || return 1
     fi
     echo "synth: $name kept from the earlier run"
     return 0
@@ -68,14 +69,12 @@ unit() {
     flow "$name" "$work/$name" run RUN_SCRIPT="$repo/syn/unit_timing.tcl" \
       UNIT_REPORT="$work/$name/report.txt" UNIT_LEVELS=1 >>"$log" 2>&1 || status=$?
   fi
-  if ((status == 0)); then
-    model "$name" >>"$log" 2>&1 || status=$?
-  fi
   if ((status != 0)); then
     echo "synth: $name failed, see $log" >&2
     tail -5 "$log" >&2
     return 1
   fi
+  model "$name" || return 1
   echo "synth: $name done, $(cat "$work/$name/time.txt")"
 }
 

@@ -19,28 +19,37 @@ foreach corner {WC BC} {
 }
 
 # The model gives a register-to-output or input-to-output arc the longest
-# path's delay for both setup and hold, which would pass a short path on hold.
-# The shortest delay into each output at the fast corner is kept to stand in
-# for them (from any input, so the arcs of one output share it).
-set channel [open [file join $dir ${unit}_hold.txt] w]
-set clock_pins [all_registers -clock_pins]
-set inputs [all_inputs -no_clocks]
-# a register path is measured from the clock edge at zero, an input path from
-# its port, whose arrival is the input delay
-proc shortest {paths from_port} {
-  if {$paths eq {}} {
-    return -
+# path's delay for hold as well as setup, which would pass a short path on
+# hold. The shortest delay into each output at the fast corner is kept to stand
+# in for them, from a register and from any input.
+proc shortest {from} {
+  set outputs [all_outputs]
+  set delays {}
+  foreach path [find_timing_paths -from $from -to $outputs -path_delay min -corner BC \
+                  -group_path_count [llength $outputs] -endpoint_path_count 1] {
+    set points [get_property $path points]
+    set delay [get_property [lindex $points end] arrival]
+    # an input path starts at its input delay, a register path at the clock edge
+    if {[get_property [get_property $path startpoint] is_port]} {
+      set delay [expr {$delay - [get_property [lindex $points 0] arrival]}]
+    }
+    dict set delays [get_full_name [get_property $path endpoint]] [format %.2f $delay]
   }
-  set points [get_property [lindex $paths 0] points]
-  set delay [get_property [lindex $points end] arrival]
-  if {$from_port} {
-    set delay [expr {$delay - [get_property [lindex $points 0] arrival]}]
-  }
-  return [format %.2f $delay]
+  return $delays
 }
+set registered [shortest [all_registers -clock_pins]]
+set combinational [shortest [all_inputs -no_clocks]]
+
+# written last and then renamed, since a run keeps a model that has this file
+set hold [file join $dir ${unit}_hold.txt]
+set channel [open $hold.part w]
 foreach port [all_outputs] {
-  set registered [shortest [find_timing_paths -from $clock_pins -to $port -path_delay min -corner BC] 0]
-  set combinational [shortest [find_timing_paths -from $inputs -to $port -path_delay min -corner BC] 1]
-  puts $channel "[get_full_name $port] $registered $combinational"
+  set name [get_full_name $port]
+  set line $name
+  foreach delays [list $registered $combinational] {
+    lappend line [expr {[dict exists $delays $name] ? [dict get $delays $name] : "-"}]
+  }
+  puts $channel [join $line]
 }
 close $channel
+file rename -force $hold.part $hold
