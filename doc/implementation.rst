@@ -111,10 +111,12 @@ by the first gates inside the unit, and a setup slack across units can be
 optimistic by that much.
 
 ``make synth VARIANT=infer SYN_RESUME=1`` elaborates and splits the variant
-again in the same folder and keeps every unit whose split design is
-byte-identical to the one its report was made from. It runs every other unit
-again, remaps the glue if its split design changed, and times the variant
-again. The split designs carry the source lines of the RTL, so an edit to a
+again in the same folder and keeps every unit whose split design is identical
+to the one its report was made from. It runs every other unit again, remaps
+the glue if its split design changed, and times the variant again. The
+comparison numbers the private names of both designs again in the order they
+first appear, because Yosys numbers them with one counter over the whole
+variant. The split designs carry the source lines of the RTL, so an edit to a
 package reruns every unit that uses it.
 
 Layout sizes

@@ -29,11 +29,19 @@ place() {
   cp "$work/split/$module/1_1_yosys_canonicalize.rtlil" "$(results "$module" "$name")/"
 }
 
+# Private names end in a counter that runs over the whole variant, so a change
+# in one unit renumbers the names of the others. Split designs are compared
+# with those names numbered again in the order they first appear.
+canonical() {
+  awk '{ for (i = 1; i <= NF; i++) if ($i ~ /^[$].*[$][0-9]+$/) { if (!($i in id)) id[$i] = "$" ++n; $i = id[$i] } print }' "$1"
+}
+
 # a result is kept while the split design it was made from is unchanged
 kept() {
   local module=$1 name=$2 product=$3
   [ -s "$work/$name/$product" ] &&
-    cmp -s "$work/split/$module/1_1_yosys_canonicalize.rtlil" "$(results "$module" "$name")/1_1_yosys_canonicalize.rtlil"
+    cmp -s <(canonical "$work/split/$module/1_1_yosys_canonicalize.rtlil") \
+      <(canonical "$(results "$module" "$name")/1_1_yosys_canonicalize.rtlil")
 }
 
 # the unit's boundary timing at both corners, from its repaired netlist
@@ -104,7 +112,7 @@ export WC_LIBS BC_LIBS
 
 # largest units first, at most $jobs runs at once
 echo "synth: ${#units[@]} units, $jobs at a time"
-export -f flow results place kept model unit
+export -f flow results place canonical kept model unit
 export work repo resume
 status=0
 for name in "${units[@]}"; do
