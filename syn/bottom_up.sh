@@ -51,7 +51,7 @@ model() {
   /usr/bin/time -f "$name model elapsed_s=%e peak_kib=%M" -o "$work/$name/model/time.txt" \
     env DESIGN_NAME="$name" NETLIST="$(results "$name" "$name")/1_3_repaired.v" MODEL_DIR="$work/$name/model" \
     SDC_FILE="$repo/syn/constraint.sdc" sta -no_init -exit "$repo/syn/unit_model.tcl" >"$work/$name/model/model.log" 2>&1 ||
-    { echo "synth: $name model failed, see $work/$name/model/model.log" >&2; tail -5 "$work/$name/model/model.log" >&2; return 1; }
+    { echo "synth: $name model failed, see $work/$name/model/model.log" >&2; grep -v "^Warning" "$work/$name/model/model.log" | tail -5 >&2; return 1; }
 }
 
 # one unit from its split design, with its own timing report and model
@@ -136,14 +136,15 @@ fi
 /usr/bin/time -f "sta elapsed_s=%e peak_kib=%M" -o "$work/sta_time.txt" \
   env DESIGN_NAME="$top" UNITS="${units[*]}" NETLIST="$glue" WORK="$work" SDC_FILE="$repo/syn/constraint.sdc" \
   UNIT_REPORT="$work/report.txt" sta -no_init -exit syn/variant_timing.tcl >"$work/sta.log" 2>&1 ||
-  { tail -20 "$work/sta.log"; exit 1; }
+  { grep -v "^Warning" "$work/sta.log" | tail -20; exit 1; }
 for name in "${units[@]}"; do
   cat "$work/$name/time.txt" "$work/$name/model/time.txt"
 done
 cat "$work/sta_time.txt"
 echo "synth: $top bottom up in ${SECONDS} s"
 for name in "${units[@]}"; do
-  bash syn/unit_summary.sh "$work/$name/report.txt" "$name" >/dev/null || status=1
+  bash syn/unit_summary.sh "$work/$name/report.txt" "$name" >"$work/$name/summary.txt" || status=1
+  head -2 "$work/$name/summary.txt"
 done
 bash syn/unit_summary.sh "$work/report.txt" "$top" || status=1
 exit $status
