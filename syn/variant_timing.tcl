@@ -16,27 +16,34 @@ read_verilog $::env(NETLIST)
 link_design $top
 read_sdc $::env(SDC_FILE)
 
-# shortest delays into the unit outputs for hold, since the models carry the longest
+# shortest delays into the unit outputs for hold, since the models carry the
+# longest; arcs are found from the instance, whose name can hold brackets
 set instances {}
 foreach inst [get_cells *] {
   set module [get_property $inst ref_name]
   if {$module ni $units} {
     continue
   }
-  set name [get_full_name $inst]
-  lappend instances [list $name $module]
+  lappend instances [list [get_full_name $inst] $module]
+  set shortest {}
   set channel [open [file join $work $module model ${module}_hold.txt]]
   while {[gets $channel line] >= 0} {
-    lassign $line port registered combinational
-    foreach edge [get_timing_edges -to [get_pins $name/$port]] {
-      set from [get_property $edge from_pin]
-      set delay [expr {[get_property $from is_clock] ? $registered : $combinational}]
-      if {$delay ne "-"} {
-        set_assigned_delay -cell -scene BC -min -from $from -to $name/$port $delay
-      }
-    }
+    dict set shortest [lindex $line 0] [lrange $line 1 2]
   }
   close $channel
+  # the edges come as one list per instance
+  foreach edge [concat {*}[get_timing_edges -of_objects $inst]] {
+    set from [get_property $edge from_pin]
+    set to [get_property $edge to_pin]
+    set port [get_property $to lib_pin_name]
+    if {![dict exists $shortest $port]} {
+      continue
+    }
+    set delay [lindex [dict get $shortest $port] [expr {[get_property $from is_clock] ? 0 : 1}]]
+    if {$delay ne "-"} {
+      set_assigned_delay -cell -scene BC -min -from $from -to $to $delay
+    }
+  }
 }
 
 set report $::env(UNIT_REPORT)
