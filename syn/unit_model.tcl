@@ -42,6 +42,9 @@ set combinational [shortest [all_inputs -no_clocks]]
 
 # written last and then renamed, since a run keeps a model that has this file
 set hold [file join $dir ${unit}_hold.txt]
+# An output tied inside the unit has no arc, so its value is kept as well,
+# and the glue run holds it there rather than leave its loads unconstrained.
+set constants [open [file join $dir ${unit}_constants.txt] w]
 set channel [open $hold.part w]
 foreach port [all_outputs] {
   set name [get_full_name $port]
@@ -50,6 +53,15 @@ foreach port [all_outputs] {
     lappend line [expr {[dict exists $delays $name] ? [dict get $delays $name] : "-"}]
   }
   puts $channel [join $line]
+  if {[lrange $line 1 2] eq {- -}} {
+    sta::redirect_string_begin
+    report_constant $port
+    set value [lindex [sta::redirect_string_end] end]
+    if {$value in {0 1}} {
+      puts $constants "$name $value"
+    }
+  }
 }
+close $constants
 close $channel
 file rename -force $hold.part $hold

@@ -31,6 +31,16 @@ foreach inst [get_cells *] {
     dict set shortest [lindex $line 0] [lrange $line 1 2]
   }
   close $channel
+  set pins {}
+  foreach pin [get_pins -of_objects $inst] {
+    dict set pins [get_property $pin lib_pin_name] $pin
+  }
+  set channel [open [file join $work $module model ${module}_constants.txt]]
+  while {[gets $channel line] >= 0} {
+    set_case_analysis [lindex $line 1] [dict get $pins [lindex $line 0]]
+  }
+  close $channel
+
   # the edges come as one list per instance
   foreach edge [concat {*}[get_timing_edges -of_objects $inst]] {
     set from [get_property $edge from_pin]
