@@ -105,7 +105,9 @@ clock-to-output or combinational arc the longest path's delay for hold as well
 as setup. To avoid passing a short path on hold, the shortest delay into each
 output at BC, from a register and from any input, is written beside the model
 (``<unit>_hold.txt``) and assigned as the minimum delay of those arcs in the
-glue run. The checks at a unit input are single values taken at the ideal
+glue run. An output that is tied inside the unit has no arc, so its value is
+written beside the model as well (``<unit>_constants.txt``) and set by case
+analysis in the glue run. The checks at a unit input are single values taken at the ideal
 input slew of the constraints, so the slew of a weak glue driver is not seen
 by the first gates inside the unit, and a setup slack across units can be
 optimistic by that much.
