@@ -40,11 +40,12 @@ proc shortest {from} {
 set registered [shortest [all_registers -clock_pins]]
 set combinational [shortest [all_inputs -no_clocks]]
 
-# written last and then renamed, since a run keeps a model that has this file
-set hold [file join $dir ${unit}_hold.txt]
 # An output tied inside the unit has no arc, so its value is kept as well,
 # and the glue run holds it there rather than leave its loads unconstrained.
+# The hold file is written last and then renamed, because a rerun keeps a
+# model that has it.
 set constants [open [file join $dir ${unit}_constants.txt] w]
+set hold [file join $dir ${unit}_hold.txt]
 set channel [open $hold.part w]
 foreach port [all_outputs] {
   set name [get_full_name $port]
