@@ -144,7 +144,7 @@ cat "$work/sta_time.txt"
 echo "synth: $top bottom up in ${SECONDS} s"
 for name in "${units[@]}"; do
   bash syn/unit_summary.sh "$work/$name/report.txt" "$name" >"$work/$name/summary.txt" || status=1
-  head -2 "$work/$name/summary.txt"
+  head -3 "$work/$name/summary.txt"
 done
 bash syn/unit_summary.sh "$work/report.txt" "$top" || status=1
 exit $status

@@ -28,6 +28,12 @@ if ! [[ "$hold" =~ ^$number$ ]]; then
   exit 1
 fi
 echo "$unit hold_wns_ps=$hold (BC corner)"
+internal=$(sed -n 's/^internal_wns_ps //p' "$report")
+if ! [[ "$internal" =~ ^($number|none)$ ]]; then
+  echo "synth: $unit register-to-register slack not parsed: '$internal'" >&2
+  exit 1
+fi
+echo "$unit internal_wns_ps=$internal (register to register, WC corner)"
 section() { sed -n "/^== $1\$/,/^== /p" "$report" | sed '1d;$d'; }
 # rows end in the slack, and a pin can carry its cell name in parentheses
 paths=$(section "worst start and end points" | awk 'NF >= 3 && $NF ~ /^-?[0-9]+(\.[0-9]+)?$/')
