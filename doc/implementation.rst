@@ -74,9 +74,9 @@ unit at WC and at BC from its repaired netlist (``write_timing_model``), and
 ``syn/constraint.sdc``, setup at WC and hold at BC. The variant's report
 (``report.txt`` in the run folder) has the sections of a unit report. Its
 summary slacks are the worst of the glue analysis and of the units' own
-register-to-register and hold slacks, which it also gives apart
-(``glue_wns_ps``), and its unit table lists each unit instance with the
-figures of its own run. ``syn/unit_summary.sh`` checks every unit report and
+register-to-register and hold slacks. The glue analysis alone is given as well
+(``glue_wns_ps``, ``glue_internal_wns_ps`` and ``glue_hold_wns_ps``), and the
+unit table lists each unit instance with the figures of its own run. ``syn/unit_summary.sh`` checks every unit report and
 the variant report, and fails on a missing section or a negative slack.
 
 .. list-table:: Unit timing model
@@ -107,10 +107,10 @@ output at BC, from a register and from any input, is written beside the model
 (``<unit>_hold.txt``) and assigned as the minimum delay of those arcs in the
 glue run. An output that is tied inside the unit has no arc, so its value is
 written beside the model as well (``<unit>_constants.txt``) and set by case
-analysis in the glue run. The checks at a unit input are single values taken at the ideal
-input slew of the constraints, so the slew of a weak glue driver is not seen
-by the first gates inside the unit, and a setup slack across units can be
-optimistic by that much.
+analysis in the glue run. The checks at a unit input are single values taken
+at the ideal input slew of the constraints. The slew of a weak glue driver is
+therefore not seen by the first gates inside the unit, and a setup slack
+across units can be optimistic by that much.
 
 ``make synth VARIANT=infer SYN_RESUME=1`` elaborates and splits the variant
 again in the same folder and keeps every unit whose split design is identical
