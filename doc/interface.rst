@@ -107,7 +107,8 @@ written then is acted on.
 
 After reset every register holds its reset value, every table is at version 0
 with an all-zero descriptor, every queue is disabled, and no interrupt is
-asserted.
+asserted. A register resets to 0 unless the register map gives another
+value (``ID``, ``HW_CONFIG``, a queue's ``ERR_BAG`` and ``STATUS.idle``).
 
 Registers
 ---------

@@ -108,7 +108,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests, `TOPS=0` to run them alone) |
 | `make elab` | Yosys reads both variants whole and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make coverage` | merges the coverage data of both variants' test runs and prints line, branch and cover point figures (after `make test` of both variants, as `.ci/run` runs them) |
-| `make formal` | the SymbiYosys proofs in `formal/` |
+| `make formal` | the SymbiYosys proofs in `formal/` and their planted faults |
+| `make formal-deep` | the deeper dedup and retire-at-zero runs of `formal/sby/deep`, up to an hour each (not run in CI) |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make perf` | the two throughput tests of `VARIANT` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`; not run in CI) |
@@ -208,8 +209,8 @@ simulation speed was not measured, so it was not taken.
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
-| SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 3 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, missed), 6.2 minutes with two jobs on a loaded machine | `make formal` |
-| planted faults of the proofs | each fails its proof on its named assertion | 25 of 25 killed (6 of `mrb_dedup`, 13 of the row lock table, 6 of `mrb_tblver`) | `make formal` |
+| SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 8.5 minutes with the planted faults at three jobs on a loaded machine | `make formal` |
+| planted faults of the proofs | each fails its proof on its named assertion | 27 of 27 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`) | `make formal` |
 | `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 53.6 minutes / 192.0 CPU minutes (10,127 s user, 1,395 s system) in the last full run, with other builds beside it for about 40 minutes (missed); 25.7 minutes / 157.3 CPU minutes in the run before, alone | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
@@ -380,15 +381,25 @@ every top-level test.
   version per snapshot, snapshot descriptor, with the descriptor RAMs
   modelled in the harness) and `mrb_rr_arb`, by induction, with reset in the
   first cycle only. `mrb_dedup` (each request leaves once, intact, within a
-  bound) is bounded at depth 13 and the `mrb_tblver` retire-at-zero property
-  at depth 10. Induction closes for neither: the dedup induction fails at
-  step 4 from an unreachable state, and retire-at-zero was undecided after
-  15 minutes. The row lock table (`mrb_rowlock` with its check, hold,
-  order and release units, four entries with a host share of 2) is bounded
-  at depth 17, which reaches the first optimizer release acknowledge but no
-  re-entry after a release and no second grant of a row (about 26 steps by
-  reading). No fault of the re-entry path is planted. Weighted fairness has
-  no proof.
+  bound) is bounded at depth 13 in `make formal`, and its depth-14 run of
+  `make formal-deep` has not been run to the end (a depth-15 trial passed
+  steps 0 to 13 in 5.5 minutes). Its induction fails from an unreachable
+  state in which the follower entries in use are on no list, and closing it
+  needs invariants over the follower lists (each entry on exactly one list,
+  no cycle), which are not written. The `mrb_tblver` retire-at-zero property
+  is bounded at depth 10. Its strengthened induction (`make formal-deep`)
+  passed the base case and was stopped undecided after 10 minutes. The row
+  lock table (`mrb_rowlock` with its check, hold, order and release units,
+  four entries with a host share of 2) is bounded at depth 17 from reset.
+  The release run (`mrb_rowlock_release`, two entries, a host share of 1,
+  one row) starts from a host lock of the row that holds a read and is
+  released at step 26, with every input free from step 27 to depth 40. It
+  reaches the re-entry of the held read and a second grant of the row, and
+  its two planted faults of the re-entry path are caught, but it covers only
+  states reached from that start, and no optimizer release with reads held.
+  `mrb_rowlock_blocked_no_pass` covers a request checked against a blocking
+  lock; a request behind a queued lock of the same row is covered by the
+  drain checks instead. Weighted fairness has no proof.
 - Each pipe keeps its held reads in `mrb_rowlock_hold` (258 entries, a list
   per lock and a free list). The bound of four held reads per slot rests on
   the three-read lag of `mrb_fetch`, which only the assertion
