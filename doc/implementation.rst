@@ -115,11 +115,13 @@ across units can be optimistic by that much.
 ``make synth VARIANT=infer SYN_RESUME=1`` elaborates and splits the variant
 again in the same folder and keeps every unit whose split design is identical
 to the one its report was made from. It runs every other unit again, remaps
-the glue if its split design changed, and times the variant again. The
-comparison numbers the private names of both designs again in the order they
-first appear, because Yosys numbers them with one counter over the whole
-variant. The split designs carry the source lines of the RTL, so an edit to a
-package reruns every unit that uses it.
+the glue if its split design changed, and times the variant again. Yosys
+numbers private names with one counter over the whole variant, names a module
+that several units share after the first instance it met, and numbers ports in
+the order it found them, so a change in one unit alters all three in the
+others. The comparison therefore leaves them out and compares the remaining
+lines of both designs as sorted lists. The split designs carry the source
+lines of the RTL, so an edit to a package reruns every unit that uses it.
 
 Layout sizes
 ------------

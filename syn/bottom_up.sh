@@ -29,11 +29,14 @@ place() {
   cp "$work/split/$module/1_1_yosys_canonicalize.rtlil" "$(results "$module" "$name")/"
 }
 
-# Private names end in a counter that runs over the whole variant, so a change
-# in one unit renumbers the names of the others. Split designs are compared
-# with those names numbered again in the order they first appear.
+# Yosys numbers private names with one counter over the whole variant, names a
+# module shared by several units after the first instance it met, and numbers
+# ports in the order it found them, so a change in one unit alters all three in
+# the others. Split designs are compared with these left out, as sorted lines.
 canonical() {
-  awk '{ for (i = 1; i <= NF; i++) if ($i ~ /^[$].*[$][0-9]+$/) { if (!($i in id)) id[$i] = "$" ++n; $i = id[$i] } print }' "$1"
+  grep -v '^autoidx' "$1" |
+    sed -E 's/\$[^ ]*\$[0-9]+/$private/g; s/(__[A-Za-z0-9_]+)\$[^ ]*/\1/g; s/(input|output|inout) [0-9]+ /\1 /' |
+    sort
 }
 
 # a result is kept while the split design it was made from is unchanged
