@@ -540,6 +540,8 @@ package mrb_ref_pkg;
     bit [31:0] acc[];
     real sum[];
     real abs_sum[];
+    real finite_positive[];
+    real finite_negative[];
     bit special[];
   endclass
 
@@ -801,12 +803,16 @@ package mrb_ref_pkg;
       r.acc = new[d.dim];
       r.sum = new[d.dim];
       r.abs_sum = new[d.dim];
+      r.finite_positive = new[d.dim];
+      r.finite_negative = new[d.dim];
       r.special = new[d.dim];
       foreach (zero_row[i]) zero_row[i] = 0;
       foreach (r.acc[i]) begin
         r.acc[i] = 0;
         r.sum[i] = 0.0;
         r.abs_sum[i] = 0.0;
+        r.finite_positive[i] = 0.0;
+        r.finite_negative[i] = 0.0;
         r.special[i] = 0;
       end
       for (longint unsigned k = j.offsets[b]; k < j.offsets[b+1]; k++) begin
@@ -836,6 +842,8 @@ package mrb_ref_pkg;
           bit [31:0] term = vals[i];
           if (j.pool == TbPoolWsum) term = is_zero ? 32'h0 : f32_mul(j.weights[k], vals[i]);
           if (term[30:23] == 8'hff) r.special[i] = 1;
+          else if (term[31]) r.finite_negative[i] -= f2r(term);
+          else r.finite_positive[i] += f2r(term);
           r.sum[i] += f2r(term);
           r.abs_sum[i] += (f2r(term) < 0) ? -f2r(term) : f2r(term);
           if (need_acc || r.special[i]) begin
@@ -856,6 +864,17 @@ package mrb_ref_pkg;
       return r;
     endfunction
 
+    // An infinite term and finite terms of the other sign that overflow in some arrival order give NaN.
+    function bit arrival_nan(mrb_bag_result r, int i, bit [31:0] seen, int out_fmt);
+      real largest = f2r(32'h7f7f_ffff);
+      real growth = 1.0 + real'(r.rows + 1) * (2.0 ** -24);
+      bit [31:0] nan_bits = out_convert(TbFp32QNaN, out_fmt);
+      if (seen != nan_bits) return 0;
+      if (r.acc[i] == 32'h7f80_0000) return r.finite_negative[i] * growth > largest;
+      if (r.acc[i] == 32'hff80_0000) return r.finite_positive[i] * growth > largest;
+      return 0;
+    endfunction
+
     // empty string when the packet holds an allowed result
     function string compare(mrb_job j, mrb_bag_result r, mrb_packet p, int dim);
       int w = out_bytes(j.out_fmt);
@@ -865,6 +884,7 @@ package mrb_ref_pkg;
         bit [31:0] seen = (w == 4) ? p.word_at(4 * i) : 32'(p.half_at(2 * i));
         bit [31:0] expect_bits;
         if (r.count == 0) expect_bits = 0;
+        else if (!exact_mode && r.special[i] && arrival_nan(r, i, seen, j.out_fmt)) continue;
         else if (exact_mode || r.special[i]) expect_bits = out_convert(r.acc[i], j.out_fmt);
         else begin
           real bound = real'(r.rows + 1) * (2.0 ** -24) * r.abs_sum[i];

@@ -948,6 +948,7 @@
         mrb_tbl_desc next;
         longint version;
         longint unsigned setup_cycle;
+        longint unsigned release_cycle;
         longint unsigned error_cycle;
         int logged[2];
         mrb_job j = new();
@@ -997,6 +998,7 @@
             while (!(apb_req.psel && apb_req.pwrite && apb_req.paddr == u_host.RegCommit));
             setup_cycle = cycle;
             repeat (2 * round) @(posedge clk);
+            release_cycle = cycle;
             for (int p = 0; p < 2; p++) mem[p].release_hold();
           end
         join
@@ -1006,7 +1008,8 @@
         drain();
         for (int p = 0; p < 2; p++) mem[p].end_hold();
 
-        // the memory log shows whether the error beat met the commit
+        // The memory log shows whether the error beat met the commit. The release comes 2 * round cycles after the
+        // COMMIT write, so the slack runs from the release.
         error_cycle = 0;
         for (int p = 0; p < 2; p++)
           for (int i = logged[p]; i < mem[p].error_beats.size(); i++)
@@ -1016,9 +1019,9 @@
         tb_note($sformatf("round %0d: COMMIT write set up at %0d, SLVERR beat at %0d", round, setup_cycle,
                           error_cycle));
         if (error_cycle == 0) tb_error($sformatf("round %0d: no SLVERR beat inside a burst was returned", round));
-        else if (error_cycle < setup_cycle || error_cycle > setup_cycle + error_slack)
-          tb_error($sformatf("round %0d: SLVERR beat at %0d, outside %0d cycles from the COMMIT write at %0d", round,
-                             error_cycle, error_slack, setup_cycle));
+        else if (error_cycle < setup_cycle || error_cycle > release_cycle + error_slack)
+          tb_error($sformatf("round %0d: SLVERR beat at %0d, outside %0d cycles from the release at %0d (COMMIT at %0d)",
+                             round, error_cycle, error_slack, release_cycle, setup_cycle));
       end
       check_completion_counts();
       foreach (posted[i])

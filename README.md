@@ -193,7 +193,7 @@ simulation speed was not measured, so it was not taken.
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,577 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.092 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
 | the same at the top level while lookups run on another table, window of 320 rows after 80 | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
-| cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 10 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
+| cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 55 of 55 pass, in the last full run | `make test` |
 | top-level tests of `mrb_train` | pass | 71 of 73 pass, 1 known failure (`optim_rate`), and `slverr_commit` failed on its own fault (a bad row left in the cache by the round before, since fixed in the test and passed alone) in the last full run | `make test VARIANT=train` |
@@ -354,11 +354,15 @@ every top-level test.
   buffers before placement, so a high-fanout net (such as the one of
   `row_done_slot` in `mrb_pool_acc`, 130 loads) stays on one driver in the
   unit reports.
-- Layout covers five small tops only. At the reduced sizes of `MrbLayoutCfg`
-  twelve units stay over the 20,000-cell limit of `make pnr`, because their
-  size comes from package constants (16 queues, 64 lanes per pipe, 512-bit
-  beats), and `mrb_fetch_bags` and `mrb_dequant` take no configuration, so
-  `make pnr VARIANT=infer` fails. `mrb_tblver` fits but was not laid out.
+- Layout covers five small tops only, and `make pnr VARIANT=infer` fails.
+  At the reduced sizes of `MrbLayoutCfg`, `mrb_qsched` (4,579 cells),
+  `mrb_regs` (11,460), `mrb_tblver` and the dequantizer's lane slice
+  `mrb_dequant_lane` (3,120) fit the 20,000-cell limit of `make pnr` but
+  were not laid out at these sizes. The other units stay over it, because
+  their size comes from the 64 lanes and 512-bit beats of a pipe, from
+  per-queue ports of 16 entries, or from per-queue state still sized by
+  `MaxQueues` in `mrb_fetch_bags`. `mrb_dequant` without its lanes has
+  25,128 cells, most of them its two skid entries of whole beats.
   Only `mrb_fetch_slots` has been laid out with the flow that times
   recovery and removal from the clock tree on, and it passes every check.
   The other four layouts listed kept the reset exception through routing,
