@@ -92,6 +92,28 @@ that pipe, only to a queue whose ``offer_valid`` is high in that cycle and that 
 cap. The slot leaves the free list when ``grant_valid`` and ``grant_ready``
 are both high. ``slot_free`` returns it.
 
+The offers come from the bag former, ``mrb_fetch_bags``. It reads each
+running queue's offsets, and for a gradient job its segment rows, into two
+64-byte lines per queue and stream, and works on one offset of a queue at a
+time. A queue is picked round robin from registered ready flags, which are
+computed for the next cycle from the events that change them: a job start, a
+returning offset or row beat, the end of a forming, a take and a stop. The
+pick reads the queue's line, the next stage selects the offset word and the
+segment row, the third subtracts the bag's start offset and checks the range,
+and the fourth forms the index, weight and state addresses, writes the offer
+and frees a line whose last word has been used. A queue is busy from its pick
+to that fourth stage, and its next pick comes no earlier than the cycle after
+its offer is taken. The per-queue state of ``mrb_fetch_bags`` and
+``mrb_fetch_desc`` is sized by ``Cfg.num_queues``.
+
+``stopped`` is registered where it enters the former, so a stop takes effect
+there one cycle after ``mrb_fetch_job`` raises it. In that cycle a pick or an
+offset read of the queue can still start, and a forming in its last stage can
+still write an offer, which the stop clears in the next cycle and which is
+never offered because ``offer_valid`` already sees the stop. ``bags_busy`` is
+therefore also high while the queue's ready flag or one of its read requests
+is set, so the job does not end until they have drained.
+
 Each level is ready (``level_ready``) when one of its eligible queues holds
 credit (``level_credit``) or when it can be refilled now, and the highest
 ready level is served. Within it, queues in credit are served round robin and

@@ -185,7 +185,9 @@ module mrb_fetch
       .header_sent_queue (header[header_pipe].queue_id)
   );
 
-  mrb_fetch_bags u_bags (
+  mrb_fetch_bags #(
+      .Cfg(Cfg)
+  ) u_bags (
       .clk               (clk),
       .rst_n             (rst_n),
       .start_valid       (start_valid),

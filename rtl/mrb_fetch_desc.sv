@@ -28,7 +28,9 @@ module mrb_fetch_desc
     output logic                       load_bad
 );
 
-  localparam int unsigned DescDepth = MaxQueues / NumPorts;
+  localparam int unsigned NumQueues = Cfg.num_queues;
+  localparam int unsigned PickWidth = NumQueues > 1 ? $clog2(NumQueues) : 1;
+  localparam int unsigned DescDepth = (NumQueues + NumPorts - 1) / NumPorts;
   localparam int unsigned DescAddrWidth = $clog2(DescDepth);
   localparam int unsigned DescHighWidth = 128 + AddrWidth;
 
@@ -43,15 +45,17 @@ module mrb_fetch_desc
   typedef logic [DescAddrWidth-1:0] desc_addr_t;
   typedef logic [DescHighWidth-1:0] desc_high_t;
 
-  next_state_e [  MaxQueues-1:0]                next_state_q;
-  ring_idx_t   [  MaxQueues-1:0]                next_ring_index_q;
-  logic        [  MaxQueues-1:0]                next_error_q;
+  next_state_e [  NumQueues-1:0]                next_state_q;
+  ring_idx_t   [  NumQueues-1:0]                next_ring_index_q;
+  logic        [  NumQueues-1:0]                next_error_q;
 
-  logic        [   NumPorts-1:0][MaxQueues-1:0] desc_request;
+  logic        [   NumPorts-1:0][NumQueues-1:0] desc_request;
+  logic        [   NumPorts-1:0][PickWidth-1:0] desc_index;
   queue_t      [   NumPorts-1:0]                desc_queue;
   logic        [   NumPorts-1:0]                desc_any;
 
-  logic        [  MaxQueues-1:0]                load_request;
+  logic        [  NumQueues-1:0]                load_request;
+  logic        [  PickWidth-1:0]                load_index;
   queue_t                                       load_pick;
   logic                                         load_any;
   logic                                         l1_valid_q;
@@ -63,30 +67,33 @@ module mrb_fetch_desc
   logic        [2*DataWidth-1:0]                load_raw;
   logic                                         load_op_ok;
 
-  logic        [  MaxQueues-1:0]                take_request;
+  logic        [  NumQueues-1:0]                take_request;
+  logic        [  PickWidth-1:0]                take_index;
   queue_t                                       take_pick;
   logic                                         take_any;
 
   // descriptor reads, queue q on port q mod 2
   for (genvar p = 0; p < NumPorts; p++) begin : g_desc
     always_comb begin
-      for (int q = 0; q < MaxQueues; q++) begin
+      for (int q = 0; q < NumQueues; q++) begin
         desc_request[p][q] = (q % NumPorts == p) && next_state_q[q] == NextEmpty &&
             job_pending[q] && !(job_take_valid && job_take_queue == queue_t'(q));
       end
     end
 
     mrb_rr_arb #(
-        .Width(MaxQueues)
+        .Width(NumQueues)
     ) u_desc_arb (
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (desc_request[p]),
         .advance    (req_take[p]),
         .grant      (),
-        .grant_index(desc_queue[p]),
+        .grant_index(desc_index[p]),
         .grant_valid(desc_any[p])
     );
+
+    assign desc_queue[p] = queue_t'(desc_index[p]);
 
     always_comb begin
       logic [AddrWidth-1:0] slot_offset;
@@ -138,35 +145,38 @@ module mrb_fetch_desc
 
   // job take pulses, and loads of taken descriptors into idle queues
   always_comb begin
-    for (int q = 0; q < MaxQueues; q++) begin
+    for (int q = 0; q < NumQueues; q++) begin
       take_request[q] = next_state_q[q] == NextTake;
       load_request[q] = next_state_q[q] == NextReady && queue_idle[q];
     end
   end
 
   mrb_rr_arb #(
-      .Width(MaxQueues)
+      .Width(NumQueues)
   ) u_load_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (load_request),
       .advance    (1'b1),
       .grant      (),
-      .grant_index(load_pick),
+      .grant_index(load_index),
       .grant_valid(load_any)
   );
 
   mrb_rr_arb #(
-      .Width(MaxQueues)
+      .Width(NumQueues)
   ) u_take_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (take_request),
       .advance    (1'b1),
       .grant      (),
-      .grant_index(take_pick),
+      .grant_index(take_index),
       .grant_valid(take_any)
   );
+
+  assign load_pick = queue_t'(load_index);
+  assign take_pick = queue_t'(take_index);
 
   assign load_start = load_any;
   assign load_start_queue = load_pick;
