@@ -38,6 +38,9 @@ module tb_mrb_fetch;
   localparam int RateBags = 1000;
   localparam int RateLatency = 10;
   localparam int LongSegmentRows = 70000;
+  // Segment entries are ordered, so on a table whose rows fill the reorder window one entry is in
+  // flight at a time, at about 32 cycles an entry.
+  localparam longint LongSegmentLimit = 4000000;
   localparam longint MaxSegmentRows = (longint'(1) << EntryCountWidth) - 1;
 
   typedef enum int {
@@ -1394,7 +1397,7 @@ module tb_mrb_fetch;
     begin
       int issued_before = rows_issued;
       queue_job(make_job(14, FaultNone, 3, 4, 1, 0, LongSegmentRows));
-      run_until_idle(2000000);
+      run_until_idle(LongSegmentLimit);
       if (rows_issued - issued_before < LongSegmentRows) fail("long segment not issued whole");
     end
 
