@@ -656,7 +656,7 @@ held for this change.
      - high
      - None needed. Rows are counted when their last beat is written, the
        beats of a row enter in order and the pipe keeps their order, so every
-       beat of the bag has been written when ``done`` is pulsed two cycles
+       beat of the bag has been written when ``done`` is pulsed three cycles
        later. Retired runs cannot finish the count earlier, because every
        data row still counts at its own write. The reader starts two cycles
        after ``drain`` at the earliest. ``mrb_pool_acc_drain_settled`` checks
@@ -880,6 +880,58 @@ synthesized after these changes.
      - ``tb_mrb_pool`` (split-row case), ``reset_apb``,
        ``window_split_row`` (late beats of a row that crosses a 4 KiB
        boundary, into emptied rows under filler traffic)
+
+Tag pin stage, row counts and configured sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three changes made to meet the clock were reviewed from the requirements, the
+interface specification and the microarchitecture alone, by a reader who had
+no part in them: the cache's tag RAM pins driven from registers (a tag read
+two cycles after its grant, the write grant that waits for a cycle with no
+read grant, the extra busy cycle of a drained way, and registered hit and miss
+events), the pool's per-slot rows-left counts with ``done`` one cycle later,
+and the per-queue state sized from ``Cfg.num_queues``. No failing case was
+shown. The cases worked were a lookup in the cycle a fill writes its tag, an
+invalidation meeting a fill of the same set, a fill that ends in the first
+cycle of a row release, a release whose invalidation overlaps a lookup of the
+same row, a merge in the extra busy cycle, a two-round release with a write
+pending between the rounds, the release cost, the bank budget with tag writes
+of two bank cycles, the last row of a bag and a retire of its slot in one
+cycle, a slot reopened after ``done``, reset in the middle of each, and a
+queue number at or above the configured count. The questions it left are
+below, with the answer where the RTL was read for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Question
+     - Answer
+   * - How is ``done`` raised exactly once, and when for a bag of no rows?
+     - A slot's finish is tested only in a cycle with a row end or a retire
+       of the slot, and a bag opened with no rows is pending at once
+       (``mrb_pool_rows``). Checked in the RTL.
+   * - Can two retired runs reach the row counts of one pipe in one cycle?
+     - No. The counts take one retire a cycle per pipe. Checked in the RTL.
+   * - Does an invalidation read count as a read grant for the tag write
+       grant, and how does its clear reach the valid bits in the cycle the
+       tags return?
+     - Open. ``tb_mrb_cache`` releases rows under traffic (649 releases at
+       seed 1), but no case aims a fill at the set of a release.
+   * - When is ``fill_done`` raised against the drain of the fill's tag
+       write, and what does a follower replayed before the write do?
+     - Open. ``tb_mrb_cache_race`` merges at fill end and passes.
+   * - What does a lookup do with a way that is busy in its hit stage, and
+       can two lookups of one key less than four cycles apart both allocate?
+     - Open. The dedup window merges requests of one key in flight, and
+       ``tb_mrb_cache`` checks hits and data, but no case aims at it.
+   * - Is a reservation made by a row decision seen by the victim choice of a
+       lookup one cycle younger?
+     - Open.
+   * - Was the Murphi cache pipeline model updated for the pin stage, the
+       write grant rule and the busy cycle?
+     - No. The model still has the earlier pipeline, and this is a known
+       issue.
 
 Drain guarantee
 ---------------

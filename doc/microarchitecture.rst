@@ -186,7 +186,7 @@ and any error found by ``mrb_fetch`` with the lowest bag it concerns. A job
 rejected before dispatch sends ``job_end`` with no bags.
 
 The per-queue job state of ``mrb_fetch_job`` is sized by ``Cfg.num_queues``.
-Its ports keep ``MaxQueues`` lanes, and a lane above ``Cfg.num_queues``
+Its ports keep ``MaxQueues`` lanes, and a lane at or above ``Cfg.num_queues``
 never loads a job and never offers a bag.
 
 Gradient bags
