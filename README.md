@@ -435,6 +435,21 @@ every top-level test.
   yet spell out the fold's handling of a lone word and of a zero row, or
   that `done` follows the last written beat. The directed tests `max_zero`,
   `fold_lone`, `mean_copies` and `slot_reuse` run these cases.
+- The review of the cache's tag pin stage, the pool's row counts and the
+  configured sizes (design review, Tag pin stage, row counts and configured
+  sizes) showed no failing case but left open questions on the cache: whether
+  an invalidation read holds off a tag write in the next cycle, when
+  `fill_done` comes against the drain of its tag write, what a lookup does
+  with a way busy in its hit stage, and whether a reservation is seen by the
+  victim choice one cycle later. No test aims at these cases, and the Murphi
+  cache pipeline model has not been updated for the pin stage, the write
+  grant rule or the busy cycle.
+- In `tb_mrb_fetch` the long gradient job without a planted fault builds its
+  last offset below the one before, so it always ends at its third bag with
+  `BAD_DESC` once the 70,000-entry segment has issued. The bench expects that
+  error, so its fault-free long job checks the segment but not a clean end.
+  The phase's limit is 4,000,000 cycles, because a table of four-beat rows
+  issues the segment at about 32 cycles per entry.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
 - The last full run of `.ci/run` took 53.6 minutes of wall time and 10,127 s
