@@ -446,7 +446,7 @@ every top-level test.
   grant rule or the busy cycle.
 - In `tb_mrb_fetch` the long gradient job without a planted fault builds its
   last offset below the one before, so it always ends at its third bag with
-  `BAD_DESC` once the 70,000-entry segment has issued. The bench expects that
+  `BAD_OFFSETS` once the 70,000-entry segment has issued. The bench expects that
   error, so its fault-free long job checks the segment but not a clean end.
   The phase's limit is 4,000,000 cycles, because a table of four-beat rows
   issues the segment at about 32 cycles per entry.
