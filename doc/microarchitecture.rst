@@ -106,12 +106,15 @@ running queue's offsets, and for a gradient job its segment rows, into two
 time. A queue is picked round robin from registered ready flags, which are
 computed for the next cycle from the events that change them: a job start, a
 returning offset or row beat, the end of a forming, a take and a stop. The
-pick reads the queue's line, the next stage selects the offset word and the
-segment row, the third subtracts the bag's start offset and checks the range,
-and the fourth forms the index, weight and state addresses, writes the offer
-and frees a line whose last word has been used. A queue is busy from its pick
-to that fourth stage, and its next pick comes no earlier than the cycle after
-its offer is taken. The per-queue state of ``mrb_fetch_bags`` and
+picked queue and its line selects are registered, and the line is read in the
+cycle after the pick, so the arbiter's grant does not drive the read address
+and enable pins of both ports' buffers. The stage after the read selects the
+offset word and the segment row, the next subtracts the bag's start offset and
+checks the range, and the last forms the index, weight and state addresses,
+writes the offer and frees a line whose last word has been used. A queue is
+busy from its pick to that last stage, so a queue forms at most one bag in
+five cycles, and its next pick comes no earlier than the cycle after its offer
+is taken. The per-queue state of ``mrb_fetch_bags`` and
 ``mrb_fetch_desc`` is sized by ``Cfg.num_queues``.
 
 ``stopped`` is registered where it enters the former, so a stop takes effect

@@ -107,7 +107,11 @@ module mrb_fetch_bags
   logic         [NumQueues-1:0]                  former_busy_d;
   logic         [NumQueues-1:0]                  offer_d;
 
-  // former pipeline: pick, word select, difference and check, address
+  // former pipeline: pick, line read, word select, difference and check, address
+  logic                                          f0_valid_q;
+  queue_t                                        f0_queue_q;
+  logic                                          f0_read_sel_q;
+  logic                                          f0_rows_read_sel_q;
   logic                                          f1_valid_q;
   queue_t                                        f1_queue_q;
   logic                                          f1_error;
@@ -268,7 +272,7 @@ module mrb_fetch_bags
         .Depth(RamDepth)
     ) u_buffer (
         .clk         (clk),
-        .read_enable (form_valid && 32'(form_queue) % NumPorts == p),
+        .read_enable (f0_valid_q && 32'(f0_queue_q) % NumPorts == p),
         .read_addr   (ram_read_addr),
         .rdata       (ram_rdata[p]),
         .write_enable(ram_write[p]),
@@ -281,7 +285,7 @@ module mrb_fetch_bags
         .Depth(RamDepth)
     ) u_rows (
         .clk         (clk),
-        .read_enable (form_valid && 32'(form_queue) % NumPorts == p),
+        .read_enable (f0_valid_q && 32'(f0_queue_q) % NumPorts == p),
         .read_addr   (rows_read_addr),
         .rdata       (rows_rdata[p]),
         .write_enable(rows_write[p]),
@@ -290,8 +294,10 @@ module mrb_fetch_bags
     );
   end
 
-  assign ram_read_addr = ram_addr_t'({form_queue[QueueWidth-1:1], form_read_sel});
-  assign rows_read_addr = ram_addr_t'({form_queue[QueueWidth-1:1], form_rows_read_sel});
+  // The line is read one cycle after the pick, from registers, because the picked queue
+  // otherwise drives every read address and enable pin of both ports straight from the arbiter.
+  assign ram_read_addr = ram_addr_t'({f0_queue_q[QueueWidth-1:1], f0_read_sel_q});
+  assign rows_read_addr = ram_addr_t'({f0_queue_q[QueueWidth-1:1], f0_rows_read_sel_q});
 
   // stage 1 reads the picked queue's registers, which hold while it is busy
   assign f1_error = buffer_error_q[f1_queue_q][read_sel_q[f1_queue_q]];
@@ -471,6 +477,10 @@ module mrb_fetch_bags
       offer_row_q <= '0;
       offer_row_bad_q <= '0;
       offer_state_addr_q <= '0;
+      f0_valid_q <= 1'b0;
+      f0_queue_q <= '0;
+      f0_read_sel_q <= 1'b0;
+      f0_rows_read_sel_q <= 1'b0;
       f1_valid_q <= 1'b0;
       f1_queue_q <= '0;
       f2_valid_q <= 1'b0;
@@ -562,8 +572,16 @@ module mrb_fetch_bags
       end
 
       // former stage 0, the pick
-      f1_valid_q <= form_valid;
-      if (form_valid) f1_queue_q <= form_queue;
+      f0_valid_q <= form_valid;
+      if (form_valid) begin
+        f0_queue_q <= form_queue;
+        f0_read_sel_q <= form_read_sel;
+        f0_rows_read_sel_q <= form_rows_read_sel;
+      end
+
+      // line read
+      f1_valid_q <= f0_valid_q;
+      if (f0_valid_q) f1_queue_q <= f0_queue_q;
 
       // former stage 1, word select
       f2_valid_q <= f1_valid_q;
