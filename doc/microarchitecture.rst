@@ -117,6 +117,14 @@ five cycles, and its next pick comes no earlier than the cycle after its offer
 is taken. The per-queue state of ``mrb_fetch_bags`` and
 ``mrb_fetch_desc`` is sized by ``Cfg.num_queues``.
 
+The offset and row line reads of queue ``q`` go out on port ``q mod 2``. On
+each port a round robin over the offset and row streams of its queues picks a
+stream whose next line is empty, and its address and tag
+are registered, so ``req`` leaves from registers. The registered request is
+held until it is taken, and a new pick is loaded in the cycle of the take. The
+stream of the waiting request is left out of the pick, because it still asks
+for its line until the take marks the line pending.
+
 ``stopped`` is registered where it enters the former, so a stop takes effect
 there one cycle after ``mrb_fetch_job`` raises it. In that cycle a pick or an
 offset read of the queue can still start, and a forming in its last stage can

@@ -160,12 +160,16 @@ module mrb_fetch_bags
   logic         [NumQueues-1:0]                  stream_request;
   logic         [ NumPorts-1:0][    Streams-1:0] fetch_request;
   logic         [ NumPorts-1:0][    Streams-1:0] arb_request;
+  logic         [ NumPorts-1:0][StreamWidth-1:0] pick_index;
+  queue_t       [ NumPorts-1:0]                  pick_queue;
+  logic         [ NumPorts-1:0]                  pick_rows;
+  logic         [ NumPorts-1:0]                  pick_any;
+  logic         [ NumPorts-1:0]                  pick_load;
   logic         [ NumPorts-1:0]                  hold_q;
   logic         [ NumPorts-1:0][StreamWidth-1:0] hold_index_q;
-  logic         [ NumPorts-1:0][StreamWidth-1:0] fetch_index;
+  aux_req_t     [ NumPorts-1:0]                  req_q;
   queue_t       [ NumPorts-1:0]                  fetch_queue;
   logic         [ NumPorts-1:0]                  fetch_rows;
-  logic         [ NumPorts-1:0]                  fetch_any;
 
   logic         [ NumPorts-1:0]                  ram_write;
   ram_addr_t    [ NumPorts-1:0]                  ram_write_addr;
@@ -222,9 +226,11 @@ module mrb_fetch_bags
 
   // offset reads, queue q on port q mod 2
   for (genvar p = 0; p < NumPorts; p++) begin : g_fetch
-    // a waiting request keeps its stream until taken, because a stream freed by the former or
-    // a stop would otherwise move the round robin pick and change the request under the port
-    assign arb_request[p] = hold_q[p] ? Streams'(1) << hold_index_q[p] : fetch_request[p];
+    // The request is registered, and its stream is left out of the pick while it waits at the
+    // port, because that stream still asks for its line until the take is seen.
+    assign arb_request[p] = fetch_request[p] &
+        ~(hold_q[p] ? Streams'(1) << hold_index_q[p] : Streams'(0));
+    assign pick_load[p] = !hold_q[p] || req_take[p];
 
     mrb_rr_arb #(
         .Width(Streams)
@@ -232,35 +238,41 @@ module mrb_fetch_bags
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (arb_request[p]),
-        .advance    (req_take[p]),
+        .advance    (pick_load[p]),
         .grant      (),
-        .grant_index(fetch_index[p]),
-        .grant_valid(fetch_any[p])
+        .grant_index(pick_index[p]),
+        .grant_valid(pick_any[p])
     );
 
-    assign fetch_rows[p] = 32'(fetch_index[p]) >= NumQueues;
-    assign fetch_queue[p] = fetch_rows[p] ? queue_t'(32'(fetch_index[p]) - NumQueues) :
-        queue_t'(fetch_index[p]);
-
-    assign req_valid[p] = fetch_any[p];
+    assign pick_rows[p] = 32'(pick_index[p]) >= NumQueues;
+    assign pick_queue[p] = pick_rows[p] ? queue_t'(32'(pick_index[p]) - NumQueues) :
+        queue_t'(pick_index[p]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_q[p] <= 1'b0;
         hold_index_q[p] <= '0;
-      end else begin
-        hold_q[p] <= req_valid[p] && !req_take[p] &&
-            !(start_valid && start_queue == fetch_queue[p]);
-        hold_index_q[p] <= fetch_index[p];
+        req_q[p] <= '0;
+      end else if (pick_load[p]) begin
+        hold_q[p] <= pick_any[p];
+        hold_index_q[p] <= pick_index[p];
+        req_q[p].addr <= pick_rows[p] ? {rows_addr_q[pick_queue[p]], 6'b0} :
+            {fetch_addr_q[pick_queue[p]], 6'b0};
+        req_q[p].beats <= 3'd1;
+        req_q[p].tag <= pick_rows[p] ?
+            rows_tag(rows_write_sel_q[pick_queue[p]], pick_queue[p]) :
+            job_tag(TagOffset, write_sel_q[pick_queue[p]], pick_queue[p]);
+      end else if (start_valid && start_queue == fetch_queue[p]) begin
+        hold_q[p] <= 1'b0;
       end
     end
 
-    assign req[p].addr = fetch_rows[p] ? {rows_addr_q[fetch_queue[p]], 6'b0} :
-        {fetch_addr_q[fetch_queue[p]], 6'b0};
-    assign req[p].beats = 3'd1;
-    assign req[p].tag = fetch_rows[p] ?
-        rows_tag(rows_write_sel_q[fetch_queue[p]], fetch_queue[p]) :
-        job_tag(TagOffset, write_sel_q[fetch_queue[p]], fetch_queue[p]);
+    // the waiting request
+    assign fetch_rows[p] = 32'(hold_index_q[p]) >= NumQueues;
+    assign fetch_queue[p] = fetch_rows[p] ? queue_t'(32'(hold_index_q[p]) - NumQueues) :
+        queue_t'(hold_index_q[p]);
+    assign req_valid[p] = hold_q[p];
+    assign req[p] = req_q[p];
 
     assign beat_rows[p] = beat[p].tag[RowsStreamBit];
     assign ram_write[p] = beat_valid[p] && !beat_rows[p];
