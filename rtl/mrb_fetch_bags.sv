@@ -701,6 +701,13 @@ module mrb_fetch_bags
         req_valid[p] && !req_take[p] && !start_valid |=> req_valid[p] && $stable(
         req[p]
     ));
+    mrb_fetch_bags_take_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] && req_take[p] |-> (fetch_rows[p] ?
+        rows_state_q[fetch_queue[p]][rows_write_sel_q[fetch_queue[p]]] == EntryEmpty &&
+        req[p].addr == {rows_addr_q[fetch_queue[p]], 6'b0} :
+        buffer_state_q[fetch_queue[p]][write_sel_q[fetch_queue[p]]] == EntryEmpty &&
+        req[p].addr == {fetch_addr_q[fetch_queue[p]], 6'b0}));
     mrb_fetch_bags_beat_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid[p] && !beat_rows[p] |->
