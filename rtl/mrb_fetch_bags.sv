@@ -107,7 +107,11 @@ module mrb_fetch_bags
   logic         [NumQueues-1:0]                  former_busy_d;
   logic         [NumQueues-1:0]                  offer_d;
 
-  // former pipeline: pick, word select, difference and check, address
+  // former pipeline: pick, line read, word select, difference and check, address
+  logic                                          f0_valid_q;
+  queue_t                                        f0_queue_q;
+  logic                                          f0_read_sel_q;
+  logic                                          f0_rows_read_sel_q;
   logic                                          f1_valid_q;
   queue_t                                        f1_queue_q;
   logic                                          f1_error;
@@ -156,12 +160,16 @@ module mrb_fetch_bags
   logic         [NumQueues-1:0]                  stream_request;
   logic         [ NumPorts-1:0][    Streams-1:0] fetch_request;
   logic         [ NumPorts-1:0][    Streams-1:0] arb_request;
+  logic         [ NumPorts-1:0][StreamWidth-1:0] pick_index;
+  queue_t       [ NumPorts-1:0]                  pick_queue;
+  logic         [ NumPorts-1:0]                  pick_rows;
+  logic         [ NumPorts-1:0]                  pick_any;
+  logic         [ NumPorts-1:0]                  pick_load;
   logic         [ NumPorts-1:0]                  hold_q;
   logic         [ NumPorts-1:0][StreamWidth-1:0] hold_index_q;
-  logic         [ NumPorts-1:0][StreamWidth-1:0] fetch_index;
+  aux_req_t     [ NumPorts-1:0]                  req_q;
   queue_t       [ NumPorts-1:0]                  fetch_queue;
   logic         [ NumPorts-1:0]                  fetch_rows;
-  logic         [ NumPorts-1:0]                  fetch_any;
 
   logic         [ NumPorts-1:0]                  ram_write;
   ram_addr_t    [ NumPorts-1:0]                  ram_write_addr;
@@ -218,9 +226,11 @@ module mrb_fetch_bags
 
   // offset reads, queue q on port q mod 2
   for (genvar p = 0; p < NumPorts; p++) begin : g_fetch
-    // a waiting request keeps its stream until taken, because a stream freed by the former or
-    // a stop would otherwise move the round robin pick and change the request under the port
-    assign arb_request[p] = hold_q[p] ? Streams'(1) << hold_index_q[p] : fetch_request[p];
+    // The request is registered, and its stream is left out of the pick while it waits at the
+    // port, because that stream still asks for its line until the take is seen.
+    assign arb_request[p] = fetch_request[p] &
+        ~(hold_q[p] ? Streams'(1) << hold_index_q[p] : Streams'(0));
+    assign pick_load[p] = !hold_q[p] || req_take[p];
 
     mrb_rr_arb #(
         .Width(Streams)
@@ -228,35 +238,41 @@ module mrb_fetch_bags
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (arb_request[p]),
-        .advance    (req_take[p]),
+        .advance    (pick_load[p]),
         .grant      (),
-        .grant_index(fetch_index[p]),
-        .grant_valid(fetch_any[p])
+        .grant_index(pick_index[p]),
+        .grant_valid(pick_any[p])
     );
 
-    assign fetch_rows[p] = 32'(fetch_index[p]) >= NumQueues;
-    assign fetch_queue[p] = fetch_rows[p] ? queue_t'(32'(fetch_index[p]) - NumQueues) :
-        queue_t'(fetch_index[p]);
-
-    assign req_valid[p] = fetch_any[p];
+    assign pick_rows[p] = 32'(pick_index[p]) >= NumQueues;
+    assign pick_queue[p] = pick_rows[p] ? queue_t'(32'(pick_index[p]) - NumQueues) :
+        queue_t'(pick_index[p]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_q[p] <= 1'b0;
         hold_index_q[p] <= '0;
-      end else begin
-        hold_q[p] <= req_valid[p] && !req_take[p] &&
-            !(start_valid && start_queue == fetch_queue[p]);
-        hold_index_q[p] <= fetch_index[p];
+        req_q[p] <= '0;
+      end else if (pick_load[p]) begin
+        hold_q[p] <= pick_any[p];
+        hold_index_q[p] <= pick_index[p];
+        req_q[p].addr <= pick_rows[p] ? {rows_addr_q[pick_queue[p]], 6'b0} :
+            {fetch_addr_q[pick_queue[p]], 6'b0};
+        req_q[p].beats <= 3'd1;
+        req_q[p].tag <= pick_rows[p] ?
+            rows_tag(rows_write_sel_q[pick_queue[p]], pick_queue[p]) :
+            job_tag(TagOffset, write_sel_q[pick_queue[p]], pick_queue[p]);
+      end else if (start_valid && start_queue == fetch_queue[p]) begin
+        hold_q[p] <= 1'b0;
       end
     end
 
-    assign req[p].addr = fetch_rows[p] ? {rows_addr_q[fetch_queue[p]], 6'b0} :
-        {fetch_addr_q[fetch_queue[p]], 6'b0};
-    assign req[p].beats = 3'd1;
-    assign req[p].tag = fetch_rows[p] ?
-        rows_tag(rows_write_sel_q[fetch_queue[p]], fetch_queue[p]) :
-        job_tag(TagOffset, write_sel_q[fetch_queue[p]], fetch_queue[p]);
+    // the waiting request
+    assign fetch_rows[p] = 32'(hold_index_q[p]) >= NumQueues;
+    assign fetch_queue[p] = fetch_rows[p] ? queue_t'(32'(hold_index_q[p]) - NumQueues) :
+        queue_t'(hold_index_q[p]);
+    assign req_valid[p] = hold_q[p];
+    assign req[p] = req_q[p];
 
     assign beat_rows[p] = beat[p].tag[RowsStreamBit];
     assign ram_write[p] = beat_valid[p] && !beat_rows[p];
@@ -268,7 +284,7 @@ module mrb_fetch_bags
         .Depth(RamDepth)
     ) u_buffer (
         .clk         (clk),
-        .read_enable (form_valid && 32'(form_queue) % NumPorts == p),
+        .read_enable (f0_valid_q && 32'(f0_queue_q) % NumPorts == p),
         .read_addr   (ram_read_addr),
         .rdata       (ram_rdata[p]),
         .write_enable(ram_write[p]),
@@ -281,7 +297,7 @@ module mrb_fetch_bags
         .Depth(RamDepth)
     ) u_rows (
         .clk         (clk),
-        .read_enable (form_valid && 32'(form_queue) % NumPorts == p),
+        .read_enable (f0_valid_q && 32'(f0_queue_q) % NumPorts == p),
         .read_addr   (rows_read_addr),
         .rdata       (rows_rdata[p]),
         .write_enable(rows_write[p]),
@@ -290,8 +306,10 @@ module mrb_fetch_bags
     );
   end
 
-  assign ram_read_addr = ram_addr_t'({form_queue[QueueWidth-1:1], form_read_sel});
-  assign rows_read_addr = ram_addr_t'({form_queue[QueueWidth-1:1], form_rows_read_sel});
+  // The line is read one cycle after the pick, from registers, because the picked queue
+  // otherwise drives every read address and enable pin of both ports straight from the arbiter.
+  assign ram_read_addr = ram_addr_t'({f0_queue_q[QueueWidth-1:1], f0_read_sel_q});
+  assign rows_read_addr = ram_addr_t'({f0_queue_q[QueueWidth-1:1], f0_rows_read_sel_q});
 
   // stage 1 reads the picked queue's registers, which hold while it is busy
   assign f1_error = buffer_error_q[f1_queue_q][read_sel_q[f1_queue_q]];
@@ -471,6 +489,10 @@ module mrb_fetch_bags
       offer_row_q <= '0;
       offer_row_bad_q <= '0;
       offer_state_addr_q <= '0;
+      f0_valid_q <= 1'b0;
+      f0_queue_q <= '0;
+      f0_read_sel_q <= 1'b0;
+      f0_rows_read_sel_q <= 1'b0;
       f1_valid_q <= 1'b0;
       f1_queue_q <= '0;
       f2_valid_q <= 1'b0;
@@ -562,8 +584,16 @@ module mrb_fetch_bags
       end
 
       // former stage 0, the pick
-      f1_valid_q <= form_valid;
-      if (form_valid) f1_queue_q <= form_queue;
+      f0_valid_q <= form_valid;
+      if (form_valid) begin
+        f0_queue_q <= form_queue;
+        f0_read_sel_q <= form_read_sel;
+        f0_rows_read_sel_q <= form_rows_read_sel;
+      end
+
+      // line read
+      f1_valid_q <= f0_valid_q;
+      if (f0_valid_q) f1_queue_q <= f0_queue_q;
 
       // former stage 1, word select
       f2_valid_q <= f1_valid_q;
@@ -671,6 +701,13 @@ module mrb_fetch_bags
         req_valid[p] && !req_take[p] && !start_valid |=> req_valid[p] && $stable(
         req[p]
     ));
+    mrb_fetch_bags_take_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] && req_take[p] |-> (fetch_rows[p] ?
+        rows_state_q[fetch_queue[p]][rows_write_sel_q[fetch_queue[p]]] == EntryEmpty &&
+        req[p].addr == {rows_addr_q[fetch_queue[p]], 6'b0} :
+        buffer_state_q[fetch_queue[p]][write_sel_q[fetch_queue[p]]] == EntryEmpty &&
+        req[p].addr == {fetch_addr_q[fetch_queue[p]], 6'b0}));
     mrb_fetch_bags_beat_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid[p] && !beat_rows[p] |->
