@@ -114,7 +114,8 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | `make perf` | the two throughput tests of `VARIANT` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`; not run in CI) |
 | `make synth UNIT=name` | ASAP7 synthesis and static timing at 400 MHz of one unit (not run in CI) |
-| `make synth VARIANT=infer` or `train` | the whole variant bottom up: one flow run per unit with its parameters from the variant, the glue with the units as black boxes, and the stitched netlist timed by OpenSTA at the WC corner for setup and the BC corner for hold (`SYN_RESUME=1` takes up a stopped run; not run in CI) |
+| `make synth VARIANT=infer` or `train` | the whole variant bottom up: one flow run per unit with its parameters from the variant, a Liberty timing model of each unit at WC and BC, and the glue mapped with the units as black boxes and timed in OpenSTA with the models in their place, setup at WC and hold at BC (not run in CI) |
+| `make synth VARIANT=infer SYN_RESUME=1` | elaborates and splits the variant again in its folder, keeps every unit whose split design is unchanged, runs the others again and times the variant again (not run in CI) |
 | `make pnr UNIT=name` | layout of one unit at the reduced sizes of `MrbLayoutCfg` by the stock OpenROAD flow, with its report (without `UNIT`, every unit of `VARIANT` in turn; not run in CI) |
 | `make pnr-size UNIT=name`, `make pnr-report UNIT=name` | a unit's cell count at the layout sizes, and the report of a finished layout again (not run in CI) |
 | `make gates UNIT=name` | the synthesized netlist of a unit from X through reset in Icarus on the ASAP7 cell models, failing on an unknown control output (not run in CI) |
@@ -178,68 +179,80 @@ simulation speed was not measured, so it was not taken.
 | figure | target | measured | by |
 | --- | --- | --- | --- |
 | read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on both variants | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 85% and 86% on `mrb_infer`, 85% and 86% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
-| the same with INT8_RW rows, stride 192 | 90% | 91% and 90% on `mrb_infer`, 91% and 91% on `mrb_train` | `make test TEST=perf_int8` |
+| the same in deterministic order | 75% | 86% and 85% on `mrb_infer`, 85% and 85% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
+| the same with INT8_RW rows, stride 192 | 90% | 90% and 91% on `mrb_infer`, 91% and 91% on `mrb_train` | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
-| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 40,000 cycles | 85% | 98.83% for the worst queue on `mrb_infer`, 99.02% on `mrb_train` | `make test TEST=commit_load` |
+| read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 40,000 cycles | 85% | 99.14% for the worst queue on `mrb_infer`, 99.34% on `mrb_train` | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
-| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 227.4 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
-| cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 861.4 on `mrb_infer`, 859.5 on `mrb_train`, over 54 jobs after 10 | `make test TEST=job_stream` |
+| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 232.3 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
+| cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 866.9 on `mrb_infer`, 865.7 on `mrb_train`, over 54 jobs after 10 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
-| cycles for eight bags of 65,535 rows of one row each | not set | 329,577 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
+| cycles for eight bags of 65,535 rows of one row each | not set | 329,595 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.092 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
 | the same at the top level while lookups run on another table, window of 320 rows after 80 | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
-| top-level tests of `mrb_infer` | pass | 55 of 55 pass, in the last full run | `make test` |
-| top-level tests of `mrb_train` | pass | 71 of 73 pass, 1 known failure (`optim_rate`), and `slverr_commit` failed on its own fault (a bad row left in the cache by the round before, since fixed in the test and passed alone) in the last full run | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 38 of 41 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
+| top-level tests of `mrb_infer` | pass | 56 of 56 pass, in the last full run | `make test` |
+| top-level tests of `mrb_train` | pass | 75 of 76 pass, 1 known failure (`optim_rate`), in the last full run | `make test VARIANT=train` |
+| planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| `mrb_qsched` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 157.0 ps (`queue_cfg` to `inflight_q`), 17,309 cells | `make synth UNIT=mrb_qsched` |
-| units of `mrb_infer` bottom up: worst setup slack at WC (register to register), worst hold slack at BC, 2,500 ps clock, after `repair_design`, before placement | >= 0 ps | see the unit table below; 8 of 14 units fail setup (4 of them register to register), 1 fails hold (missed) | `make synth VARIANT=infer` |
-| `mrb_infer` stitched netlist, OpenSTA at WC and BC | >= 0 ps | not measured: the run exceeded the machine's 24 GB (killed at 21.7 GB after 36 minutes) | `make synth VARIANT=infer` |
-| `mrb_optim` at the `mrb_train` parameters, same method | >= 0 ps | +184.5 ps (`grad_beat` to the square multipliers), register to register +427.6 ps, hold +2.1 ps, 644,609 cells, 114,663 um2 | `make synth UNIT=mrb_optim VARIANT=train` |
-| `mrb_fetch_slots` at the `mrb_infer` parameters after its read select stage, without `repair_design` | >= 0 ps | +26.3 ps (`release_slot_q` to `pick`, register to register), hold +36.7 ps, 229,436 cells, 30,428 um2 (-395.4 ps from `seq_q` to `req` before) | `make synth UNIT=mrb_fetch_slots VARIANT=infer` |
+| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-140.0 ps); hold fails in `mrb_dequant` by 2.3 ps in both (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train` |
+| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -416.9 ps setup, -11.5 ps hold; `mrb_train` -447.4 ps, -11.5 ps; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver` (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
 | unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; `mrb_fetch_slots` +405.7 / +457.5, +18.9 / +36.8, recovery +959.1 / +1,239.0, removal +19.9 / +61.3, 7,637 cells, 1,024.3 um2, 3.3 GB peak, 1,387 s; all routed with 0 DRC. Only `mrb_fetch_slots` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
-| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.7% of branches | `make coverage` |
+| RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 8.5 minutes with the planted faults at three jobs on a loaded machine | `make formal` |
 | planted faults of the proofs | each fails its proof on its named assertion | 27 of 27 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 53.6 minutes / 192.0 CPU minutes (10,127 s user, 1,395 s system) in the last full run, with other builds beside it for about 40 minutes (missed); 25.7 minutes / 157.3 CPU minutes in the run before, alone | `bash .ci/run` under `/usr/bin/time -v` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 55.5 minutes / 208.1 CPU minutes (11,917 s user, 568 s system) in the last full run, at `JOBS=6` while two synthesis runs used the other cores (missed); 37.7 minutes in the run before, alone | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
 
-The bottom-up run of `mrb_infer` synthesized each unit with its parameters
-from the variant and timed it alone at the WC corner (setup) and the BC
-corner (hold), with inputs arriving at 40% of the period and outputs due at
-60%. The stitched netlist of the whole variant was not timed, so a unit's
-port paths are judged against that budget only. These figures are of the
-RTL before the read select stage of `mrb_fetch_slots`, the split of
-`mrb_rowlock` and the window link fix of `mrb_pool_window`.
+Both variants were synthesized bottom up on the RTL of this release. Each
+unit was synthesized with its parameters from the variant and timed alone,
+with inputs arriving at 40% of the period and outputs due at 60%, so its
+input and output slacks are against that budget only. Its register-to-register
+and hold slacks stand as they are. The variant was then timed from its glue
+netlist with a Liberty timing model of each unit (`write_timing_model`), which
+judges every path that crosses units in context. The unit figures below are
+those of `mrb_infer`, and `mrb_train` differs where given.
 
-| unit | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) | worst start and end |
-| --- | --- | --- | --- | --- | --- | --- |
-| `mrb_cache` | -461.2 | -247.6 | 22.9 | 1,174,710 | 246,091 | `commit_slot` to `miss_event` (output); `issue_q` to the tag RAM read data |
-| `mrb_pool` (per port) | -399.3 | -399.3 | 1.3 | 909,716 | 161,114 | `u_acc/row_done_slot` to `done_pending_q` |
-| `mrb_rowlock` | 199.9 | 372.6 | 19.4 | 263,124 | 42,028 | `entry_valid_q` to an output |
-| `mrb_dequant` (per port) | 125.3 | 1,004.2 | -2.3 | 260,695 | 39,502 | input `in` to a register; hold at a register file write data pin |
-| `mrb_out` | 160.0 | 482.0 | 30.8 | 236,675 | 30,956 | input `acc` to a register |
-| `mrb_fetch_slots` | -499.3 | -374.6 | 36.7 | 229,643 | 30,479 | `seq_q` to `req` (output) |
-| `mrb_fetch_job` | -515.7 | 707.6 | 36.1 | 126,327 | 17,543 | input `job_pending` to output `req` |
-| `mrb_tblver` | -66.7 | 1,039.4 | 35.6 | 104,799 | 15,778 | input `mark_table` to output `mark_version` |
-| `mrb_fetch_bags` | -1,446.0 | -741.6 | 36.8 | 71,674 | 14,151 | input `stopped` to `f1_error_q`; `offer_bag` to `f1_error_q` |
-| `mrb_dedup` | -135.2 | 1,424.3 | 3.3 | 66,133 | 11,975 | input `fill_done` to an output |
-| `mrb_axim` | 260.0 | 1,218.1 | 1.7 | 47,941 | 8,161 | input `miss_valid` to an output |
-| `mrb_fetch_issue` | -221.4 | 1,221.9 | 30.8 | 38,012 | 10,552 | input `parked` to output `output_free` |
-| `mrb_regs` | 281.3 | 1,629.6 | 37.2 | 28,490 | 3,812 | input `apb_req` to an output |
-| `mrb_qsched` | 255.9 | 1,132.8 | 36.2 | 18,124 | 2,133 | input `offer_valid` to an output |
+| unit | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) |
+| --- | --- | --- | --- | --- | --- |
+| `mrb_cache` | 102.1 | 601.3 | 23.1 | 1,181,190 | 248,339 |
+| `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) | 349.0 | 1.3 | 919,148 | 162,153 |
+| `mrb_dequant` (per port) | 279.2 | 1,257.0 | -2.3 | 283,680 | 42,550 |
+| `mrb_rowlock` | 181.0 | 274.8 | 19.4 | 266,351 | 42,231 |
+| `mrb_out` | 260.5 | 614.0 | 30.8 | 235,682 | 30,832 |
+| `mrb_out` in `mrb_train` | -140.0 | -140.0 | 30.8 | 294,720 | 38,923 |
+| `mrb_fetch_slots` (per pipe) | 300.5 | 301.1 | 36.3 | 231,240 | 30,548 |
+| `mrb_fetch_job` | -520.4 (`job_pending` to `req`) | 587.4 | 36.2 | 129,864 | 17,756 |
+| `mrb_tblver` | -151.5 (`count_release_idx` to a register) | 662.6 | 35.6 | 114,309 | 16,527 |
+| `mrb_fetch_bags` | 419.9 | 719.0 | 36.0 | 76,618 | 14,814 |
+| `mrb_dedup` | -182.3 (`fill_done` to an output) | 1,434.7 | 3.3 | 66,403 | 12,006 |
+| `mrb_axim` (per port) | 260.0 | 1,315.4 | 1.7 | 47,835 | 8,147 |
+| `mrb_fetch_issue` (per pipe) | -221.4 (`parked` to `output_free`) | 1,221.9 | 30.8 | 38,012 | 10,552 |
+| `mrb_regs` | 283.6 | 1,675.2 | 37.6 | 28,379 | 3,816 |
+| `mrb_qsched` | 201.0 | 1,170.8 | 36.9 | 17,582 | 2,120 |
+| `mrb_optim` in `mrb_train` | 281.0 | 504.4 | 2.1 | 641,631 | 114,593 |
+| `mrb_infer` whole, from the unit models | -416.9 | -416.9 | -11.5 | 5,158,323 | 896,590 |
+| `mrb_train` whole, from the unit models | -447.4 | -447.4 | -11.5 | 5,991,150 | 1,039,835 |
+
+The glue analysis took 234 s and 1.0 GB for `mrb_infer` and 347 s and 1.1 GB
+for `mrb_train`. Its worst setup paths start at `grant` of `mrb_qsched`, pass
+the snapshot table select of `mrb_fetch_job` (1,078 ps) and end in
+`mrb_tblver` at a register 1,557 ps behind its `snap_table` input. Its worst
+hold slacks (-11.5 ps, before the clock tree) are at `pick_valid` of
+`mrb_fetch_issue` and `stage_valid` of `mrb_tblver`. The `mrb_infer` run also
+reports two unconstrained endpoints, bit 272 of the `init` input of each
+`mrb_fetch_issue`, which that unit does not use, and fails on them as on the
+slack.
 
 Deterministic order rose from 65% to 86% between two full runs, with no
 change aimed at the reorder window. The changes in between were the
@@ -320,36 +333,44 @@ every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- Full-design timing is not met and not fully measured. The bottom-up run of
-  `make synth VARIANT=infer` (one flow run per unit, then OpenROAD
-  `repair_design` and OpenSTA per unit) finished every unit in about 75
-  minutes with two to four units at a time. The stitched netlist of the
-  variant could not be timed: OpenSTA was stopped by the out-of-memory
-  killer at 11.3 GB twice while other work ran, and a third run alone had
-  reached 21.7 GB after 36 minutes when it was stopped. `VARIANT=train` was
-  not run bottom up; only its extra unit, `mrb_optim`, was synthesized, and
-  it meets timing. There is no layout of the whole variant.
-- Register-to-register paths that fail in the unit runs, each after the
-  attempts listed: `mrb_fetch_bags` -741.6 ps (`offer_bag` to `f1_error_q`)
-  and -1,446.0 ps from its input `stopped` (registering `stopped` and the
-  bags-left test measured -1,095.7 ps register to register, from the
-  former's grant to its stage-1 queue register, and registering the buffer
-  read address met +388.8 ps but hung `tb_mrb_fetch` in its gradient phase;
-  neither was landed, and `stopped` also reaches the `req` outputs through
-  the offset-read arbiter); `mrb_pool` -399.3 ps (`row_done_slot`
-  of the accumulator to `done_pending_q`; a per-slot down count measured
-  -586.6 ps and was not landed); `mrb_cache` -247.6 ps (`issue_q` to the tag
-  RAM read data) and -461.2 ps to the `miss_event` output (a registered tag
-  set and key was written but not synthesized or fully tested, and was not
-  landed); `mrb_fetch_slots` -374.6 ps before its read select stage, which
-  measured +26.3 ps as a unit run without `repair_design`.
-- Several units fail only on paths from an input to an output or register,
-  against the 40% input and 60% output budget: `mrb_fetch_job` -515.7 ps
-  (`job_pending` to `req`), `mrb_fetch_issue` -221.4 ps (`parked` to
-  `output_free`), `mrb_dedup` -135.2 ps (`fill_done`) and `mrb_tblver` -66.7
-  ps (`mark_table` to `mark_version`). Whether they fail in the stitched
-  netlist is not known. `mrb_dequant` has -2.3 ps of hold at a register
-  file write data pin before clock tree synthesis.
+- Whole-variant timing is not met. Timed from the glue netlist with a
+  Liberty timing model of each unit (`make synth VARIANT=infer` and
+  `VARIANT=train`), `mrb_infer` misses setup by 416.9 ps and `mrb_train` by
+  447.4 ps, on a path from `grant` of `mrb_qsched` through the snapshot table
+  select of `mrb_fetch_job` (1,078 ps) into `mrb_tblver`, where a register
+  lies 1,557 ps behind `snap_table`. The bottom-up analysis of the feed-through
+  paths had judged the unit ends of this path separately and missed it.
+  Registering the snapshot request between `mrb_fetch_job` and `mrb_tblver`
+  is the expected fix and was not made. Hold misses by 11.5 ps in the glue
+  and by 2.3 ps in `mrb_dequant`, before the clock tree. The unit models judge
+  a unit input at the ideal input slew of the constraints, so a setup slack
+  across units can be optimistic by the slew of a weak glue driver, 12 to
+  40 ps in a comparison with a flat run of a small netlist and up to 20 ps on
+  `mrb_fetch_slots`.
+- Register to register, every unit meets setup in its own run except
+  `mrb_out` in `mrb_train` (-140.0 ps), whose training build (the completion
+  record writer) was synthesized for the first time here and has had no
+  redesign. `mrb_fetch_bags` now meets (+719.0 ps in `mrb_infer`) after
+  three redesigns: registered per-queue ready flags and a four-stage former,
+  then the picked queue registered before the buffer RAM pins, and its read
+  requests leaving from registers. `mrb_pool` meets (+349.0 ps) with per-slot
+  rows-left counts stepped from registered one-hot events, and `mrb_cache`
+  (+601.3 ps) with its tag RAM pins driven from registers. Each unit's
+  figures in the unit table are from its own run.
+- Unit input and output paths fail against the budget of 40% of the period
+  outside the unit in `mrb_fetch_job` (-520.4 ps, `job_pending` to `req`),
+  `mrb_fetch_issue` (-221.4 ps), `mrb_dedup` (-182.3 ps), `mrb_tblver`
+  (-151.5 ps) and `mrb_pool` (-66.3 ps). The glue analysis judges them in
+  context, where only the snapshot path above fails.
+- `make synth VARIANT=x SYN_RESUME=1` keeps a unit whose split design is
+  unchanged, comparing the two designs as sorted lines with private names,
+  the instance suffix of shared module names and port positions left out. A
+  change confined to the wiring between private nets could pass that
+  comparison. In the runs of the table, `mrb_rowlock` and `mrb_out`, and in
+  `mrb_train` also `mrb_axim`, `mrb_fetch_issue`, `mrb_fetch_bags` (before
+  its last change, then run again) and `mrb_optim`, were kept from runs on
+  an earlier commit, after checking that no RTL file named in their split
+  designs had changed.
 - `repair_design` in the unit timing run resizes cells but inserts no
   buffers before placement, so a high-fanout net (such as the one of
   `row_done_slot` in `mrb_pool_acc`, 130 loads) stays on one driver in the
@@ -370,8 +391,6 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
-- The training build of `mrb_out` (its completion record) has not been
-  synthesized; the units of the table above are those of `mrb_infer`.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
@@ -452,17 +471,14 @@ every top-level test.
   issues the segment at about 32 cycles per entry.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
-- The last full run of `.ci/run` took 53.6 minutes of wall time and 10,127 s
-  of user and 1,395 s of system time (192.0 CPU minutes), over the aims of
-  30 minutes and 180 CPU minutes. Testbench builds of other work ran beside
-  it for about 40 minutes and filled the memory, which raised the system
-  time. Its steps took: lint 245 s, elab 86 s, proofs and their planted
-  faults 422 s, unit tests 541 s, `mrb_infer` tests 1,011 s, `mrb_train`
-  tests 1,037 s, mutants 2,676 s and coverage 3 s. The mutants now build
-  with one compiler job each and at most half the jobs on the four large
-  unit benches at once, because a `tb_mrb_cache` mutant at -O0 holds about
-  1 GB in Verilator and 3.7 GB in g++. This lengthens the mutant step, and
-  its eleven `tb_mrb_cache` followers now set the end of the run. The run
-  before, alone on the machine, took 25.7 minutes and 157.3 CPU minutes. On
-  a 2-core machine 192 CPU minutes is about 96 minutes, under CI's
-  120-minute limit, but CI was not run on 2 cores.
+- The last full run of `.ci/run` took 55.5 minutes of wall time and
+  11,917 s of user and 568 s of system time (208.1 CPU minutes), over the
+  aims of 30 minutes and 180 CPU minutes. It ran at `JOBS=6` while two
+  synthesis runs held the other cores. Its steps took: lint 105 s, elab
+  148 s, proofs and their planted faults 450 s, unit tests 1,178 s,
+  `mrb_infer` tests 2,009 s, `mrb_train` tests 2,010 s, mutants 2,149 s and
+  coverage 3 s. `tb_mrb_fetch` now runs its long gradient phase for up to
+  4,000,000 cycles, which adds about two and a half minutes. The run before,
+  alone on the machine, took 37.7 minutes. On a 2-core machine 208 CPU
+  minutes is about 104 minutes, under CI's 120-minute limit, but CI was not
+  run on 2 cores.
