@@ -380,9 +380,10 @@ every top-level test.
   `mrb_regs` (11,460), `mrb_tblver` and the dequantizer's lane slice
   `mrb_dequant_lane` (3,120) fit the 20,000-cell limit of `make pnr` but
   were not laid out at these sizes. The other units stay over it, because
-  their size comes from the 64 lanes and 512-bit beats of a pipe, from
-  per-queue ports of 16 entries, or from per-queue state still sized by
-  `MaxQueues` in `mrb_fetch_bags`. `mrb_dequant` without its lanes has
+  their size comes from the 64 lanes and 512-bit beats of a pipe or from
+  per-queue ports of 16 entries. The sizes of `mrb_fetch_bags` and
+  `mrb_fetch_job`, whose per-queue state now follows `Cfg.num_queues`, were
+  not measured at these sizes. `mrb_dequant` without its lanes has
   25,128 cells, most of them its two skid entries of whole beats.
   Only `mrb_fetch_slots` has been laid out with the flow that times
   recovery and removal from the clock tree on, and it passes every check.
