@@ -116,9 +116,12 @@ Registers
 The register port is APB4 with 32-bit data and a 16-bit byte address. Only
 full-word accesses are supported. Reads complete with zero or one wait state
 and return the value the register held in the setup cycle of the transfer.
-Write-only registers read as 0.
+Write-only registers and reserved bits read as 0, and software writes reserved
+bits as 0.
 A write to ``COMMIT`` or ``LOCK_CMD`` waits while the engine cannot yet take
-the command. The following accesses complete with PSLVERR and have no effect
+the command, and every other write completes with no wait state. An access
+whose setup cycle fell in reset takes one wait state more.
+The following accesses complete with PSLVERR and have no effect
 (a read returns 0): an unmapped address, a write to a read-only register, a
 write with PSTRB other than 4'b1111, a table number at or above the number of
 tables, and a ``LOCK_CMD`` with op 0 or 3. A ``LOCK_CMD`` lock of a new row
@@ -171,7 +174,7 @@ effect. Their bits of ``DONE_STATUS`` and ``ERR_SUMMARY`` read as 0.
    * - 0x0100
      - ``STAGE_BASE_LO``
      - RW
-     - table base [31:0], bits [5:0] ignored
+     - table base [31:0], bits [5:0] ignored and read back as written
    * - 0x0104
      - ``STAGE_BASE_HI``
      - RW
@@ -236,7 +239,7 @@ set wins.
    * - 0x00
      - ``RING_BASE_LO``
      - RW
-     - ring base [31:0], bits [6:0] ignored
+     - ring base [31:0], bits [6:0] ignored and read back as written
    * - 0x04
      - ``RING_BASE_HI``
      - RW
@@ -279,8 +282,8 @@ set wins.
    * - 0x28
      - ``CPL_BASE_LO``
      - RW
-     - completion ring base [31:0], bits [5:0] ignored; present in both
-       variants and used by ``mrb_train`` only
+     - completion ring base [31:0], bits [5:0] ignored and read back as
+       written; present in both variants and used by ``mrb_train`` only
    * - 0x2C
      - ``CPL_BASE_HI``
      - RW
@@ -308,7 +311,8 @@ set wins.
    * - 0x08 to 0x18
      - ``BASE_LO``, ``BASE_HI``, ``ROWS``, ``SHAPE``, ``STRIDE``
      - RO
-     - active descriptor, laid out as the staging registers
+     - active descriptor, laid out as the staging registers (``BASE_LO``
+       bits [5:0] read as 0)
 
 .. list-table:: Counters
    :header-rows: 1
