@@ -742,12 +742,15 @@ Completion record
      - number of vectors output for the job
    * - 20
      - ``version``
-     - table version used by the job's first bag
+     - table version used by the job's first bag, 0 when the job dispatches
+       no bag
 
-Other bytes are zero. When the record of a job is accepted, ``CPL_COUNT`` of
-its queue increments and ``DONE_STATUS`` bit q is set. A failed job also
-records its error, first bad bag and tag in ``ERR_STATUS``, ``ERR_BAG`` and
-``ERR_TAG`` unless an earlier error is still held there.
+Other bytes and bits are zero. When the record of a job is accepted,
+``CPL_COUNT`` of its queue increments and ``DONE_STATUS`` bit q is set. A
+failed job also records its error, first bad bag and tag in ``ERR_STATUS``,
+``ERR_BAG`` and ``ERR_TAG`` unless an earlier error is still held there. A
+register read whose setup cycle is two or more cycles after the record's
+stream handshake sees these updates.
 
 Errors
 ------
