@@ -794,7 +794,8 @@ bad bag.
    * - 0x08
      - ``SHAPE_CHANGE``
      - a commit changed the table's dimension during the job; the first bag
-       on the new dimension is in error, dispatch stops
+       on the new dimension is in error and its vector has the new
+       dimension, dispatch stops
    * - 0x09
      - ``BAD_OFFSETS``
      - a bag's end is below its start or it holds more than 65,535 indices;
@@ -975,12 +976,15 @@ that pooled them, and a record on port 0.
 Output arrays
 ~~~~~~~~~~~~~
 
-A lookup job writes vector b to ``output + b * S``. S is the vector size
-(dimension times 4 bytes for FP32 output, times 2 for BF16 and FP16) rounded
-up to 64 bytes, and ``output`` must be 64-byte aligned (bits [5:0] are
-ignored). The bytes from the end of a vector to the end of its S bytes are
-not written. Vectors of one job are written in any order. The memory of a
-vector in error is undefined after the job.
+A lookup job writes vector b to ``output + b * S``. S is the vector size of
+the job's first bag (dimension times 4 bytes for FP32 output, times 2 for
+BF16 and FP16) rounded up to 64 bytes, and ``output`` must be 64-byte aligned
+(bits [5:0] are ignored). A vector on a larger dimension after a commit
+(``SHAPE_CHANGE``) runs past its S bytes, so the array of a job that can meet
+a dimension commit must be sized for the larger dimension. The bytes from
+the end of a vector to the end of its S bytes are not written. Vectors of one
+job are written in any order. The memory of a vector in error is undefined
+after the job.
 
 Completion rings
 ~~~~~~~~~~~~~~~~
@@ -1085,9 +1089,11 @@ Row ``rows[s]`` is checked against the row count of the version that segment
 s uses. A row that is out of range is never locked, read or written. Under
 the skip and zero policies the segment is skipped, and under abort the job
 stops with ``INDEX_RANGE`` and segment s is its bad bag. A gradient job with
-pool MAX, or whose first segment sees an INT8_RW or INT4_RW table, completes
-with ``BAD_DESC`` and updates no row. A commit that changes the dimension or
-the format of the table during the job stops it with ``SHAPE_CHANGE``, and
+pool MAX completes with ``BAD_DESC``, dispatches no segment and updates no
+row. A gradient job whose first segment sees an INT8_RW or INT4_RW table
+dispatches that segment only, as its bad bag (``bags_done`` 1), and completes
+with ``BAD_DESC`` without updating a row. A commit that changes the dimension
+or the format of the table during the job stops it with ``SHAPE_CHANGE``, and
 the first segment on the new descriptor is its bad bag. An error response on
 a gradient vector read puts the segment in error with ``ROW_READ``. Its row is
 not updated and the job goes on.
