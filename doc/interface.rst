@@ -322,7 +322,9 @@ set wins.
    * - 0
      - bags dispatched
    * - 1
-     - row requests issued
+     - row requests issued, the entry reads of gradient segments included
+       (counters 5 to 7 leave them out). An index that is out of range under
+       the zero or skip policy makes no request.
    * - 2
      - jobs completed
    * - 3, 4
