@@ -428,9 +428,10 @@ engine reads the descriptor at the consumer index and then advances the
 consumer index. An entry below the consumer index may be overwritten. At most
 ``2^RING_SIZE`` jobs may be pending.
 
-Clearing ``CONFIG.enable`` stops new descriptor reads of the queue. A
-descriptor read already issued still completes and is taken, so
-``CONSUMER`` can advance once after the write. A taken job is loaded and
+Clearing ``CONFIG.enable`` stops new descriptor reads of the queue. One
+descriptor read that the engine had already started can still reach the AR
+channel after the write, and it completes and is taken, so ``CONSUMER`` can
+advance once after the write. A taken job is loaded and
 checked, and a job rejected at its check completes, but no bag of a disabled
 queue is dispatched. The running job and the taken job resume when the queue
 is enabled again, and bags already dispatched complete. ``RING_BASE`` and
