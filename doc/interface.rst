@@ -469,7 +469,11 @@ already dispatched continue.
 Queue scheduling
 ~~~~~~~~~~~~~~~~
 
-The engine dispatches at most one bag per cycle. A queue is eligible at a
+The engine dispatches at most one bag per cycle. A bag is in flight from its
+dispatch until the last beat of its vector has left the block (its stream
+handshake in ``mrb_infer``, its intake by the write port in ``mrb_train``),
+and a gradient segment until the optimizer has taken its gradient. A queue
+is eligible at a
 decision when it is enabled, not paused and below its cap on bags in flight,
 and its next bag is formed (its offsets read). A queue is not eligible at
 the decision that follows its own grant, so one queue gets at most one bag
