@@ -83,7 +83,10 @@ packed structs of ``mrb_pkg`` and are type parameters of the top level.
 The AXI ports have 48-bit addresses, 512-bit data and 8-bit IDs. Every read is
 an INCR burst of 64-byte beats (ARSIZE 6) of one to four beats that never
 crosses a 4 KiB boundary, with ARCACHE 4'b0011 and ARPROT, ARQOS and ARLOCK
-zero. Each port has up to 256 reads outstanding. Read data of different IDs
+zero. Each port has up to 256 read IDs in use. The bursts of one row,
+descriptor or array read share one ID (up to nine bursts, for a 32-beat row
+that crosses a 4 KiB boundary), so up to 2,304 bursts can be outstanding on
+a port. Read data of different IDs
 may return in any order and may interleave. RREADY can be low for a bounded
 number of cycles only. The write channels of ``mrb_train`` are specified in
 the section on the training variant.
