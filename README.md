@@ -187,7 +187,7 @@ simulation speed was not measured, so it was not taken.
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
 | cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 232.3 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
-| cycles per one-bag job on one queue, 400-cycle memory | at most 928, two memory latencies and the job's own reads | 866.9 on `mrb_infer`, 865.7 on `mrb_train`, over 54 jobs after 10 | `make test TEST=job_stream` |
+| cycles per one-bag job on one queue, 400-cycle read latency, write responses 60 to 100 cycles after the last W beat | at most 928, two memory latencies and the job's own reads | 866.9 on `mrb_infer`, 865.7 on `mrb_train`, over 54 jobs after 10 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
@@ -308,11 +308,13 @@ every top-level test.
   failed the unit test and was not landed.
 - The next job's descriptor is prefetched but its first offsets are not, so a
   stream of one-bag jobs on one queue costs about 860 cycles per job with
-  400-cycle memory (`job_stream`, which passes its bound of 928). This is a
+  400-cycle reads (`job_stream`, which passes its bound of 928). This is a
   miss after two attempts at reading the first offsets ahead. Both failed
   `tb_mrb_fetch` and were taken out, the second on the 70,000-entry gradient
   segment, whose rows were not all issued. Reading one descriptor ahead only
-  would have brought two jobs to about three memory latencies, not one.
+  would have brought two jobs to about three memory latencies, not one. A job
+  of `mrb_train` completes on its record's B response, so its cost also grows
+  with the write latency.
 - `mrb_rowlock` picks the next release to invalidate round robin, so at most
   127 other invalidations go ahead of a pending release, but no unit case of
   its own drives the traffic that starved a release under the old
