@@ -86,10 +86,12 @@ crosses a 4 KiB boundary, with ARCACHE 4'b0011 and ARPROT, ARQOS and ARLOCK
 zero. Each port has up to 256 read IDs in use. The bursts of one row,
 descriptor or array read share one ID (up to nine bursts, for a 32-beat row
 that crosses a 4 KiB boundary), so up to 2,304 bursts can be outstanding on
-a port. Read data of different IDs
-may return in any order and may interleave. RREADY can be low for a bounded
-number of cycles only. The write channels of ``mrb_train`` are specified in
-the section on the training variant.
+a port. Read data of different IDs may return in any order and may
+interleave. RREADY is low only while the port's four-beat input buffer is
+full. The block gives no bound on how long that lasts, because the buffer
+drains as fast as the pipe, the cache, the fetch unit and the optimizer take
+the beats. The write channels of ``mrb_train`` are specified in the section
+on the training variant.
 
 Clocking and reset
 ------------------
