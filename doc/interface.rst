@@ -83,10 +83,15 @@ packed structs of ``mrb_pkg`` and are type parameters of the top level.
 The AXI ports have 48-bit addresses, 512-bit data and 8-bit IDs. Every read is
 an INCR burst of 64-byte beats (ARSIZE 6) of one to four beats that never
 crosses a 4 KiB boundary, with ARCACHE 4'b0011 and ARPROT, ARQOS and ARLOCK
-zero. Each port has up to 256 reads outstanding. Read data of different IDs
-may return in any order and may interleave. RREADY can be low for a bounded
-number of cycles only. The write channels of ``mrb_train`` are specified in
-the section on the training variant.
+zero. Each port has up to 256 read IDs in use. The bursts of one row,
+descriptor or array read share one ID (up to nine bursts, for a 32-beat row
+that crosses a 4 KiB boundary), so up to 2,304 bursts can be outstanding on
+a port. Read data of different IDs may return in any order and may
+interleave. RREADY is low only while the port's four-beat input buffer is
+full. The block gives no bound on how long that lasts, because the buffer
+drains as fast as the pipe, the cache, the fetch unit and the optimizer take
+the beats. The write channels of ``mrb_train`` are specified in the section
+on the training variant.
 
 Clocking and reset
 ------------------
@@ -116,9 +121,12 @@ Registers
 The register port is APB4 with 32-bit data and a 16-bit byte address. Only
 full-word accesses are supported. Reads complete with zero or one wait state
 and return the value the register held in the setup cycle of the transfer.
-Write-only registers read as 0.
+Write-only registers and reserved bits read as 0, and software writes reserved
+bits as 0.
 A write to ``COMMIT`` or ``LOCK_CMD`` waits while the engine cannot yet take
-the command. The following accesses complete with PSLVERR and have no effect
+the command, and every other write completes with no wait state. An access
+whose setup cycle fell in reset takes one wait state more.
+The following accesses complete with PSLVERR and have no effect
 (a read returns 0): an unmapped address, a write to a read-only register, a
 write with PSTRB other than 4'b1111, a table number at or above the number of
 tables, and a ``LOCK_CMD`` with op 0 or 3. A ``LOCK_CMD`` lock of a new row
@@ -171,7 +179,7 @@ effect. Their bits of ``DONE_STATUS`` and ``ERR_SUMMARY`` read as 0.
    * - 0x0100
      - ``STAGE_BASE_LO``
      - RW
-     - table base [31:0], bits [5:0] ignored
+     - table base [31:0], bits [5:0] ignored and read back as written
    * - 0x0104
      - ``STAGE_BASE_HI``
      - RW
@@ -236,7 +244,7 @@ set wins.
    * - 0x00
      - ``RING_BASE_LO``
      - RW
-     - ring base [31:0], bits [6:0] ignored
+     - ring base [31:0], bits [6:0] ignored and read back as written
    * - 0x04
      - ``RING_BASE_HI``
      - RW
@@ -279,8 +287,8 @@ set wins.
    * - 0x28
      - ``CPL_BASE_LO``
      - RW
-     - completion ring base [31:0], bits [5:0] ignored; present in both
-       variants and used by ``mrb_train`` only
+     - completion ring base [31:0], bits [5:0] ignored and read back as
+       written; present in both variants and used by ``mrb_train`` only
    * - 0x2C
      - ``CPL_BASE_HI``
      - RW
@@ -308,7 +316,8 @@ set wins.
    * - 0x08 to 0x18
      - ``BASE_LO``, ``BASE_HI``, ``ROWS``, ``SHAPE``, ``STRIDE``
      - RO
-     - active descriptor, laid out as the staging registers
+     - active descriptor, laid out as the staging registers (``BASE_LO``
+       bits [5:0] read as 0)
 
 .. list-table:: Counters
    :header-rows: 1
@@ -318,7 +327,9 @@ set wins.
    * - 0
      - bags dispatched
    * - 1
-     - row requests issued
+     - row requests issued, the entry reads of gradient segments included
+       (counters 5 to 7 leave them out). An index that is out of range under
+       the zero or skip policy makes no request.
    * - 2
      - jobs completed
    * - 3, 4
@@ -422,9 +433,10 @@ engine reads the descriptor at the consumer index and then advances the
 consumer index. An entry below the consumer index may be overwritten. At most
 ``2^RING_SIZE`` jobs may be pending.
 
-Clearing ``CONFIG.enable`` stops new descriptor reads of the queue. A
-descriptor read already issued still completes and is taken, so
-``CONSUMER`` can advance once after the write. A taken job is loaded and
+Clearing ``CONFIG.enable`` stops new descriptor reads of the queue. One
+descriptor read that the engine had already started can still reach the AR
+channel after the write, and it completes and is taken, so ``CONSUMER`` can
+advance once after the write. A taken job is loaded and
 checked, and a job rejected at its check completes, but no bag of a disabled
 queue is dispatched. The running job and the taken job resume when the queue
 is enabled again, and bags already dispatched complete. ``RING_BASE`` and
@@ -462,7 +474,11 @@ already dispatched continue.
 Queue scheduling
 ~~~~~~~~~~~~~~~~
 
-The engine dispatches at most one bag per cycle. A queue is eligible at a
+The engine dispatches at most one bag per cycle. A bag is in flight from its
+dispatch until the last beat of its vector has left the block (its stream
+handshake in ``mrb_infer``, its intake by the write port in ``mrb_train``),
+and a gradient segment until the optimizer has taken its gradient. A queue
+is eligible at a
 decision when it is enabled, not paused and below its cap on bags in flight,
 and its next bag is formed (its offsets read). A queue is not eligible at
 the decision that follows its own grant, so one queue gets at most one bag
@@ -738,12 +754,15 @@ Completion record
      - number of vectors output for the job
    * - 20
      - ``version``
-     - table version used by the job's first bag
+     - table version used by the job's first bag, 0 when the job dispatches
+       no bag
 
-Other bytes are zero. When the record of a job is accepted, ``CPL_COUNT`` of
-its queue increments and ``DONE_STATUS`` bit q is set. A failed job also
-records its error, first bad bag and tag in ``ERR_STATUS``, ``ERR_BAG`` and
-``ERR_TAG`` unless an earlier error is still held there.
+Other bytes and bits are zero. When the record of a job is accepted,
+``CPL_COUNT`` of its queue increments and ``DONE_STATUS`` bit q is set. A
+failed job also records its error, first bad bag and tag in ``ERR_STATUS``,
+``ERR_BAG`` and ``ERR_TAG`` unless an earlier error is still held there. A
+register read whose setup cycle is two or more cycles after the record's
+stream handshake sees these updates.
 
 Errors
 ------
@@ -787,7 +806,8 @@ bad bag.
    * - 0x08
      - ``SHAPE_CHANGE``
      - a commit changed the table's dimension during the job; the first bag
-       on the new dimension is in error, dispatch stops
+       on the new dimension is in error and its vector has the new
+       dimension, dispatch stops
    * - 0x09
      - ``BAD_OFFSETS``
      - a bag's end is below its start or it holds more than 65,535 indices;
@@ -968,12 +988,15 @@ that pooled them, and a record on port 0.
 Output arrays
 ~~~~~~~~~~~~~
 
-A lookup job writes vector b to ``output + b * S``. S is the vector size
-(dimension times 4 bytes for FP32 output, times 2 for BF16 and FP16) rounded
-up to 64 bytes, and ``output`` must be 64-byte aligned (bits [5:0] are
-ignored). The bytes from the end of a vector to the end of its S bytes are
-not written. Vectors of one job are written in any order. The memory of a
-vector in error is undefined after the job.
+A lookup job writes vector b to ``output + b * S``. S is the vector size of
+the job's first bag (dimension times 4 bytes for FP32 output, times 2 for
+BF16 and FP16) rounded up to 64 bytes, and ``output`` must be 64-byte aligned
+(bits [5:0] are ignored). A vector on a larger dimension after a commit
+(``SHAPE_CHANGE``) runs past its S bytes, so the array of a job that can meet
+a dimension commit must be sized for the larger dimension. The bytes from
+the end of a vector to the end of its S bytes are not written. Vectors of one
+job are written in any order. The memory of a vector in error is undefined
+after the job.
 
 Completion rings
 ~~~~~~~~~~~~~~~~
@@ -1078,9 +1101,11 @@ Row ``rows[s]`` is checked against the row count of the version that segment
 s uses. A row that is out of range is never locked, read or written. Under
 the skip and zero policies the segment is skipped, and under abort the job
 stops with ``INDEX_RANGE`` and segment s is its bad bag. A gradient job with
-pool MAX, or whose first segment sees an INT8_RW or INT4_RW table, completes
-with ``BAD_DESC`` and updates no row. A commit that changes the dimension or
-the format of the table during the job stops it with ``SHAPE_CHANGE``, and
+pool MAX completes with ``BAD_DESC``, dispatches no segment and updates no
+row. A gradient job whose first segment sees an INT8_RW or INT4_RW table
+dispatches that segment only, as its bad bag (``bags_done`` 1), and completes
+with ``BAD_DESC`` without updating a row. A commit that changes the dimension
+or the format of the table during the job stops it with ``SHAPE_CHANGE``, and
 the first segment on the new descriptor is its bad bag. An error response on
 a gradient vector read puts the segment in error with ``ROW_READ``. Its row is
 not updated and the job goes on.
