@@ -199,6 +199,28 @@ and RREADY, and the stream sink for TVALID.
        read the acknowledge was in flight at the acknowledge, so no read of
        the old version may follow that beat; fails when no commit meets a
        bag of the old version in flight
+   * - ``bad_desc_dims``
+     - lookups of bags {1, 2} and {3} on FP32 descriptors of dimension 0, 4,
+       520 and 1016 with a stride of 64, each followed by a good job on the
+       same queue
+     - ``BAD_DESC`` with bag 0 in the record and ``ERR_BAG``, bag 0 as one
+       beat of 8 elements in error, any later bag in error, in
+       ``mrb_train`` no write past the 8 elements from ``output``, the good
+       job correct; fails when a record is 60,000 cycles late
+   * - ``bad_desc_empty``
+     - as ``bad_desc_dims`` with bags {} and {3}, on format codes 5 and 7,
+       FP32 of dimension 12, FP32 of dimension 16 with a stride of 96, FP32
+       of dimension 32 with a stride of 64 and INT4_RW with a stride of 0
+     - as ``bad_desc_dims``
+   * - ``shape_empty``
+     - Four lookup jobs of 40 bags on an FP32 table of dimension 24. The
+       memory holds the offsets line that bag k needs, for k of 1, 17, 39
+       and 9, while the host commits dimension 16, so bag k is the first
+       bag on the new dimension. Bag k is empty in the first three jobs
+       (``mrb_infer`` only).
+     - bags before k correct, bag k in error with the length of either
+       dimension, ``SHAPE_CHANGE`` with bag k in the record and
+       ``ERR_BAG``; fails when the dispatch count does not stop at k
 
 Throughput, commits, queue policy and corner cases
 --------------------------------------------------
@@ -564,7 +586,7 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
    * - Test
      - Stimulus
      - Checks
-   * - every test of ``infer.list``
+   * - every test of ``infer.list`` but ``shape_empty``
      - as on ``mrb_infer``, with the write ready pattern taking the place of
        the stream backpressure
      - as on ``mrb_infer``; both throughput tests meet the same targets
@@ -634,6 +656,23 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
    * - ``grad_reject``
      - a gradient job with MAX pooling, and one on an INT8_RW table
      - ``BAD_DESC``, no write
+   * - ``grad_quant_empty``
+     - gradient jobs of six segments under the zero policy on INT8_RW and
+       INT4_RW tables of dimension 32 and on descriptors of FP32 dimension 12
+       and format code 7, with segment 0 empty (row 84), every segment but
+       0 empty, and every segment empty, SGD and Adagrad in turn, then a
+       good job
+     - ``BAD_DESC`` with bag 0 in the record and ``ERR_BAG``, no write to
+       any row or state word, the good job bit for bit
+   * - ``grad_shape_empty``
+     - SGD jobs of 40 segments on FP32 rows of dimension 32 holding NaN
+       payloads and other special values, segments 3 to 39 empty. The
+       memory holds the offsets line that segment k needs, for k of 3, 20
+       and 39, while the host commits dimension 16, BF16 or dimension 48
+       over the same rows.
+     - segments before k bit for bit (canonical NaN after a zero
+       gradient), the row of segment k unchanged under both descriptors,
+       ``SHAPE_CHANGE`` with segment k in the record and ``ERR_BAG``
    * - ``grad_reset``
      - reset with 200 Adagrad segments in progress, then 40 more
      - every byte of the rows and state words old or new, the later updates
@@ -664,20 +703,6 @@ deviation of at most 2^-5/32 = 2^-10. The test requires the mean of the
 difference between the BF16 result and the exact FP32 run to be within six of
 these, 6 · 2^-10 (about 0.0059), while the drift itself is 2^-6. Round to
 nearest even would leave every element unchanged.
-
-Planned
--------
-
-These cases have their rule in the specification and no test yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Test to add
-   * - A commit changes the dimension of a table during a lookup job.
-     - The job stops with ``SHAPE_CHANGE`` at the first bag on the new
-       dimension (top level; covered today by ``tb_mrb_fetch`` only).
 
 Formal proofs
 -------------

@@ -87,6 +87,9 @@ module mrb_host
   // rings moved with descriptors pending in them
   int ring_moves_pending;
 
+  // where the next job's offsets array goes, when a test places it (0 lets the heap choose)
+  longint unsigned next_off_addr;
+
   function automatic logic [15:0] queue_reg(int q, logic [15:0] offset);
     return QueueBase + 16'(q * 'h40) + offset;
   endfunction
@@ -447,7 +450,10 @@ module mrb_host
     longint unsigned slot;
     logic [31:0] consumer;
 
-    j.off_addr = alloc(j.offsets.size() * off_size, off_size);
+    if (next_off_addr != 0) begin
+      j.off_addr = next_off_addr;
+      next_off_addr = 0;
+    end else j.off_addr = alloc(j.offsets.size() * off_size, off_size);
     foreach (j.offsets[i])
       if (j.off64) store.write64(j.off_addr + 8 * i, j.offsets[i]);
       else store.write32(j.off_addr + 4 * i, j.offsets[i][31:0]);
@@ -483,10 +489,11 @@ module mrb_host
     mrb_tbl_desc d = model.active(j.table_id);
     longint unsigned stride;
     if (j.out_addr != 0) return;
+    // a job on a descriptor that is not valid may write one vector of 8 elements from output
     if (!d.valid()) begin
-      stride = 2048;
-      j.out_addr = alloc(stride * j.num_bags() + 64, 64);
-      store.add_window(j.out_addr, 1, stride * j.num_bags(), stride * j.num_bags(), "output array");
+      j.out_addr = alloc(64 * j.num_bags() + 64, 64);
+      store.add_window(j.out_addr, 1, 64, 8 * out_bytes(j.out_fmt),
+                       $sformatf("first vector of queue %0d tag 0x%0h", j.queue, j.tag));
       return;
     end
     stride = j.out_stride(d.dim);

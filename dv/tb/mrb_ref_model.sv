@@ -384,6 +384,11 @@ package mrb_ref_pkg;
       return stride % 64 == 0 && stride >= row_size(fmt, dim);
     endfunction
 
+    // a bag on a descriptor that is not valid is carried with dimension 8
+    function int vec_dim();
+      return valid() ? dim : 8;
+    endfunction
+
     function longint unsigned row_addr(longint unsigned row);
       return (base & 64'hffff_ffff_ffc0) + row * longint'(stride);
     endfunction
@@ -991,8 +996,8 @@ package mrb_ref_pkg;
     function void check_vector(mrb_job j, mrb_packet p);
       int b = j.next_bag;
       mrb_tbl_desc d = model.versions[j.table_id][j.min_version];
-      int beats = (d.dim * out_bytes(j.out_fmt) + 63) / 64;
-      int tail = (d.dim * out_bytes(j.out_fmt)) % 64;
+      int beats = (d.vec_dim() * out_bytes(j.out_fmt) + 63) / 64;
+      int tail = (d.vec_dim() * out_bytes(j.out_fmt)) % 64;
       bit [63:0] last_keep = tail == 0 ? '1 : (64'd1 << tail) - 1;
       j.next_bag++;
       if (j.rejected) begin
@@ -1008,9 +1013,13 @@ package mrb_ref_pkg;
         fail(j, $sformatf("bag %0d output after dispatch stopped by bag %0d", b, j.stop_bag));
         return;
       end
-      if (p.data.size() != beats || p.keep[$] != last_keep)
+      if ((p.data.size() != beats || p.keep[$] != last_keep) && !shape_length(j, b, p))
         fail(j, $sformatf("bag %0d: %0d beats with last TKEEP 0x%0h, expected %0d and 0x%0h", b, p.data.size(),
                           p.keep[$], beats, last_keep));
+      if (!d.valid() && !p.error()) begin
+        fail(j, $sformatf("bag %0d on a descriptor that is not valid not marked in error", b));
+        return;
+      end
 
       // after the stop a bag is in error, or normal with its correct vector when its rows were all issued
       if (j.actual_stop >= 0 && b > j.actual_stop) begin
@@ -1031,6 +1040,19 @@ package mrb_ref_pkg;
       end
     endfunction
 
+    // A bag in error from a commit in mid-job may take the length of a version the job can see, of one that is
+    // not valid where the stop is BAD_DESC.
+    function bit shape_length(mrb_job j, int b, mrb_packet p);
+      if (!(j.stop_code inside {CodeShapeChange, CodeBadDesc}) || b < j.stop_bag || !p.error()) return 0;
+      for (longint v = j.min_version; v <= model.latest(j.table_id); v++) begin
+        int bytes = model.versions[j.table_id][v].vec_dim() * out_bytes(j.out_fmt);
+        bit [63:0] keep = bytes % 64 == 0 ? '1 : (64'd1 << (bytes % 64)) - 1;
+        if (j.stop_code == CodeBadDesc && model.versions[j.table_id][v].valid()) continue;
+        if (p.data.size() == (bytes + 63) / 64 && p.keep[$] == keep) return 1;
+      end
+      return 0;
+    endfunction
+
     function void match_candidates(mrb_job j, int b, mrb_packet p);
       longint lo_version = j.min_version;
       longint hi_version = model.latest(j.table_id);
@@ -1039,7 +1061,9 @@ package mrb_ref_pkg;
       if (last_version[j.queue][j.table_id] > lo_version) lo_version = last_version[j.queue][j.table_id];
       for (longint v = lo_version; v <= hi_version; v++) begin
         mrb_tbl_desc d = model.versions[j.table_id][v];
-        mrb_patch patch = model.bag_patch(j, b, d);
+        mrb_patch patch;
+        if (!d.valid()) continue;
+        patch = model.bag_patch(j, b, d);
         for (int use_old = 0; use_old < 2; use_old++) begin
           mrb_bag_result r;
           string diff;
@@ -1158,7 +1182,7 @@ package mrb_ref_pkg;
     endfunction
 
     function int job_dim(mrb_job j);
-      return model.versions[j.table_id][j.min_version].dim;
+      return model.versions[j.table_id][j.min_version].vec_dim();
     endfunction
 
     function mrb_job output_job(longint unsigned addr);
