@@ -216,11 +216,16 @@ and RREADY, and the stream sink for TVALID.
      - Four lookup jobs of 40 bags on an FP32 table of dimension 24. The
        memory holds the offsets line that bag k needs, for k of 1, 17, 39
        and 9, while the host commits dimension 16, so bag k is the first
-       bag on the new dimension. Bag k is empty in the first three jobs
-       (``mrb_infer`` only).
+       bag on the new dimension. Bag k is empty in the first three jobs.
      - bags before k correct, bag k in error with the length of either
        dimension, ``SHAPE_CHANGE`` with bag k in the record and
        ``ERR_BAG``; fails when the dispatch count does not stop at k
+   * - ``commit_bad_desc``
+     - as ``shape_empty``, with commits of dimension 0, format code 7, a
+       stride of 64 under 96 row bytes and dimension 12
+     - bags before k correct, bag k in error as 8 elements (in
+       ``mrb_train`` no more than those written at its address),
+       ``BAD_DESC`` with bag k in the record and ``ERR_BAG``
 
 Throughput, commits, queue policy and corner cases
 --------------------------------------------------
@@ -586,7 +591,7 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
    * - Test
      - Stimulus
      - Checks
-   * - every test of ``infer.list`` but ``shape_empty``
+   * - every test of ``infer.list``
      - as on ``mrb_infer``, with the write ready pattern taking the place of
        the stream backpressure
      - as on ``mrb_infer``; both throughput tests meet the same targets
@@ -669,10 +674,11 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        payloads and other special values, segments 3 to 39 empty. The
        memory holds the offsets line that segment k needs, for k of 3, 20
        and 39, while the host commits dimension 16, BF16 or dimension 48
-       over the same rows.
+       over the same rows, and for k of 10 while it commits dimension 12.
      - segments before k bit for bit (canonical NaN after a zero
        gradient), the row of segment k unchanged under both descriptors,
-       ``SHAPE_CHANGE`` with segment k in the record and ``ERR_BAG``
+       ``SHAPE_CHANGE`` (``BAD_DESC`` for dimension 12) with segment k in
+       the record and ``ERR_BAG``
    * - ``grad_reset``
      - reset with 200 Adagrad segments in progress, then 40 more
      - every byte of the rows and state words old or new, the later updates
