@@ -380,8 +380,10 @@ that follow the last element. The row is padded to the stride.
 
 A descriptor is valid when the dimension is a multiple of 8 from 8 to 512, the
 format code is 0 to 4, and the stride is a multiple of 64 and at least the row
-bytes. The number of rows may be zero. Validity is checked when a job uses the
-table, not at commit.
+bytes. The number of rows may be zero. Validity is checked for each bag when it
+is dispatched, not at commit. A bag dispatched on a descriptor that is not
+valid is in error and is carried with dimension 8, whatever the descriptor
+holds.
 
 Versions and commit
 ~~~~~~~~~~~~~~~~~~~
@@ -673,8 +675,10 @@ Output stream (mrb_infer)
 
 Each bag produces one vector and each job one completion record after its
 last vector. A vector is a packet of ``ceil(dim * w / 64)`` beats, where w is 4
-bytes for FP32 and 2 for BF16 and FP16 output. Element i is in bytes ``w*i`` to
-``w*i + w - 1`` of the packet. TKEEP is all ones except on the last beat, where
+bytes for FP32 and 2 for BF16 and FP16 output. The vector of a bag on a
+descriptor that is not valid has 8 elements, so it is one beat with TKEEP
+covering 32 bytes (FP32) or 16 bytes (BF16, FP16). Element i is in bytes
+``w*i`` to ``w*i + w - 1`` of the packet. TKEEP is all ones except on the last beat, where
 it covers the valid bytes. A completion record is a packet of one beat with
 TKEEP all ones. TLAST marks the last beat of every packet.
 
@@ -782,8 +786,10 @@ bad bag.
      - ``BAD_DESC``
      - job descriptor field out of range (op, table, bag count, policy,
        output format; no bag is dispatched and the first bad bag is
-       undefined), or the table descriptor is not valid (the first bag is
-       output in error)
+       undefined), or a bag's table descriptor is not valid (that bag is
+       output in error as a vector of 8 elements, dispatch stops); a bag
+       whose descriptor is not valid reports this code even where the
+       commit also changed the dimension
    * - 0x08
      - ``SHAPE_CHANGE``
      - a commit changed the table's dimension during the job; the first bag
@@ -968,12 +974,14 @@ that pooled them, and a record on port 0.
 Output arrays
 ~~~~~~~~~~~~~
 
-A lookup job writes vector b to ``output + b * S``. S is the vector size
-(dimension times 4 bytes for FP32 output, times 2 for BF16 and FP16) rounded
-up to 64 bytes, and ``output`` must be 64-byte aligned (bits [5:0] are
-ignored). The bytes from the end of a vector to the end of its S bytes are
-not written. Vectors of one job are written in any order. The memory of a
-vector in error is undefined after the job.
+A lookup job writes vector b to ``output + b * S``. S is the vector size of
+the job's first bag (its dimension times 4 bytes for FP32 output, times 2 for
+BF16 and FP16) rounded up to 64 bytes, and ``output`` must be 64-byte
+aligned (bits [5:0] are ignored). The bytes from the end of a vector to the
+end of its S bytes are not written. A vector on a descriptor that is not
+valid has 8 elements, so at most its first 32 bytes (FP32) or 16 bytes (BF16,
+FP16) are written. Vectors of one job are written in any order. The memory of
+a vector in error is undefined after the job.
 
 Completion rings
 ~~~~~~~~~~~~~~~~
