@@ -191,6 +191,15 @@ before its ``bag_valid``. ``bag.table_id`` is the job's table. In
 taken from the dimension of the job's first bag, so the bags after a shape
 change keep the job's spacing.
 
+The snapshot is checked in the cycle that ``bag_valid`` leaves. A bag whose
+descriptor is not valid, a bag on a new dimension after a commit (or on a new
+format, for a gradient segment) and a gradient segment whose row is out of
+range under the abort policy are poisoned there, and ``bag.poisoned`` is set. A bag on a descriptor that is not
+valid (and the first segment of a gradient job on an INT8_RW or INT4_RW
+table) carries dimension 8 and format FP32 in its bag context and slot state,
+so the pipe, ``mrb_out`` and the write path all size it as one beat, whatever
+the descriptor holds. The job then stops at that bag.
+
 ``job_end`` follows the last ``bag_valid`` of a job and precedes the first bag
 of the next job of the same queue. It carries the number of bags dispatched
 and any error found by ``mrb_fetch`` with the lowest bag it concerns. A job
@@ -543,7 +552,9 @@ it reserves its space and moves to a two-entry queue of headers whose beats
 are due, or it waits in the stage. Beats are taken for the head of that
 queue, so the next header is decided while the beats of the last one flow.
 A skipped bag or a vector in error takes no ticket: its beats are dropped
-and it completes with ``grad_done`` and ``count_release``.
+and it completes with ``grad_done`` and ``count_release``. A bag whose
+context has ``poisoned`` set is skipped even if its header arrives without
+the error flag, so no segment poisoned at dispatch is ever written.
 
 Every other row takes the next ticket, in order, and contiguous space in two
 rings sized from ``Cfg.optim_beats``: half for gradients, and a quarter per
@@ -897,7 +908,10 @@ cycle to make a free slot.
 
 ``done`` is pulsed when every row of a bag is accounted for, with the number
 of rows counted for MEAN and the error flag. Each slot keeps the number of
-rows still to come, loaded from ``bag.rows`` when the bag opens. A row whose
+rows still to come, loaded from ``bag.rows`` when the bag opens, and its error
+flag, loaded from ``bag.poisoned``. A poisoned bag without rows, which gets no
+poison run, therefore still completes in error. Row beats in error and poison
+runs set the flag later. A row whose
 last beat is written back and a retired run are registered as one-hot slot
 vectors, and the retire count is registered once per group of 16 slots. In
 the next cycle every slot subtracts its retire count and its row in one

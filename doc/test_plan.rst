@@ -39,7 +39,11 @@ Unit tests
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,
-       range policies, poison and stops, job ends, parking, window credits
+       range policies, poison and stops, job ends, parking, window credits,
+       ``bag.poisoned`` and the dimension 8 of a bag on a descriptor that is
+       not valid, stops at an empty bag, a commit that leaves the descriptor
+       not valid, jobs on tables the build lacks with a ``mrb_tblver`` at
+       eight tables watching ``snap_table`` and ``snap_take``
    * - ``tb_mrb_tblver``
      - ``mrb_tblver``
      - versions, count pool, watermarks, commit every cycle, 128 superseded
@@ -84,7 +88,8 @@ Unit tests
        lone bags of dimensions 8 to 512 in every mode and both orders, a lone
        BF16 bag of dimension 128 taken at one beat per cycle (fails below
        90% of cycles, rows whole or mixed), vectors with copies drained
-       back to back, late beats of a split row (below)
+       back to back, late beats of a split row (below), bags poisoned at
+       open with and without rows (fails when no empty one was drawn)
    * - ``tb_mrb_out``
      - ``mrb_out``
      - per-queue order, packing, conversions, MEAN scale, records, MEAN at
@@ -108,7 +113,8 @@ Unit tests
      - ``mrb_optim``
      - every written byte of SGD and Adagrad updates on FP32, BF16 and FP16
        rows of dimension 8 to 512 against a C reference, shared rows, read
-       and write errors, skipped bags, resets in mid-traffic, update rate
+       and write errors, skipped bags, bags poisoned at dispatch whose
+       header has no error flag, resets in mid-traffic, update rate
    * - ``tb_mrb_bfm``
      - testbench models
      - memory and stream sink protocol checks flag bad traffic

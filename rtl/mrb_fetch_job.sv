@@ -150,6 +150,8 @@ module mrb_fetch_job
   addr_t                                   d1_state_addr_q;
   logic                                    d1_grad;
   logic                                    d1_bad_desc;
+  dim_t                                    d1_dim;
+  row_fmt_e                                d1_fmt;
   logic                                    d1_shape;
   logic                                    d1_row_bad;
   logic                                    d1_range_stop;
@@ -333,10 +335,11 @@ module mrb_fetch_job
     bag.rows = d1_rows_q;
     bag.pool = pool_q[q];
     bag.order = order_q[q];
-    bag.fmt = d1_desc.fmt;
-    bag.dim = d1_desc.dim;
+    bag.fmt = d1_fmt;
+    bag.dim = d1_dim;
     bag.out_fmt = out_fmt_q[q];
     bag.grad = 1'b0;
+    bag.poisoned = d1_bad_desc || d1_shape || d1_range_stop;
     bag.count_idx = d1_count_idx;
     bag.version = d1_version;
     bag.table_id = table_q[q];
@@ -350,13 +353,19 @@ module mrb_fetch_job
   ) || (d1_grad && d1_first_q && fmt_is_quant(
       d1_desc.fmt
   ));
+
+  // A bag on a descriptor that is not valid is carried as FP32 of the smallest dimension, so the
+  // pipe, the packer and the writer all size its vector alike.
+  assign d1_dim = d1_bad_desc ? dim_t'(MinDim) : d1_desc.dim;
+  assign d1_fmt = d1_bad_desc ? FmtFp32 : d1_desc.fmt;
+
   assign d1_shape = !d1_first_q &&
       (d1_desc.dim != d1_job_dim_q || (d1_grad && d1_desc.fmt != d1_job_fmt_q));
   assign d1_row_bad = d1_grad && (d1_row_wide_bad_q || d1_row_q >= d1_desc.rows);
   assign d1_range_stop = d1_row_bad && oor_q[d1_index] == OorAbort;
   assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape || d1_range_stop);
   assign d1_units = d1_first_q ? vector_units(
-      d1_grad || out_fmt_q[d1_index] == OutFp32, d1_desc.dim
+      d1_grad || out_fmt_q[d1_index] == OutFp32, d1_dim
   ) : units_q[d1_index];
 
   always_comb begin
@@ -379,6 +388,8 @@ module mrb_fetch_job
     init.version = d1_version;
     init.table_id = table_q[q];
     init.desc = d1_desc;
+    init.desc.dim = d1_dim;
+    init.desc.fmt = d1_fmt;
     init.grad = d1_grad;
     init.skip = d1_row_bad;
     init.row_base = d1_desc.base;
@@ -404,11 +415,12 @@ module mrb_fetch_job
     init.header.pool = PoolWsum;
     init.header.order = OrderDeterministic;
     init.header.fmt = FmtFp32;
-    init.header.dim = d1_desc.dim;
+    init.header.dim = d1_dim;
     // fmt names the FP32 entries, so the optimizer takes the row format from out_fmt
     init.header.out_fmt = d1_desc.fmt == FmtBf16 ? OutBf16 :
         d1_desc.fmt == FmtFp16 ? OutFp16 : OutFp32;
     init.header.grad = 1'b1;
+    init.header.poisoned = init.poisoned;
     init.header.count_idx = d1_count_idx;
     init.header.version = d1_version;
     init.header.table_id = table_q[q];

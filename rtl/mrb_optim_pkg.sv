@@ -80,7 +80,7 @@ package mrb_optim_pkg;
     ctx.learning_rate = bag.learning_rate;
     ctx.epsilon = bag.epsilon;
     ctx.seed = bag.seed;
-    ctx.skip = bag.grad_skip;
+    ctx.skip = bag.grad_skip || bag.poisoned;
     return ctx;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -591,6 +591,7 @@ package mrb_pkg;
     dim_t              dim;
     out_fmt_e          out_fmt;
     logic              grad;
+    logic              poisoned;
     count_idx_t        count_idx;
     version_t          version;
     table_t            table_id;

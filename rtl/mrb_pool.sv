@@ -330,6 +330,7 @@ module mrb_pool
       .open_valid    (bag_valid),
       .open_slot     (bag.slot),
       .open_rows     (bag.rows),
+      .open_error    (bag.poisoned),
       .row_done_valid(row_done_valid),
       .row_done_slot (row_done_slot),
       .retire_valid  (retire_fire),

@@ -9,6 +9,7 @@ module mrb_pool_rows
     input  logic                     open_valid,
     input  slot_t                    open_slot,
     input  entry_count_t             open_rows,
+    input  logic                     open_error,
     input  logic                     row_done_valid,
     input  slot_t                    row_done_slot,
     input  logic                     retire_valid,
@@ -157,7 +158,7 @@ module mrb_pool_rows
           left_q[slot]    <= open_rows;
           counted_q[slot] <= '0;
           pending_q[slot] <= open_rows == '0;
-          error_q[slot]   <= 1'b0;
+          error_q[slot]   <= open_error;
           zero_q[slot]    <= 1'b0;
         end else begin
           left_q[slot]    <= left_next[slot];

@@ -530,7 +530,8 @@ module mrb_tblver
   mrb_tblver_table_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!stage_valid || 32'(stage_table) < NumTables) &&
-      (!commit_valid || 32'(commit_table) < NumTables) && 32'(snap_table) < NumTables);
+      (!commit_valid || 32'(commit_table) < NumTables) &&
+      (!snap_take || 32'(snap_table) < NumTables));
 
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release_check
     mrb_tblver_release_live :

@@ -97,8 +97,10 @@ module mrb_tblver_select
   end
 
 `ifndef SYNTHESIS
+  // a queue that holds a rejected job may name an absent table, so mrb_tblver checks the range
+  // only where a snapshot is taken
   mrb_tblver_select_snap_onehot :
-  assert final ($onehot(snap_select));
+  assert final ($onehot0(snap_select));
 `endif
 
 endmodule

@@ -80,6 +80,7 @@ module tb_mrb_fetch;
     // gradient job
     bit grad;
     bit shape_fmt;
+    bit shape_invalid;
     logic [47:0] output_addr;
     logic [47:0] grads_addr;
     logic [47:0] rows_addr;
@@ -252,6 +253,7 @@ module tb_mrb_fetch;
   int backpressure;
   bit shape_commit;
   bit shape_fmt;
+  bit shape_invalid;
   bit shape_restore;
   int grad_bags;
   int skipped_segments;
@@ -380,7 +382,7 @@ module tb_mrb_fetch;
         return;
       end
       if (job.fault == FaultShape && b == job.shape_bag) begin
-        job.exp_error = ErrShapeChange;
+        job.exp_error = job.shape_invalid ? ErrBadDesc : ErrShapeChange;
         job.exp_first_bad = b;
         job.exp_bags_min = b + 1;
         job.exp_bags_max = b + 1;
@@ -425,7 +427,8 @@ module tb_mrb_fetch;
 
   // job construction
   function automatic job_c make_job(int queue_id, fault_e fault, int max_bags, int max_rows,
-                                    bit grad = 0, bit exact = 0, int long_rows = 0);
+                                    bit grad = 0, bit exact = 0, int long_rows = 0,
+                                    bit empty_stop = 0);
     job_c job = new();
     int w;
     int total;
@@ -501,6 +504,7 @@ module tb_mrb_fetch;
       int rows = ($urandom % 4 == 0) ? 0 : $urandom % (max_rows + 1);
       if ($urandom % 8 == 0) rows = $urandom % 3;
       if (exact) rows = max_rows;
+      if (empty_stop && b == (fault == FaultShape ? job.shape_bag : 0)) rows = 0;
       job.offsets[b+1] = job.offsets[b] + rows;
     end
     if (long_rows > 0) begin
@@ -760,6 +764,9 @@ module tb_mrb_fetch;
     bag_c b = new();
     int   index = int'(ctx.bag);
     tbl_desc_t desc;
+    bit bad_desc;
+    bit poison;
+    int dim;
     if (job == null) fail("bag without a job");
     if (slots[ctx.pipe][ctx.slot] != null) fail("bag on a busy slot");
     if (int'(ctx.bag) != job.bags_seen)
@@ -782,7 +789,14 @@ module tb_mrb_fetch;
            ));
     if (ctx.job != job.job_id) fail("job id");
     desc = tables[job.table_id];
-    if (ctx.dim != desc.dim || ctx.version != versions[job.table_id] ||
+    bad_desc = !desc_ok(desc) || (job.grad && index == 0 && desc.fmt inside {FmtInt8, FmtInt4});
+    dim = bad_desc ? 8 : int'(desc.dim);
+    poison = bad_desc || (job.fault == FaultShape && index == job.shape_bag) ||
+        (job.grad && job.oor == 2'(OorAbort) && row_bad(job, desc, job.seg_rows[index]));
+    if (ctx.poisoned != poison)
+      fail($sformatf("queue %0d bag %0d poisoned %0d expected %0d", ctx.queue_id, ctx.bag,
+                     ctx.poisoned, poison));
+    if (int'(ctx.dim) != dim || ctx.version != versions[job.table_id] ||
         ctx.count_idx != count_idx_t'(job.table_id * 3) || ctx.table_id != 6'(job.table_id))
       fail("bag snapshot");
     if (job.grad) begin
@@ -803,10 +817,11 @@ module tb_mrb_fetch;
       b.skip_all = skip;
     end else begin
       logic [47:0] target;
-      if (job.bags_seen == 0) job.job_dim = int'(desc.dim);
+      if (job.bags_seen == 0) job.job_dim = dim;
       target = {job.output_addr[47:6], 6'h00} + 48'(index) * output_size(job.out_fmt, job.job_dim);
       if (ctx.pool != job.pool || ctx.order != job.order ||
-          ctx.out_fmt != out_fmt_e'(job.out_fmt) || ctx.grad != 1'b0 || ctx.fmt != desc.fmt)
+          ctx.out_fmt != out_fmt_e'(job.out_fmt) || ctx.grad != 1'b0 ||
+          ctx.fmt != (bad_desc ? FmtFp32 : desc.fmt))
         fail("bag mode");
       if (ctx.target_addr != target)
         fail($sformatf("vector address %0h expected %0h", ctx.target_addr, target));
@@ -835,6 +850,7 @@ module tb_mrb_fetch;
     if (job.fault == FaultShape && int'(ctx.bag) == job.shape_bag - 1) begin
       shape_commit = 1;
       shape_fmt = job.shape_fmt;
+      shape_invalid = job.shape_invalid;
     end
   endfunction
 
@@ -1086,7 +1102,9 @@ module tb_mrb_fetch;
     // Table commits land between cycles, never under a snapshot. They follow the bag checks,
     // because a bag shows the snapshot of the cycle before.
     if (shape_commit) begin
-      if (shape_fmt) begin
+      if (shape_invalid) begin
+        tables[7].dim = 10'd12;
+      end else if (shape_fmt) begin
         tables[7].fmt = FmtBf16;
       end else begin
         tables[7].dim = tables[7].dim + 8;
@@ -1242,6 +1260,7 @@ module tb_mrb_fetch;
     backpressure = 30;
     shape_commit = 0;
     shape_fmt = 0;
+    shape_invalid = 0;
     shape_restore = 0;
     grad_bags = 0;
     skipped_segments = 0;
@@ -1389,6 +1408,29 @@ module tb_mrb_fetch;
       job_c job;
       job = make_job(13, FaultShape, 6, 20, 1);
       job.shape_fmt = variant == 1;
+      queue_job(job);
+      run_until_idle(400000);
+    end
+
+    // jobs that stop on their descriptor at a bag with no rows, after a commit that leaves the
+    // table's descriptor not valid, and on tables that the build lacks; queue 0 is the one that
+    // snap_table names while no grant is driven
+    for (int variant = 0; variant < 10; variant++) begin
+      job_c job;
+      bit grad = variant % 2 == 1;
+      case (variant / 2)
+        0, 1: begin
+          job = make_job(0, FaultShape, 6, 20, grad, 0, 0, 1);
+          job.shape_invalid = variant / 2 == 0;
+        end
+        2: job = make_job(0, FaultShape, 6, 20, grad, 0, 0, variant == 5);
+        3: job = make_job(0, grad ? FaultQuant : FaultBadTable, 6, 20, grad, 0, 0, 1);
+        default: begin
+          job = make_job(0, FaultNone, 6, 20, grad);
+          job.table_id = TbCfg.num_tables + $urandom % (64 - TbCfg.num_tables);
+        end
+      endcase
+      if (job.fault == FaultShape) job.shape_fmt = grad && !job.shape_invalid;
       queue_job(job);
       run_until_idle(400000);
     end
@@ -1542,6 +1584,45 @@ module tb_mrb_fetch;
         jobs_ended, grad_bags, skipped_segments, rows_issued, rows_retired, cycle);
     $display("PASS tb_mrb_fetch");
     $finish;
+  end
+
+  // The unit's own table unit watches the dispatch snapshots at the bench's eight tables, so a
+  // queue holding a job on an absent table meets its checks. Each take is released two cycles
+  // later, when its count entry is known.
+  tbl_snapshot_t watch_snap;
+  logic watch_taken_q;
+
+  mrb_tblver #(
+      .Cfg(TbCfg)
+  ) u_tblver_watch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .stage_valid        (1'b0),
+      .stage_table        ('0),
+      .stage_desc         ('0),
+      .commit_valid       (1'b0),
+      .commit_table       ('0),
+      .commit_ready       (),
+      .commit_ack         (),
+      .commit_ack_table   (),
+      .commit_version     (),
+      .info_table         ('0),
+      .info_version       (),
+      .info_retired       (),
+      .info_desc          (),
+      .retire_event       (),
+      .snap_table         (snap_table),
+      .snap               (watch_snap),
+      .snap_take          (snap_take),
+      .count_release_valid({1'b0, watch_taken_q}),
+      .count_release_idx  ({count_idx_t'(0), watch_snap.count_idx}),
+      .mark_table         ('0),
+      .mark_version       ()
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) watch_taken_q <= 1'b0;
+    else watch_taken_q <= snap_take;
   end
 
   // snapshot from the testbench tables, registered as the unit's

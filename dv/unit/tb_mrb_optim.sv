@@ -274,6 +274,8 @@ module tb_mrb_optim;
     entry.ctx.target_addr = addr_t'(row_addr_of(table_id, row));
     entry.ctx.grad_row = row_t'(row);
     entry.ctx.grad_skip = $urandom_range(99) < p_skip;
+    // a bag poisoned at dispatch whose header comes without the error flag is still skipped
+    entry.ctx.poisoned = $urandom_range(99) < p_skip;
     entry.ctx.state_addr = addr_t'(StateBase + longint'(table_id) * TableSpan + 4 * longint'(row));
     entry.ctx.optimizer = table_adagrad[table_id] ? OptAdagrad : OptSgd;
     entry.ctx.learning_rate = {1'b0, 8'($urandom_range(125, 115)), 23'($urandom)};
@@ -318,7 +320,7 @@ module tb_mrb_optim;
     grad = '{pipe: bags[id].ctx.pipe, slot: bags[id].ctx.slot, error: bags[id].vector_error};
     do @(negedge clk); while (!grad_ready_seen);
     grad_valid = 1'b0;
-    if (!bags[id].ctx.grad_skip && !bags[id].vector_error) begin
+    if (!bags[id].ctx.grad_skip && !bags[id].ctx.poisoned && !bags[id].vector_error) begin
       key_waiters[key_of(bags[id].ctx.table_id, bags[id].ctx.grad_row)].push_back(id);
     end
     beat_queue.push_back(id);
@@ -621,14 +623,15 @@ module tb_mrb_optim;
           fail($sformatf("bag %0d error %0b, expected %0b", id, grad_done.error,
                          bags[id].expect_error || bags[id].read_error));
         end
-        if (!bags[id].ctx.grad_skip && !bags[id].vector_error && !bags[id].read_error &&
+        if (!bags[id].ctx.grad_skip && !bags[id].ctx.poisoned && !bags[id].vector_error &&
+            !bags[id].read_error &&
             (!bags[id].row_checked || (bags[id].ctx.optimizer == OptAdagrad && !bags[id].state_checked))) begin
           fail("grad_done before the writes completed");
         end
         bags[id].done = 1'b1;
         bags_done++;
         errors_seen += grad_done.error;
-        rows_checked += !grad_done.error && !bags[id].ctx.grad_skip;
+        rows_checked += !grad_done.error && !bags[id].ctx.grad_skip && !bags[id].ctx.poisoned;
         last_done_cycle = cycle;
         if (rate_done == 0) first_done_cycle = cycle;
         rate_done++;

@@ -149,6 +149,7 @@ module tb_mrb_pool;
   longint unsigned cycle;
   longint unsigned last_progress;
   int bags_opened;
+  int poisoned_empty;
   int bags_checked;
   int beats_sent;
   int rows_sent;
@@ -360,6 +361,7 @@ module tb_mrb_pool;
     bag_model model;
     int rows;
     int seq;
+    bit poisoned;
     model = new();
     model.slot = slot;
     model.ordered = $urandom % 100 < ordered_percent;
@@ -397,6 +399,11 @@ module tb_mrb_pool;
         default: rows = random_range(2, 6);
       endcase
     end
+    // a bag poisoned at dispatch retires all its rows in one poison run, and an empty one
+    // carries its error in the open alone
+    poisoned = !(speed_mode || small_mode || lone_mode || burst_mode) && $urandom % 12 == 0;
+    if (poisoned) model.error = 1'b1;
+    if (poisoned && rows == 0) poisoned_empty++;
     model.rows  = rows;
     model.beats = int'(row_data_beats(model.fmt, dim_t'(model.dim)));
     for (int e = 0; e < MaxDim; e++) begin
@@ -414,12 +421,14 @@ module tb_mrb_pool;
     bag_next.order = model.ordered ? OrderDeterministic : OrderArrival;
     bag_next.fmt = model.fmt;
     bag_next.dim = dim_t'(model.dim);
+    bag_next.poisoned = poisoned;
     bags_opened++;
 
     seq = 0;
     while (seq < rows) begin
       int kind;
       kind = speed_mode || small_mode || lone_mode || burst_mode ? 0 : int'($urandom % 10);
+      if (poisoned) kind = 9;
       if (kind < 7) begin
         make_row(model, slot, seq, speed_mode || lone_mode ? 1'b0 : 1'($urandom % 3 == 0),
                  !speed_mode && !lone_mode && !burst_mode && $urandom % 50 == 0);
@@ -428,9 +437,9 @@ module tb_mrb_pool;
         row_retire_t run;
         run.slot = slot;
         run.seq = seq_t'(seq);
-        run.count = 17'(random_range(1, rows - seq));
-        run.kind = kind == 9 && $urandom % 4 == 0 ? RetirePoison : kind == 7 ? RetireZero :
-            RetireSkip;
+        run.count = 17'(poisoned ? rows - seq : random_range(1, rows - seq));
+        run.kind = poisoned || (kind == 9 && $urandom % 4 == 0) ? RetirePoison :
+            kind == 7 ? RetireZero : RetireSkip;
         if (run.kind == RetireZero) begin
           model.zero_rows += int'(run.count);
           model.counted += int'(run.count);
@@ -1028,6 +1037,7 @@ module tb_mrb_pool;
     if (delivered_count != rows_sent) begin
       fail($sformatf("delivered %0d rows of %0d", delivered_count, rows_sent));
     end
+    if (poisoned_empty == 0) fail("no empty bag poisoned at dispatch");
 
     // throughput in arrival order, then in index order with rows returning
     // after a random latency and in random order
