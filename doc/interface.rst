@@ -793,7 +793,8 @@ bad bag.
    * - 0x08
      - ``SHAPE_CHANGE``
      - a commit changed the table's dimension during the job; the first bag
-       on the new dimension is in error, dispatch stops
+       on the new dimension is output in error with the new dimension,
+       dispatch stops
    * - 0x09
      - ``BAD_OFFSETS``
      - a bag's end is below its start or it holds more than 65,535 indices;
@@ -980,7 +981,9 @@ BF16 and FP16) rounded up to 64 bytes, and ``output`` must be 64-byte
 aligned (bits [5:0] are ignored). The bytes from the end of a vector to the
 end of its S bytes are not written. A vector on a descriptor that is not
 valid has 8 elements, so at most its first 32 bytes (FP32) or 16 bytes (BF16,
-FP16) are written. Vectors of one job are written in any order. The memory of
+FP16) are written. The vector of a bag stopped by ``SHAPE_CHANGE`` has the
+new dimension, so it runs past its S bytes when that dimension is larger.
+Vectors of one job are written in any order. The memory of
 a vector in error is undefined after the job.
 
 Completion rings
@@ -1087,7 +1090,8 @@ s uses. A row that is out of range is never locked, read or written. Under
 the skip and zero policies the segment is skipped, and under abort the job
 stops with ``INDEX_RANGE`` and segment s is its bad bag. A gradient job with
 pool MAX, or whose first segment sees an INT8_RW or INT4_RW table, completes
-with ``BAD_DESC`` and updates no row. A commit that changes the dimension or
+with ``BAD_DESC`` and updates no row. In the second case segment 0 is its bad
+bag and ``bags_done`` is 1. A commit that changes the dimension or
 the format of the table during the job stops it with ``SHAPE_CHANGE``, and
 the first segment on the new descriptor is its bad bag. An error response on
 a gradient vector read puts the segment in error with ``ROW_READ``. Its row is
