@@ -223,9 +223,10 @@ and RREADY, and the stream sink for TVALID.
        memory holds the offsets line that bag k needs, for k of 1, 17, 39
        and 9, while the host commits dimension 16, so bag k is the first
        bag on the new dimension. Bag k is empty in the first three jobs.
-     - bags before k correct, bag k in error with the length of either
-       dimension, ``SHAPE_CHANGE`` with bag k in the record and
-       ``ERR_BAG``; fails when the dispatch count does not stop at k
+     - bags before k correct, bag k in error with dimension 16 (in
+       ``mrb_train`` no more than those elements written at its address),
+       ``SHAPE_CHANGE`` with bag k in the record and ``ERR_BAG``; fails
+       when the dispatch count does not stop at k
    * - ``commit_bad_desc``
      - as ``shape_empty``, with commits of dimension 0, format code 7, a
        stride of 64 under 96 row bytes and dimension 12
@@ -673,8 +674,9 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        and format code 7, with segment 0 empty (row 84), every segment but
        0 empty, and every segment empty, SGD and Adagrad in turn, then a
        good job
-     - ``BAD_DESC`` with bag 0 in the record and ``ERR_BAG``, no write to
-       any row or state word, the good job bit for bit
+     - ``BAD_DESC`` with bag 0 in the record and ``ERR_BAG`` and
+       ``bags_done`` 1 on the quantized tables, no write to any row or
+       state word, the good job bit for bit
    * - ``grad_shape_empty``
      - SGD jobs of 40 segments on FP32 rows of dimension 32 holding NaN
        payloads and other special values, segments 3 to 39 empty. The

@@ -1040,14 +1040,17 @@ package mrb_ref_pkg;
       end
     endfunction
 
-    // A bag in error from a commit in mid-job may take the length of a version the job can see, of one that is
-    // not valid where the stop is BAD_DESC.
+    // A bag in error from a commit in mid-job takes the length of a later version, of one that is not valid where
+    // the stop is BAD_DESC and of one with another dimension where it is SHAPE_CHANGE.
     function bit shape_length(mrb_job j, int b, mrb_packet p);
+      mrb_tbl_desc first = model.versions[j.table_id][j.min_version];
       if (!(j.stop_code inside {CodeShapeChange, CodeBadDesc}) || b < j.stop_bag || !p.error()) return 0;
       for (longint v = j.min_version; v <= model.latest(j.table_id); v++) begin
-        int bytes = model.versions[j.table_id][v].vec_dim() * out_bytes(j.out_fmt);
+        mrb_tbl_desc d = model.versions[j.table_id][v];
+        int bytes = d.vec_dim() * out_bytes(j.out_fmt);
         bit [63:0] keep = bytes % 64 == 0 ? '1 : (64'd1 << (bytes % 64)) - 1;
-        if (j.stop_code == CodeBadDesc && model.versions[j.table_id][v].valid()) continue;
+        if (j.stop_code == CodeBadDesc && d.valid()) continue;
+        if (j.stop_code == CodeShapeChange && (!d.valid() || d.dim == first.dim)) continue;
         if (p.data.size() == (bytes + 63) / 64 && p.keep[$] == keep) return 1;
       end
       return 0;

@@ -108,8 +108,9 @@
     endtask
 
     // A commit reaches the job exactly at bag stop, which is empty except in the last round. Bags before it leave
-    // normally and bag stop in error, with the record naming SHAPE_CHANGE, or BAD_DESC where the committed
-    // descriptor is not valid. There bag stop has 8 elements, and mrb_train writes at most those from its address.
+    // normally and bag stop in error with the committed dimension, or with 8 elements where the committed
+    // descriptor is not valid, and the record names SHAPE_CHANGE or BAD_DESC. mrb_train writes no more than that
+    // vector at the address of bag stop.
     task commit_stop_jobs(mrb_tbl_desc targets[4]);
       int stops[4] = '{1, 17, 39, 9};
       mrb_tbl_desc d;
@@ -144,8 +145,7 @@
           j.out_addr = u_host.alloc(size * 40 + 64, 64);
           store.add_window(j.out_addr, stop, size, d.dim * out_bytes(j.out_fmt), "output before the stop");
           store.add_window(j.out_addr + size * stop, 40 - stop, size,
-                           (nd.valid() ? (nd.dim > d.dim ? nd.dim : d.dim) : 8) * out_bytes(j.out_fmt),
-                           "output from the stop");
+                           (nd.valid() ? nd.dim : 8) * out_bytes(j.out_fmt), "output from the stop");
         end
         u_host.read_counter(0, since);
         void'(hold_offsets(stop));
@@ -247,7 +247,8 @@
     endfunction
 
     // Gradient jobs on INT8_RW and INT4_RW tables and on descriptors that are not valid, with empty segments first,
-    // after the first and everywhere. Each completes with BAD_DESC at segment 0 and no row or state word changes.
+    // after the first and everywhere. Each completes with BAD_DESC at segment 0, with bags_done 1 on the quantized
+    // tables, and no row or state word changes.
     task test_grad_quant_empty();
       mrb_tbl_desc d[4];
       mrb_tbl_desc good;
@@ -286,7 +287,7 @@
             expect_unchanged(j.state_addr + 4 * rows[s], state_image,
                              $sformatf("%s segment %0d state word of row %0d", what, s, rows[s]));
           end
-          expect_record_stop(0, 0, 1, rows.size(), what);
+          expect_record_stop(0, 0, 1, d[t].fmt >= TbFmtInt8 && d[t].valid() ? 1 : rows.size(), what);
           expect_error_regs(0, CodeBadDesc, 0, j.tag);
           u_host.clear_error(0);
         end
