@@ -39,7 +39,11 @@ Unit tests
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,
-       range policies, poison and stops, job ends, parking, window credits
+       range policies, poison and stops, job ends, parking, window credits,
+       ``bag.poisoned`` and the dimension 8 of a bag on a descriptor that is
+       not valid, stops at an empty bag, a commit that leaves the descriptor
+       not valid, jobs on tables the build lacks with a ``mrb_tblver`` at
+       eight tables watching ``snap_table`` and ``snap_take``
    * - ``tb_mrb_tblver``
      - ``mrb_tblver``
      - versions, count pool, watermarks, commit every cycle, 128 superseded
@@ -84,7 +88,8 @@ Unit tests
        lone bags of dimensions 8 to 512 in every mode and both orders, a lone
        BF16 bag of dimension 128 taken at one beat per cycle (fails below
        90% of cycles, rows whole or mixed), vectors with copies drained
-       back to back, late beats of a split row (below)
+       back to back, late beats of a split row (below), bags poisoned at
+       open with and without rows (fails when no empty one was drawn)
    * - ``tb_mrb_out``
      - ``mrb_out``
      - per-queue order, packing, conversions, MEAN scale, records, MEAN at
@@ -108,7 +113,8 @@ Unit tests
      - ``mrb_optim``
      - every written byte of SGD and Adagrad updates on FP32, BF16 and FP16
        rows of dimension 8 to 512 against a C reference, shared rows, read
-       and write errors, skipped bags, resets in mid-traffic, update rate
+       and write errors, skipped bags, bags poisoned at dispatch whose
+       header has no error flag, resets in mid-traffic, update rate
    * - ``tb_mrb_bfm``
      - testbench models
      - memory and stream sink protocol checks flag bad traffic
@@ -199,6 +205,34 @@ and RREADY, and the stream sink for TVALID.
        read the acknowledge was in flight at the acknowledge, so no read of
        the old version may follow that beat; fails when no commit meets a
        bag of the old version in flight
+   * - ``bad_desc_dims``
+     - lookups of bags {1, 2} and {3} on FP32 descriptors of dimension 0, 4,
+       520 and 1016 with a stride of 64, each followed by a good job on the
+       same queue
+     - ``BAD_DESC`` with bag 0 in the record and ``ERR_BAG``, bag 0 as one
+       beat of 8 elements in error, any later bag in error, in
+       ``mrb_train`` no write past the 8 elements from ``output``, the good
+       job correct; fails when a record is 60,000 cycles late
+   * - ``bad_desc_empty``
+     - as ``bad_desc_dims`` with bags {} and {3}, on format codes 5 and 7,
+       FP32 of dimension 12, FP32 of dimension 16 with a stride of 96, FP32
+       of dimension 32 with a stride of 64 and INT4_RW with a stride of 0
+     - as ``bad_desc_dims``
+   * - ``shape_empty``
+     - Four lookup jobs of 40 bags on an FP32 table of dimension 24. The
+       memory holds the offsets line that bag k needs, for k of 1, 17, 39
+       and 9, while the host commits dimension 16, so bag k is the first
+       bag on the new dimension. Bag k is empty in the first three jobs.
+     - bags before k correct, bag k in error with dimension 16 (in
+       ``mrb_train`` no more than those elements written at its address),
+       ``SHAPE_CHANGE`` with bag k in the record and ``ERR_BAG``; fails
+       when the dispatch count does not stop at k
+   * - ``commit_bad_desc``
+     - as ``shape_empty``, with commits of dimension 0, format code 7, a
+       stride of 64 under 96 row bytes and dimension 12
+     - bags before k correct, bag k in error as 8 elements (in
+       ``mrb_train`` no more than those written at its address),
+       ``BAD_DESC`` with bag k in the record and ``ERR_BAG``
 
 Throughput, commits, queue policy and corner cases
 --------------------------------------------------
@@ -634,6 +668,25 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
    * - ``grad_reject``
      - a gradient job with MAX pooling, and one on an INT8_RW table
      - ``BAD_DESC``, no write
+   * - ``grad_quant_empty``
+     - gradient jobs of six segments under the zero policy on INT8_RW and
+       INT4_RW tables of dimension 32 and on descriptors of FP32 dimension 12
+       and format code 7, with segment 0 empty (row 84), every segment but
+       0 empty, and every segment empty, SGD and Adagrad in turn, then a
+       good job
+     - ``BAD_DESC`` with bag 0 in the record and ``ERR_BAG`` and
+       ``bags_done`` 1 on the quantized tables, no write to any row or
+       state word, the good job bit for bit
+   * - ``grad_shape_empty``
+     - SGD jobs of 40 segments on FP32 rows of dimension 32 holding NaN
+       payloads and other special values, segments 3 to 39 empty. The
+       memory holds the offsets line that segment k needs, for k of 3, 20
+       and 39, while the host commits dimension 16, BF16 or dimension 48
+       over the same rows, and for k of 10 while it commits dimension 12.
+     - segments before k bit for bit (canonical NaN after a zero
+       gradient), the row of segment k unchanged under both descriptors,
+       ``SHAPE_CHANGE`` (``BAD_DESC`` for dimension 12) with segment k in
+       the record and ``ERR_BAG``
    * - ``grad_reset``
      - reset with 200 Adagrad segments in progress, then 40 more
      - every byte of the rows and state words old or new, the later updates
@@ -664,20 +717,6 @@ deviation of at most 2^-5/32 = 2^-10. The test requires the mean of the
 difference between the BF16 result and the exact FP32 run to be within six of
 these, 6 · 2^-10 (about 0.0059), while the drift itself is 2^-6. Round to
 nearest even would leave every element unchanged.
-
-Planned
--------
-
-These cases have their rule in the specification and no test yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Test to add
-   * - A commit changes the dimension of a table during a lookup job.
-     - The job stops with ``SHAPE_CHANGE`` at the first bag on the new
-       dimension (top level; covered today by ``tb_mrb_fetch`` only).
 
 Formal proofs
 -------------
