@@ -67,8 +67,9 @@ module mrb_axim_issue
   assign recycle_pop = accept && !fresh_left;
 
   mrb_fifo #(
-      .T    (axi_id_t),
-      .Depth(Ids)
+      .T             (axi_id_t),
+      .Depth         (Ids),
+      .PushNeverWaits(1'b1)
   ) u_recycle (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -55,7 +55,6 @@ module mrb_axim_resp
   logic last_beat;
   logic push;
   pipe_beat_t push_beat;
-  logic push_ready;
   logic [SkidCountWidth-1:0] skid_count;
   logic fill_valid_q;
   fill_beat_t fill_q;
@@ -166,14 +165,15 @@ module mrb_axim_resp
   assign push = s1_valid_q && !ctx.aux && !ctx.opt && ctx.deliver && !is_scale;
 
   mrb_fifo #(
-      .T    (pipe_beat_t),
-      .Depth(SkidDepth)
+      .T             (pipe_beat_t),
+      .Depth         (SkidDepth),
+      .PushNeverWaits(1'b1)
   ) u_skid (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_data (push_beat),
       .push_valid(push),
-      .push_ready(push_ready),
+      .push_ready(),
       .pop_data  (beat),
       .pop_valid (beat_valid),
       .pop_ready (beat_ready),
@@ -223,8 +223,6 @@ module mrb_axim_resp
   assign opt_beat = opt_q;
 
 `ifndef SYNTHESIS
-  mrb_axim_resp_skid_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
   mrb_axim_resp_beat_stable :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid &&
                    $stable(

@@ -142,8 +142,9 @@ module mrb_axim_write
   assign next_id = id_fresh_left ? axi_id_t'(id_fresh_q) : id_recycle;
 
   mrb_fifo #(
-      .T    (axi_id_t),
-      .Depth(Ids)
+      .T             (axi_id_t),
+      .Depth         (Ids),
+      .PushNeverWaits(1'b1)
   ) u_id_recycle (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -162,8 +163,9 @@ module mrb_axim_write
   assign next_run = run_fresh_left ? run_slot_t'(run_fresh_q) : run_recycle;
 
   mrb_fifo #(
-      .T    (run_slot_t),
-      .Depth(RunSlots)
+      .T             (run_slot_t),
+      .Depth         (RunSlots),
+      .PushNeverWaits(1'b1)
   ) u_run_recycle (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -331,8 +333,9 @@ module mrb_axim_write
   assign out_push = '{data: buffer_rdata.data, strb: buffer_rdata.strb, last: read_last_q};
 
   mrb_fifo #(
-      .T    (axi_w_t),
-      .Depth(OutDepth)
+      .T             (axi_w_t),
+      .Depth         (OutDepth),
+      .PushNeverWaits(1'b1)
   ) u_w (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -205,7 +205,6 @@ module mrb_cache_pipe
   mem_req_t miss_push;
   mem_req_t push_data;
   logic push_valid;
-  logic miss_push_ready;
 
   // reader
   logic read_done;
@@ -412,14 +411,15 @@ module mrb_cache_pipe
   assign push_data  = decide_miss ? miss_push : direct_push;
 
   mrb_fifo #(
-      .T(mem_req_t),
-      .Depth(MissDepth)
+      .T             (mem_req_t),
+      .Depth         (MissDepth),
+      .PushNeverWaits(1'b1)
   ) u_miss (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_data (push_data),
       .push_valid(push_valid),
-      .push_ready(miss_push_ready),
+      .push_ready(),
       .pop_data  (miss),
       .pop_valid (miss_valid),
       .pop_ready (miss_ready),
@@ -611,8 +611,6 @@ module mrb_cache_pipe
   );
 
 `ifndef SYNTHESIS
-  mrb_cache_pipe_miss_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> miss_push_ready);
   mrb_cache_pipe_lookup_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_valid && !lookup_ready |=> lookup_valid && $stable(

@@ -58,7 +58,6 @@ module mrb_cache_reader
   logic space;
   pipe_beat_t push_beat;
   logic push_valid;
-  logic push_ready;
 
   // quantized rows read the beat holding scale and bias first
   assign quant = fmt_is_quant(row.fmt);
@@ -132,14 +131,15 @@ module mrb_cache_reader
   end
 
   mrb_fifo #(
-      .T(pipe_beat_t),
-      .Depth(HitDepth)
+      .T             (pipe_beat_t),
+      .Depth         (HitDepth),
+      .PushNeverWaits(1'b1)
   ) u_out (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_data (push_beat),
       .push_valid(push_valid),
-      .push_ready(push_ready),
+      .push_ready(),
       .pop_data  (hit),
       .pop_valid (hit_valid),
       .pop_ready (hit_ready),
@@ -147,8 +147,6 @@ module mrb_cache_reader
   );
 
 `ifndef SYNTHESIS
-  mrb_cache_reader_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready);
   mrb_cache_reader_hit_stable :
   assert property (@(posedge clk) disable iff (!rst_n) hit_valid && !hit_ready |=> hit_valid && $stable(
       hit

@@ -247,8 +247,9 @@ module mrb_fetch_issue
   end
 
   mrb_fifo #(
-      .T    (bag_ctx_t),
-      .Depth(HeaderEntries)
+      .T             (bag_ctx_t),
+      .Depth         (HeaderEntries),
+      .PushNeverWaits(1'b1)
   ) u_header_ctx (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -262,8 +263,9 @@ module mrb_fetch_issue
   );
 
   mrb_fifo #(
-      .T    (addr_t),
-      .Depth(HeaderEntries)
+      .T             (addr_t),
+      .Depth         (HeaderEntries),
+      .PushNeverWaits(1'b1)
   ) u_header_addr (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -282,8 +284,9 @@ module mrb_fetch_issue
   end
 
   mrb_fifo #(
-      .T    (row_retire_t),
-      .Depth(OutEntries)
+      .T             (row_retire_t),
+      .Depth         (OutEntries),
+      .PushNeverWaits(1'b1)
   ) u_retire_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,6 +1,7 @@
 module mrb_fifo #(
     parameter type T = logic,
     parameter int unsigned Depth = 4,
+    parameter bit PushNeverWaits = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk,
@@ -52,12 +53,31 @@ module mrb_fifo #(
   end
 
 `ifndef SYNTHESIS
-  mrb_fifo_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountWidth'(Depth));
-  mrb_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |-> !push);
   mrb_fifo_valid_stable :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !pop_ready |=> pop_valid);
+`endif
+
+  // The proofs read the RTL with SYNTHESIS and FORMAL defined, so the checks below are kept
+  // visible to them as well, each as one clocked expression.
+`ifndef SYNTHESIS
+  `define MRB_FIFO_CHECKS
+`elsif FORMAL
+  `define MRB_FIFO_CHECKS
+`endif
+
+`ifdef MRB_FIFO_CHECKS
+  logic [PtrWidth:0] filled_end;
+
+  assign filled_end = (PtrWidth + 1)'(read_ptr_q) + (PtrWidth + 1)'(count_q);
+
+  // a producer that never waits must find room at every push
+  mrb_fifo_push_room :
+  assert property (@(posedge clk) !rst_n || !PushNeverWaits || !push_valid || push_ready);
+  mrb_fifo_count_pointers :
+  assert property (@(posedge clk) !rst_n || count_q <= CountWidth'(Depth) &&
+      write_ptr_q == PtrWidth'(filled_end >= (PtrWidth + 1)'(Depth) ?
+      filled_end - (PtrWidth + 1)'(Depth) : filled_end));
+  `undef MRB_FIFO_CHECKS
 `endif
 
 endmodule

@@ -116,8 +116,9 @@ module mrb_optim_engine
   beat_count_t row_beats;
 
   mrb_fifo #(
-      .T    (opt_ticket_t),
-      .Depth(NumTickets)
+      .T             (opt_ticket_t),
+      .Depth         (NumTickets),
+      .PushNeverWaits(1'b1)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -53,8 +53,9 @@ module mrb_optim_lock
   assign queue_room = lock_count < ($bits(lock_count))'(LockQueueDepth);
 
   mrb_fifo #(
-      .T    (lock_req_t),
-      .Depth(LockQueueDepth)
+      .T             (lock_req_t),
+      .Depth         (LockQueueDepth),
+      .PushNeverWaits(1'b1)
   ) u_lock_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -122,8 +123,6 @@ module mrb_optim_lock
       lock_valid && !lock_ready |=> lock_valid && $stable(
       lock
   ));
-  mrb_optim_lock_room :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> queue_room);
 `endif
 
 endmodule

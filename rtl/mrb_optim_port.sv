@@ -168,8 +168,9 @@ module mrb_optim_port
   end
 
   mrb_fifo #(
-      .T    (opt_ticket_t),
-      .Depth(NumTickets)
+      .T             (opt_ticket_t),
+      .Depth         (NumTickets),
+      .PushNeverWaits(1'b1)
   ) u_read_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -335,8 +336,9 @@ module mrb_optim_port
   assign job_in = '{ticket: job_ticket, state: job_state};
 
   mrb_fifo #(
-      .T    (job_t),
-      .Depth(OutDepth)
+      .T             (job_t),
+      .Depth         (OutDepth),
+      .PushNeverWaits(1'b1)
   ) u_jobs (
       .clk       (clk),
       .rst_n     (rst_n),

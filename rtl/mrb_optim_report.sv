@@ -53,8 +53,9 @@ module mrb_optim_report
   );
 
   mrb_fifo #(
-      .T    (opt_ticket_t),
-      .Depth(NumTickets)
+      .T             (opt_ticket_t),
+      .Depth         (NumTickets),
+      .PushNeverWaits(1'b1)
   ) u_done_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -68,8 +69,9 @@ module mrb_optim_report
   );
 
   mrb_fifo #(
-      .T    (opt_skip_t),
-      .Depth(SkipQueueDepth)
+      .T             (opt_skip_t),
+      .Depth         (SkipQueueDepth),
+      .PushNeverWaits(1'b1)
   ) u_skip_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -125,11 +127,5 @@ module mrb_optim_report
 
   assign finished_valid  = report_stage_q && !report_skip_q;
   assign finished_ticket = report_ticket_q;
-
-`ifndef SYNTHESIS
-  mrb_optim_report_skip_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      skip_valid |-> 32'(skip_count) < SkipQueueDepth);
-`endif
 
 endmodule

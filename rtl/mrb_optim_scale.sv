@@ -170,8 +170,9 @@ module mrb_optim_scale
   for (genvar l = 0; l < AccLanes; l++) begin : g_lane_fifo
     assign fifo_push[l] = block_valid_q[BlockDelay-1] && block_lane_q[BlockDelay-1] == lane_t'(l);
     mrb_fifo #(
-        .T    (fp32_t),
-        .Depth(MaxGroups)
+        .T             (fp32_t),
+        .Depth         (MaxGroups),
+        .PushNeverWaits(1'b1)
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -279,8 +279,9 @@ module mrb_out_pack
   end
 
   mrb_fifo #(
-      .T    (out_beat_t),
-      .Depth(OutDepth)
+      .T             (out_beat_t),
+      .Depth         (OutDepth),
+      .PushNeverWaits(1'b1)
   ) u_out_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

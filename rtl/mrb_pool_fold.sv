@@ -166,8 +166,9 @@ module mrb_pool_fold
   // the reader holds back while the words in the fold and the FIFO could fill it,
   // so the FIFO always has room
   mrb_pool_in_fifo #(
-      .T    (acc_beat_t),
-      .Depth(FifoDepth)
+      .T             (acc_beat_t),
+      .Depth         (FifoDepth),
+      .PushNeverWaits(1'b1)
   ) u_drain_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,6 +1,7 @@
 module mrb_pool_in_fifo #(
     parameter type T = logic,
     parameter int unsigned Depth = 16,
+    parameter bit PushNeverWaits = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk,
@@ -76,8 +77,9 @@ module mrb_pool_in_fifo #(
   );
 
   mrb_fifo #(
-      .T    (T),
-      .Depth(HeadDepth)
+      .T             (T),
+      .Depth         (HeadDepth),
+      .PushNeverWaits(1'b1)
   ) u_head (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -96,8 +98,8 @@ module mrb_pool_in_fifo #(
   mrb_pool_in_fifo_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_q == stored_q + CountWidth'(head_count) + CountWidth'(reading_q));
-  mrb_pool_in_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountWidth'(Depth));
+  mrb_pool_in_fifo_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !PushNeverWaits || !push_valid || push_ready);
 `endif
 
 endmodule

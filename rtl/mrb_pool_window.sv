@@ -199,8 +199,9 @@ module mrb_pool_window
 
   // beats come back to the free list as they drain
   mrb_pool_in_fifo #(
-      .T    (beat_ptr_t),
-      .Depth(Beats)
+      .T             (beat_ptr_t),
+      .Depth         (Beats),
+      .PushNeverWaits(1'b1)
   ) u_free (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -227,8 +228,9 @@ module mrb_pool_window
   );
 
   mrb_fifo #(
-      .T    (pipe_beat_t),
-      .Depth(OutDepth)
+      .T             (pipe_beat_t),
+      .Depth         (OutDepth),
+      .PushNeverWaits(1'b1)
   ) u_out (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -48,7 +48,6 @@ module mrb_rowlock_hold
   logic fresh_left;
   hold_idx_t recycled_idx;
   logic recycled_valid;
-  logic recycled_ready;
   hold_idx_t alloc_idx;
 
   // walk of the released list, one read per cycle
@@ -67,14 +66,15 @@ module mrb_rowlock_hold
   assign park_room  = fresh_left || recycled_valid;
 
   mrb_fifo #(
-      .T    (hold_idx_t),
-      .Depth(Depth)
+      .T             (hold_idx_t),
+      .Depth         (Depth),
+      .PushNeverWaits(1'b1)
   ) u_free (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_data (ready_head_q),
       .push_valid(walk),
-      .push_ready(recycled_ready),
+      .push_ready(),
       .pop_data  (recycled_idx),
       .pop_valid (recycled_valid),
       .pop_ready (park_valid && !fresh_left),
@@ -154,8 +154,9 @@ module mrb_rowlock_hold
   end
 
   mrb_fifo #(
-      .T    (reentry_t),
-      .Depth(ReentryDepth)
+      .T             (reentry_t),
+      .Depth         (ReentryDepth),
+      .PushNeverWaits(1'b1)
   ) u_reentry (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -174,8 +175,6 @@ module mrb_rowlock_hold
 `ifndef SYNTHESIS
   mrb_rowlock_hold_room :
   assert property (@(posedge clk) disable iff (!rst_n) park_valid |-> park_room);
-  mrb_rowlock_hold_free_room :
-  assert property (@(posedge clk) disable iff (!rst_n) walk |-> recycled_ready);
   mrb_rowlock_hold_no_park_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(park_valid && release_valid && park_lock == release_lock));

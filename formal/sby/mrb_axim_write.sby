@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang fakeregfile_32x46.sv mrb_axim_write_formal.sv -y rtl --top mrb_axim_write_formal
+read_slang -D FORMAL fakeregfile_32x46.sv mrb_axim_write_formal.sv -y rtl --top mrb_axim_write_formal
 hierarchy -top mrb_axim_write_formal
 cutpoint -blackbox
 prep -top mrb_axim_write_formal

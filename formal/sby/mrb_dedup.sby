@@ -8,7 +8,7 @@ depth 13
 smtbmc bitwuzla
 
 [script]
-read_slang fakeram7_128x64.sv mrb_dedup_props.sv mrb_dedup_formal.sv -y rtl --top mrb_dedup_formal
+read_slang -D FORMAL fakeram7_128x64.sv mrb_dedup_props.sv mrb_dedup_formal.sv -y rtl --top mrb_dedup_formal
 prep -top mrb_dedup_formal
 
 [files]

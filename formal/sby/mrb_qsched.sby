@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang mrb_qsched_props.sv mrb_qsched_formal.sv -y rtl --top mrb_qsched_formal
+read_slang -D FORMAL mrb_qsched_props.sv mrb_qsched_formal.sv -y rtl --top mrb_qsched_formal
 prep -top mrb_qsched_formal
 
 [files]

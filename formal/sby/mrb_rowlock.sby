@@ -9,7 +9,7 @@ depth 17
 abc bmc3
 
 [script]
-read_slang mrb_rowlock_props.sv mrb_rowlock_formal.sv -y rtl --top mrb_rowlock_formal
+read_slang -D FORMAL mrb_rowlock_props.sv mrb_rowlock_formal.sv -y rtl --top mrb_rowlock_formal
 prep -top mrb_rowlock_formal
 
 [files]

@@ -10,7 +10,7 @@ depth 40
 abc bmc3
 
 [script]
-read_slang -D ROWLOCK_RELEASE_RUN mrb_rowlock_props.sv mrb_rowlock_formal.sv -y rtl --top mrb_rowlock_formal
+read_slang -D FORMAL -D ROWLOCK_RELEASE_RUN mrb_rowlock_props.sv mrb_rowlock_formal.sv -y rtl --top mrb_rowlock_formal
 prep -top mrb_rowlock_formal
 
 [files]

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang mrb_rr_arb_formal.sv -y rtl --top mrb_rr_arb_formal
+read_slang -D FORMAL mrb_rr_arb_formal.sv -y rtl --top mrb_rr_arb_formal
 prep -top mrb_rr_arb_formal
 
 [files]

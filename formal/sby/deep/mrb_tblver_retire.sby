@@ -8,7 +8,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -D TBLVER_BOUNDED -D TBLVER_RETIRE mrb_ram_1r1w_model.sv mrb_tblver_formal.sv -y rtl --top mrb_tblver_formal
+read_slang -D FORMAL -D TBLVER_BOUNDED -D TBLVER_RETIRE mrb_ram_1r1w_model.sv mrb_tblver_formal.sv -y rtl --top mrb_tblver_formal
 prep -top mrb_tblver_formal
 
 [files]
