@@ -34,6 +34,14 @@ the grant. Assertion ``mrb_rr_arb_grant_stable`` checks the hold, and the
 ``mrb_rr_arb`` proof shows it with a bound on the grants that a held request
 can wait for. Lowest-set-bit picks use ``mrb_prio_enc``.
 
+Queues use ``mrb_fifo``, or ``mrb_pool_in_fifo`` where the entries sit in a
+RAM. Many producers push without looking at ``push_ready``, because a credit
+or a count of free entries given in this manual guarantees the room. Each
+such instance sets the parameter ``PushNeverWaits``, and its assertion
+``mrb_fifo_push_room`` (``mrb_pool_in_fifo_push_room``) fails on any push
+offered to a full FIFO, so an error in the sizing is caught where the entry
+would be lost.
+
 Reset is the synchronized ``rst_n`` of the top level. Every control register
 is reset. Storage arrays are not, and nothing reads them before a write.
 

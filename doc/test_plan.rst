@@ -684,7 +684,15 @@ Formal proofs
 
 The proofs run SymbiYosys on the RTL as Yosys reads it through
 ``read_slang``, which defines ``SYNTHESIS`` and so leaves out the RTL's own
-concurrent assertions. Each unit is instantiated by a harness in ``formal/``
+concurrent assertions. The exception is ``mrb_fifo``. Every proof also
+defines ``FORMAL``, under which the two checks of ``mrb_fifo``,
+``mrb_fifo_push_room`` and ``mrb_fifo_count_pointers``, are compiled as
+single clocked expressions. The ``mrb_axim_write`` proof thus also proves
+that its FIFOs whose producers do not wait (``u_id_recycle``,
+``u_run_recycle``, ``u_w``) never receive a push while full, and the row lock
+runs check the same of ``u_free`` and ``u_reentry`` of ``mrb_rowlock_hold``
+to their depth.
+Each unit is instantiated by a harness in ``formal/``
 at a reduced configuration. Where a unit has a checker module
 (``formal/mrb_*_props.sv``), the harness instantiates it next to the unit, so
 the tracking of what the unit has handed out at its ports is written once and
@@ -1169,6 +1177,17 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - a read that re-enters the check takes the fields on the request port,
        so the held read is lost
      - ``mrb_rowlock_leave_bound``, step 36
+   * - f26
+     - ``mrb_axim_write``, 12
+     - the burst buffer reads toward the W FIFO without counting the read
+       in flight, so a beat is pushed into the full FIFO while ``w_ready``
+       is low
+     - ``mrb_fifo_push_room`` of ``u_w``, step 11
+   * - f27
+     - ``mrb_axim_write``, 7
+     - a pop of ``mrb_fifo`` leaves its count as it was
+     - ``mrb_fifo_count_pointers`` of ``u_aw``, step 6, with the harness
+       invariants ``fifo_pointers`` and ``id_one_place``
    * - t01
      - ``mrb_tblver``, 6
      - a take in the cycle its table's commit fires reports the old
