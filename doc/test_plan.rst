@@ -691,9 +691,8 @@ single clocked expressions. The ``mrb_axim_write`` proof thus also proves
 that its FIFOs whose producers do not wait (``u_id_recycle``,
 ``u_run_recycle``, ``u_w``) never receive a push while full, and the row lock
 runs check the same of ``u_free`` and ``u_reentry`` of ``mrb_rowlock_hold``
-to their depth.
-Each unit is instantiated by a harness in ``formal/``
-at a reduced configuration. Where a unit has a checker module
+to their depth. Each unit is instantiated by a harness in ``formal/`` at a
+reduced configuration. Where a unit has a checker module
 (``formal/mrb_*_props.sv``), the harness instantiates it next to the unit, so
 the tracking of what the unit has handed out at its ports is written once and
 the proof asserts the same concurrent assertions that the testbenches run.
@@ -1143,8 +1142,8 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - ``mrb_rowlock``, 17
      - a host lock of a row the optimizer holds is taken for a relock and
        acknowledged at once
-     - ``mrb_rowlock_drained_host``, step 12 (the acknowledge comes without
-       a drain)
+     - ``mrb_rowlock_one_holder_host``, step 12 (the host is acknowledged
+       while the optimizer holds the row)
    * - f19
      - ``mrb_rowlock``, 17
      - the compare stage keeps a request after it moves on, so the
