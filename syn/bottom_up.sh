@@ -39,10 +39,12 @@ canonical() {
     sort
 }
 
-# a result is kept while the split design it was made from is unchanged
+# a result is kept while the split design and the constraints it was made
+# from are unchanged
 kept() {
   local module=$1 name=$2 product=$3
   [ -s "$work/$name/$product" ] &&
+    cmp -s "$repo/syn/constraint.sdc" "$(results "$module" "$name")/1_2_yosys.sdc" &&
     cmp -s <(canonical "$work/split/$module/1_1_yosys_canonicalize.rtlil") \
       <(canonical "$(results "$module" "$name")/1_1_yosys_canonicalize.rtlil")
 }
