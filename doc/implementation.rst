@@ -18,13 +18,26 @@ Constraints
      - Value
    * - Clock ``clk``
      - 2,500 ps
-   * - Input and output delay, maximum
-     - 1,000 ps (40% of the period) on every port but ``clk``
-   * - Input and output delay, minimum
-     - 125 ps (5% of the period) on every port but ``clk``
+   * - Maximum and minimum input delay
+     - The latest and the earliest change of an input in the port timing of
+       the interface specification (Mareeba-EMB interface specification,
+       Ports), on every input but ``clk``
+   * - Maximum output delay
+     - The period less the latest change of an output in the port timing
+   * - Minimum output delay
+     - The negative of the earliest change of an output in the port timing,
+       so an output that changes earlier fails hold
    * - Corners
-     - WC (slow libraries) and BC (fast libraries), each checked for setup
-       and hold
+     - WC (slow libraries) and BC (fast libraries)
+
+``make synth`` checks setup at WC and hold at BC only, in every unit report
+and in the variant report. ``make pnr`` repairs and checks setup and hold at
+both corners, and its layout report gives setup, hold, recovery and removal
+at WC and at BC. Every unit run takes the same constraints, so the port
+timing stands at each unit's ports as at the block's. The input delays apply
+to ``rst_n`` too. In a unit run it stands for the output of the reset
+synchronizer, a register, and the layout flow times its recovery and removal
+against them.
 
 The one timing exception is a false path to the asynchronous reset pins of
 the registers. The reset net has no buffers until placement, so synthesis and
@@ -65,6 +78,12 @@ library's slew and capacitance limits, and ``syn/unit_timing.tcl`` writes the
 unit's report (``<unit>/report.txt``) with its setup slack at WC, its hold
 slack at BC, its worst paths, cells and area. The paths inside a unit are
 judged in that report. The glue is mapped flat.
+
+Note that the platform's RAM macros need 50 ps of hold at every input pin,
+more than the earliest change of a unit input and more than the clock-to-output
+of a flop at BC. A path from a unit input or a flop to a macro pin through
+little logic therefore misses hold in ``make synth``, which repairs no hold
+before the clock tree, and is left to the hold repair of the layout flow.
 
 The variant is timed in OpenSTA from the glue netlist, with a Liberty timing
 model of each unit in place of its netlist, because the stitched netlist of a

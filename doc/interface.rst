@@ -88,6 +88,26 @@ may return in any order and may interleave. RREADY can be low for a bounded
 number of cycles only. The write channels of ``mrb_train`` are specified in
 the section on the training variant.
 
+Timed from the rising edge of ``clk`` at its ``clk`` port, the block assumes
+the input timing below of the logic that drives it and guarantees the output
+timing to the logic that it drives.
+
+.. list-table:: Port timing
+   :header-rows: 1
+
+   * - Ports
+     - Latest change after the edge
+     - Earliest change after the edge
+   * - Inputs other than ``clk`` and ``rst_n``
+     - 1,000 ps
+     - 20 ps
+   * - Outputs
+     - 1,500 ps
+     - 20 ps
+   * - ``rst_n``
+     - not timed to ``clk`` (see Clocking and reset)
+     - not timed to ``clk``
+
 Clocking and reset
 ------------------
 

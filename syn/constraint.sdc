@@ -1,7 +1,7 @@
 set clk_period 2500
 set io_max [expr {0.40 * $clk_period}]
 
-# outputs hold 20 ps after clk and inputs assume as much, under a flop's BC clock-to-output of 30 ps
+# outputs hold 20 ps after clk and inputs assume as much, less than a flop's clock-to-output at BC
 set io_hold 20
 
 create_clock -name clk -period $clk_period [get_ports clk]
