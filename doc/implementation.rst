@@ -333,23 +333,36 @@ worst recovery slack and the worst removal slack over both corners. Peak
 memory is the largest resident set of one flow step, which the summary line
 of ``make pnr`` prints with the step that reached it.
 
-Only ``mrb_fetch_slots`` has been laid out with the current flow, in which
-the reset exception ends at the clock tree, so the reset paths are timed and
-repaired with the data paths from then on. It passes every check. That run
-used ``PNR_CORES=2`` and peaked at 3,348 MB in detailed routing. An earlier
-flow kept the reset exception until the final report, so nothing repaired
-the reset paths. In that flow ``mrb_fetch_slots`` missed removal at WC by
-0.028 ps (``rst_n`` to ``weight_addr_q``). The rows of ``mrb_layout_rams``,
-``mrb_fp_add``, ``mrb_fp_mul`` and ``mrb_qsched`` are from that flow, with
-no record of memory. ``mrb_fp_add`` and ``mrb_fp_mul`` have no
-reset pins, so the change does not affect them. The ``mrb_qsched`` row was
-also laid out with 16 queues and 64 slots per pipe, before the unit took its
-queue and slot counts from ``Cfg``.
+Only ``mrb_fetch_slots`` has been laid out with the current flow, in which the
+reset exception ends at the clock tree, so the reset paths are timed and
+repaired with the data paths from then on, and with the present constraints.
+It passes every check. That run used ``PNR_CORES=1`` on a loaded machine and
+peaked at 3,283 MB in detailed routing. An earlier flow kept the reset
+exception until the final report, so nothing repaired the reset paths. In that
+flow ``mrb_fetch_slots`` missed removal at WC by 0.028 ps (``rst_n`` to
+``weight_addr_q``). The rows of ``mrb_layout_rams``, ``mrb_fp_add``,
+``mrb_fp_mul`` and ``mrb_qsched`` are from that flow, with no record of
+memory. ``mrb_fp_add`` and ``mrb_fp_mul`` have no reset pins, so the change
+does not affect them. The ``mrb_qsched`` row was also laid out with 16 queues
+and 64 slots per pipe, before the unit took its queue and slot counts from
+``Cfg``.
 
 ``mrb_tblver``, ``mrb_qsched`` (again, with the current flow),
 ``mrb_dequant_lane``, ``mrb_dedup`` and ``mrb_regs`` have not been laid out.
 ``mrb_dedup`` is still over ``PNR_MAX_CELLS``, which stays at 20,000 because
 no run has yet shown that the memory of the shared machine allows more.
+
+Every row of the table but ``mrb_fetch_slots`` was measured before the
+constraints took the minimum port delays of the port timing. Those runs gave
+every input a minimum input delay of 125 ps, 105 ps more hold credit than the
+port timing allows, and every output a minimum output delay of +125 ps, under
+which no output could fail hold. Their hold and removal figures have not been
+measured again. A run of ``make pnr UNIT=mrb_qsched`` with the present
+constraints was stopped in detailed routing with two M5 spacing violations
+left after 60 iterations. The input hold budget credits none of the clock
+tree's insertion delay (83 ps at BC in ``mrb_qsched``), so input and reset
+paths need hold buffers after the clock tree. Its hold repair inserted 157
+in ``mrb_qsched`` and 1,230 in ``mrb_fetch_slots``.
 
 .. list-table::
    :header-rows: 1
@@ -405,15 +418,15 @@ no run has yet shown that the memory of the shared machine allows more.
      - 1,440 s
      - not recorded
    * - ``mrb_fetch_slots``
-     - 8,850 of 8,850
+     - 10,055 of 10,055
      - 0
-     - 405.7 / 457.5
-     - 18.9 / 36.8
-     - 959.1 / 19.9
-     - 7,637
-     - 1,024.3
-     - 1,387 s
-     - 3,348 MB
+     - 348.5 / 432.2
+     - 32.7 / 11.9
+     - 876.3 / 27.5
+     - 8,842
+     - 1,112.3
+     - 4,938 s
+     - 3,283 MB
 
 Reset check of the netlist
 --------------------------
