@@ -925,6 +925,7 @@
         default: begin
           bit known;
           run_ctrl_test(name, known);
+          if (!known) run_lockslots_test(name, known);
           if (!known) tb_error($sformatf("unknown test %s", name));
         end
       endcase

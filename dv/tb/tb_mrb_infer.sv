@@ -65,6 +65,7 @@ module tb_mrb_infer;
 `include "mrb_tests_numerics.svh"
 `include "mrb_tests_regmap.svh"
 `include "mrb_tests_ctrl.svh"
+`include "mrb_tests_lockslots.svh"
   endclass
 
   mrb_suite suite;

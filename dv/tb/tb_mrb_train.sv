@@ -106,6 +106,7 @@ module tb_mrb_train;
 `include "mrb_tests_train.svh"
 `include "mrb_tests_regmap.svh"
 `include "mrb_tests_ctrl.svh"
+`include "mrb_tests_lockslots.svh"
   endclass
 
   mrb_suite suite;
