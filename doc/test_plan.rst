@@ -433,6 +433,27 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        flag, the lock after the release is acknowledged, no locked row is
        read, and the job of a locked row completes only after its release.
        Every wait of the host is bounded and fails the run.
+   * - ``lock_slots``
+     - Software locks row 17 of an FP32 table of dimension 16 and writes new
+       contents into it. Queue 0 then gets 276 bags, each of row 17 and one
+       other row, and 3,000 cycles later queue 1 gets ten bags of two other
+       rows. The memory answers reads and writes in 1 to 6 cycles.
+     - 113 bags in flight when queue 1 posts (128 slots less the 15 queues
+       with none), queue 1's job complete within 8,000 cycles of its
+       doorbell while the lock is held, no vector or record of queue 0 and
+       no read of row 17 before the release, then both jobs complete and
+       every bag of row 17 sees its new contents
+   * - ``lock_slots_shared``
+     - As ``lock_slots``, with 100 bags on each of queues 0, 2 and 3 that
+       all hold row 17 once or twice among up to three other rows, and two
+       jobs on queue 1
+     - 115 bags in flight when queue 1 posts, then as ``lock_slots`` for
+       every queue
+
+The bound of 8,000 cycles in the ``lock_slots`` tests is wide on purpose.
+Queue 1's jobs need a descriptor, offset, index and row reads of at most 6
+cycles each, and their level waits at most 64 cycles at a refill, so they
+finish in a few hundred cycles when no row is locked.
 
 The bound of ``job_stream`` follows from the order of reads that a job
 needs. Its bag can be formed only once its offsets have been read, and its
@@ -654,6 +675,14 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        0.0819, 0.0801, 0.0927 and 0.0918 (the rates of ``tb_mrb_optim`` less
        10%); every updated row and state word bit for bit; every lookup job
        posted beside the optimizer completes, with its vectors checked
+   * - ``lock_slots_optim``
+     - As ``lock_slots``, with an SGD update of row 17 on queue 2 in place
+       of the software lock. The memory holds the update's row read, so
+       the optimizer keeps the row locked until the memory returns the read
+       after queue 1's bound.
+     - queue 1's job complete within 8,000 cycles of its doorbell, no vector
+       or record of queue 0, no gradient record and no other read of row 17
+       while the read is held, then every job completes
 
 The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
 16 bits, one rounding of x to BF16 has mean x and an error of less than one

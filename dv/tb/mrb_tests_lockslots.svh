@@ -1,4 +1,5 @@
     localparam longint HotRow = 17;
+    localparam int Slots = 128;
 
     // memory of 1 to 6 cycles for reads and writes
     function void short_memory();
@@ -99,6 +100,20 @@
           tb_error($sformatf("queue %0d output %0d vectors of bags holding the locked row", hot[i].queue, hot[i].next_bag));
     endtask
 
+    // Every queue with no bag in flight keeps a slot, so parked bags of the hot queues stop at the slots
+    // less the queues of the block without a bag in flight.
+    task expect_parked(int hot_queues);
+      logic [31:0] config_word;
+      int in_flight;
+      int expected;
+      u_host.reg_read(u_host.RegHwConfig, config_word);
+      expected = Slots - (int'(config_word[23:16]) - hot_queues);
+      bags_in_flight(in_flight);
+      if (in_flight != expected)
+        tb_error($sformatf("%0d bags of %0d queues in flight before queue 1 posts, %0d slots less %0d queues without bags gives %0d",
+                           in_flight, hot_queues, Slots, int'(config_word[23:16]) - hot_queues, expected));
+    endtask
+
     task test_lock_slots();
       localparam int HotBags = 276;
       localparam int Lag = 3000;
@@ -116,6 +131,7 @@
       hot.push_back(paired_job(HotBags));
       u_host.job(hot[0]);
       repeat (Lag) @(posedge clk);
+      expect_parked(1);
 
       cold.push_back(cold_job(1));
       u_host.job(cold[0]);
@@ -148,6 +164,7 @@
           u_host.job(hot[$]);
         end
       repeat (Lag) @(posedge clk);
+      expect_parked(3);
 
       posted = cycle;
       for (int i = 0; i < 2; i++) begin
