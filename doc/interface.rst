@@ -463,10 +463,10 @@ Queue scheduling
 ~~~~~~~~~~~~~~~~
 
 The engine dispatches at most one bag per cycle. A queue is eligible at a
-decision when it is enabled, not paused and below its cap on bags in flight,
-and its next bag is formed (its offsets read). A queue is not eligible at
-the decision that follows its own grant, so one queue gets at most one bag
-every second cycle. Only eligible queues are picked. Between priority levels the choice is strict. A level is served only
+decision when it is enabled, not paused, below its cap on bags in flight and
+allowed a slot (below), and its next bag is formed (its offsets read). A
+queue is not eligible at the decision that follows its own grant, so one
+queue gets at most one bag every second cycle. Only eligible queues are picked. Between priority levels the choice is strict. A level is served only
 when no higher level can be served at that decision, and a level can be served
 when one of its eligible queues holds credit or when it is refilled at that
 decision. A level that waits for a queue in credit (below) cannot be served,
@@ -484,9 +484,9 @@ deficit is carried into the next round.
 
 When no eligible queue of the level holds credit, the level is refilled. The
 refill waits only for a queue that is enabled, not paused, below its cap, has
-work left and holds credit. Such a queue has its next bag late, and the level
-waits for it for at most 64 cycles and is then refilled without it. The wait
-is counted in cycles for each level separately, also while no slot is free. When a grant to a lower level has not
+work left and holds credit. Such a queue has its next bag late or is not
+allowed a slot, and the level waits for it for at most 64 cycles and is then
+refilled without it. The wait is counted in cycles for each level separately, also while no slot is free. When a grant to a lower level has not
 been taken by the end of the wait, the refill comes at the next decision. A paused
 queue, a queue at its cap and a queue without work never delay the refill,
 whatever their credit. A refill sets the credit of every enabled and unpaused
@@ -507,7 +507,8 @@ a level dispatches no bag.
      - ``Q``
    * - largest charge
      - 131,071 rows
-   * - wait for a queue in credit whose next bag is late
+   * - wait for a queue in credit whose next bag is late or that is not
+       allowed a slot
      - at most 64 cycles
 
 A queue has work left while it has a bag formed, a job pending in its ring or
@@ -531,8 +532,8 @@ in about 128 cycles, and the levels below are served during the waits.
 The rows that a queue gets over a short window are bounded. Take an interval
 that begins after the level's first refill since its weights last changed, and
 in which no higher level is eligible and every queue of the level always has its
-next bag formed and is below its cap. If the level dispatches ``R`` rows in the
-interval, queue ``i`` dispatches ``R_i`` rows with
+next bag formed, is below its cap and is allowed a slot. If the level
+dispatches ``R`` rows in the interval, queue ``i`` dispatches ``R_i`` rows with
 
 .. code-block:: text
 
@@ -545,6 +546,19 @@ queue with such segments can take more entries than its weight gives it. The
 bound follows because every queue of the level is refilled the same number of
 times in the interval, and the credit of queue ``i`` stays above ``-B_i`` and
 at most ``2 * Q_i`` (at most ``Q_i`` after the interval's first refill).
+
+The engine has 128 accumulator slots, 64 in the pipe of each memory port. A
+bag takes a slot of either pipe at its dispatch and holds it until its vector
+has left, and the slots of one queue return in dispatch order. One slot is
+kept free for every queue that has no bag in flight, whether the queue is
+enabled, paused or disabled. A queue with no bag in flight is therefore always
+allowed a slot. A queue with bags in flight is allowed one only while more
+slots are free than there are other queues with no bag in flight, where a bag
+counts as in flight from its dispatch. A queue thus holds at most ``128 - n``
+bags, where ``n`` is the number of other queues with no bag in flight (113
+bags for a queue that runs alone), and never more than its cap. Bags that
+wait for a locked row keep their slots, and the kept slots let the other
+queues dispatch and complete their bags meanwhile (see Row patches).
 
 Job descriptor
 ~~~~~~~~~~~~~~
@@ -824,7 +838,12 @@ read the row. Every row read that a bag starts after the release acknowledge
 returns the new contents. A bag that reads the row across the patch may see
 the old row or the new one, but every row read returns one of them whole. The
 lock applies to the row in every version of the table. Lookups of other rows
-continue, and only bags that need the locked row wait.
+continue. A bag that needs the locked row waits, and so do the later bags of
+its queue, because a queue's vectors leave in dispatch order and a queue with
+bags in flight gets only the slots that are not kept for other queues. Bags
+of other queues that do not need the row are dispatched and complete while
+the lock is held. An optimizer update of a row (``mrb_train``) holds gathers
+of that row back in the same way.
 
 Software has one lock command in progress at a time. The ``LOCK_CMD`` write
 that starts a command clears ``LOCK_ACK`` and ``RELEASE_ACK`` and sets
@@ -936,7 +955,7 @@ Limits
    * - ring entries
      - 2^12 per queue
    * - bags in flight
-     - 64 per memory port, 128 per queue
+     - 64 per memory port, and per queue as given in Queue scheduling
    * - row locks
      - 128, of which 32 are for software and 96 for the optimizer
 
