@@ -65,11 +65,16 @@ module mrb_qsched
   free_count_t     [ NumPorts-1:0]                free_count_q;
   logic                                           last_pipe_q;
 
+  // free slots less queues with no bag in flight
+  inflight_t                                      margin_q;
+
   logic                                           grant_valid_q;
   dispatch_grant_t                                grant_q;
 
   // queue status
   logic            [NumQueues-1:0]                active;
+  logic            [NumQueues-1:0]                idle;
+  logic            [NumQueues-1:0]                permit;
   logic            [NumQueues-1:0]                eligible;
   logic            [NumQueues-1:0]                waiting;
   logic            [NumQueues-1:0]                credit;
@@ -85,12 +90,12 @@ module mrb_qsched
 
   // decision
   logic                                           slot_available;
+  logic                                           spare;
   logic                                           load;
   logic                                           withdrawn;
   logic            [NumLevels-1:0]                level_eligible;
   logic            [NumLevels-1:0]                level_credit;
   logic            [NumLevels-1:0]                level_waiting;
-  logic            [NumLevels-1:0]                level_waiting_credit;
   logic            [NumLevels-1:0]                level_blocked;
   logic            [NumLevels-1:0]                level_stalled;
   logic            [NumLevels-1:0]                level_ready;
@@ -122,6 +127,13 @@ module mrb_qsched
   logic            [ NumPorts-1:0]                pipe_taken;
   logic            [ NumPorts-1:0][          1:0] pipe_returned;
   logic            [NumQueues-1:0][ NumPorts-1:0] queue_freed;
+  logic            [NumQueues-1:0]                drained;
+  logic            [ NumPorts-1:0]                lane_drained;
+  logic                                           withdraw_drained;
+  logic                                           same_queue;
+  logic            [          1:0]                drained_count;
+  logic            [          1:0]                returned_count;
+  logic                                           spare_taken;
 
   // descriptor reads
   logic            [NumQueues-1:0]                desc_seen;
@@ -208,6 +220,11 @@ module mrb_qsched
 
   // eligibility
   assign slot_available = free_count_q[0] != '0 || free_count_q[1] != '0;
+
+  // One slot is kept for every queue with no bag in flight, enabled or not, because bags parked
+  // on a locked row hold their slots until the release. A queue with bags in flight takes only
+  // a slot beyond those kept for the others.
+  assign spare = margin_q != '0;
   // a job that stops withdraws its offer, and a grant already made for it is dropped
   assign withdrawn = grant_valid_q && !offer_valid[grant_q.queue_id];
   assign load = !grant_valid_q || grant_ready || withdrawn;
@@ -229,8 +246,10 @@ module mrb_qsched
 
       cap[q] = queue_cfg[q].slot_cap == '0 ? DefaultCap : inflight_t'(queue_cfg[q].slot_cap);
       active[q] = queue_cfg[q].enable && !queue_cfg[q].pause;
+      idle[q] = inflight_q[q] == '0;
+      permit[q] = idle[q] ? slot_available : spare;
       waiting[q] = active[q] && offer_valid[q] && inflight_q[q] < cap[q] && !granted_queue[q];
-      eligible[q] = waiting[q] && slot_available;
+      eligible[q] = waiting[q] && permit[q];
       credit[q] = deficit_q[q] > 0;
       level_member[queue_cfg[q].priority_level][q] = active[q];
 
@@ -258,18 +277,19 @@ module mrb_qsched
     end
   end
 
-  // A level is ready when a queue of it holds credit or when it can be refilled now. A level
-  // that waits for a late queue in credit is skipped, so the levels below it are served during
-  // the wait. The wait leaves out the slot test, because with every slot in use the levels
-  // below take each freed slot, and a count that restarted then would never run out.
+  // A level is ready when an eligible queue of it holds credit or when it can be refilled now.
+  // A level that waits for a queue in credit, late or not allowed a slot, is skipped, so the
+  // levels below it are served during the wait. The wait leaves out the slot test, because with
+  // every slot in use the levels below take each freed slot, and a count that restarted then
+  // would never run out. A queue in credit that waits without a slot it may take does not stop
+  // the count, or an idle queue of its level out of credit would never see a refill.
   always_comb begin
     for (int l = 0; l < NumLevels; l++) begin
       level_eligible[l] = (eligible & level_member[l]) != '0;
       level_credit[l] = (eligible & credit & level_member[l]) != '0;
       level_waiting[l] = (waiting & level_member[l]) != '0;
-      level_waiting_credit[l] = (waiting & credit & level_member[l]) != '0;
       level_blocked[l] = (blocking & level_member[l]) != '0;
-      level_stalled[l] = level_waiting[l] && !level_waiting_credit[l] && level_blocked[l];
+      level_stalled[l] = level_waiting[l] && !level_credit[l] && level_blocked[l];
       level_ready[l] = level_credit[l] ||
           (level_eligible[l] && (!level_blocked[l] || wait_q[l] == WaitWidth'(WaitLimit)));
     end
@@ -419,6 +439,40 @@ module mrb_qsched
     end
   end
 
+  // Slot margin, kept by events. A queue drains when its last bag in flight returns and it gets
+  // no grant in the same cycle. At most three queues drain at once, one per return, so each
+  // return lane looks up its own queue.
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      drained[q] = !idle[q] && inflight_q[q] == inflight_t'(queue_freed[q][0]) +
+          inflight_t'(queue_freed[q][1]) + inflight_t'(refund[q]);
+    end
+    lane_drained = '0;
+    withdraw_drained = 1'b0;
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int lane = 0; lane < NumPorts; lane++) begin
+        if (queue_freed[q][lane] && drained[q]) lane_drained[lane] = 1'b1;
+      end
+      if (refund[q] && drained[q]) withdraw_drained = 1'b1;
+    end
+    same_queue = slot_free_valid[0] && slot_free_valid[1] &&
+        slot_free[0].queue_id == slot_free[1].queue_id;
+    drained_count = 2'(lane_drained[0]) + 2'(lane_drained[1] && !same_queue) +
+        2'(withdraw_drained && !(slot_free_valid[0] && slot_free[0].queue_id == grant_q.queue_id) &&
+           !(slot_free_valid[1] && slot_free[1].queue_id == grant_q.queue_id));
+    returned_count = pipe_returned[0] + pipe_returned[1];
+    spare_taken = issue && (pick & ~idle & ~drained) != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_q <= inflight_t'(TotalSlots - NumQueues);
+    end else begin
+      margin_q <= margin_q + inflight_t'(returned_count) - inflight_t'(drained_count) -
+          inflight_t'(spare_taken);
+    end
+  end
+
   // free slot maps
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -480,6 +534,11 @@ module mrb_qsched
   assign grant_valid = grant_valid_q && !withdrawn;
   assign grant = grant_q;
 
+  // every queue needs its kept slot
+  if (NumQueues > TotalSlots) begin : g_queue_check
+    $error("mrb_qsched: %0d queues exceed the %0d slots of both pipes", NumQueues, TotalSlots);
+  end
+
 `ifndef SYNTHESIS
   logic grant_held;
   logic [NumPorts-1:0][FreeCountWidth-1:0] free_ones;
@@ -528,6 +587,17 @@ module mrb_qsched
     mrb_qsched_free_count :
     assert property (@(posedge clk) disable iff (!rst_n) free_ones[p] == free_count_q[p]);
   end
+
+  mrb_qsched_margin_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(margin_q) + 32'($countones(idle)) == 32'(free_count_q[0]) + 32'(free_count_q[1]));
+  mrb_qsched_slots_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(free_count_q[0]) + 32'(free_count_q[1]) >= 32'($countones(idle)));
+  mrb_qsched_grant_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !idle[pick_queue] |-> spare);
+  mrb_qsched_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) idle != '0 |-> slot_available);
 
   mrb_qsched_desc_pending :
   assert property (@(posedge clk) disable iff (!rst_n)

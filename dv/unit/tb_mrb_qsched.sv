@@ -100,6 +100,8 @@ module tb_mrb_qsched #(
   int idle_bound = 70;
   int hold_pct = 10;
   int withdraw_pct[MaxQueues];
+  // slots of these queues return only when let go, as bags parked on a locked row
+  bit keep_slots[MaxQueues];
   int n_withdrawn;
   bit stim_withdraw;
   dispatch_grant_t stim_withdraw_grant;
@@ -284,31 +286,47 @@ module tb_mrb_qsched #(
       any_free = s_free_count[0] > 0 || s_free_count[1] > 0;
       s_eligible = '0;
       s_top = -1;
-      for (int q = 0; q < NumQ; q++) begin
-        s_cap[q] = cap_of(q);
-        s_inflight[q] = m_inflight[q] + int'(hidden && int'(stim_withdraw_grant.queue_id) == q);
-        s_waiting[q] = offer_valid[q] && queue_cfg[q].enable && !queue_cfg[q].pause &&
-            m_inflight[q] < s_cap[q] && !(grant_valid && int'(grant.queue_id) == q);
-        s_eligible[q] = s_waiting[q] && any_free;
+
+      // One slot is kept for each queue with no bag in flight. A queue with bags in flight may
+      // take a slot only while more are free than other queues have none in flight.
+      begin
+        int idle_queues;
+        idle_queues = 0;
+        for (int q = 0; q < NumQ; q++) begin
+          s_inflight[q] = m_inflight[q] + int'(hidden && int'(stim_withdraw_grant.queue_id) == q);
+          if (s_inflight[q] == 0) idle_queues++;
+        end
+        if (s_free_count[0] + s_free_count[1] < idle_queues) begin
+          fail($sformatf("%0d slots free for %0d queues with none in flight",
+                         s_free_count[0] + s_free_count[1], idle_queues));
+        end
+        for (int q = 0; q < NumQ; q++) begin
+          bit allowed;
+          allowed = s_inflight[q] == 0 ? any_free :
+              s_free_count[0] + s_free_count[1] > idle_queues;
+          s_cap[q] = cap_of(q);
+          s_waiting[q] = offer_valid[q] && queue_cfg[q].enable && !queue_cfg[q].pause &&
+              m_inflight[q] < s_cap[q] && !(grant_valid && int'(grant.queue_id) == q);
+          s_eligible[q] = s_waiting[q] && allowed;
+        end
       end
 
       // Levels in priority order. A level is served when an eligible queue of it holds credit,
       // or refilled when none does and no queue of it in credit with work left is waited for,
       // or the wait has lasted 64 cycles. A waiting level is passed over. The wait is counted in
-      // cycles, also while every slot is in use, so a queue counts for it without a free slot.
+      // cycles while the level has a queue with its bag formed and none eligible in credit, also
+      // while every slot is in use.
       begin
         bit level_eligible[4];
         bit level_credit[4];
         bit level_blocked[4];
         bit level_waiting[4];
-        bit level_waiting_credit[4];
         bit load;
         foreach (level_eligible[l]) begin
           level_eligible[l] = 1'b0;
           level_credit[l] = 1'b0;
           level_blocked[l] = 1'b0;
           level_waiting[l] = 1'b0;
-          level_waiting_credit[l] = 1'b0;
         end
         for (int q = 0; q < NumQ; q++) begin
           int l;
@@ -319,10 +337,7 @@ module tb_mrb_qsched #(
             level_eligible[l] = 1'b1;
             if (in_credit) level_credit[l] = 1'b1;
           end
-          if (s_waiting[q]) begin
-            level_waiting[l] = 1'b1;
-            if (in_credit) level_waiting_credit[l] = 1'b1;
-          end
+          if (s_waiting[q]) level_waiting[l] = 1'b1;
           if (queue_cfg[q].enable && !queue_cfg[q].pause && in_credit && s_inflight[q] < s_cap[q] &&
               (offer_valid[q] || pending_now[q] || s_inflight[q] != 0)) begin
             level_blocked[l] = 1'b1;
@@ -337,7 +352,7 @@ module tb_mrb_qsched #(
         end
         load = !grant_valid || grant_ready;
         for (int l = 0; l < 4; l++) begin
-          if (!(level_waiting[l] && !level_waiting_credit[l] && level_blocked[l]) ||
+          if (!(level_waiting[l] && !level_credit[l] && level_blocked[l]) ||
               load && s_top == l && !s_top_credit) begin
             m_wait[l] = 0;
           end else if (m_wait[l] < 64) begin
@@ -458,6 +473,7 @@ module tb_mrb_qsched #(
         offers[q] = 1'b0;
         next_offer[q] = cycle + offer_gap[q] + rnd_range(offer_gap_max);
         frees.push_back('{int'(taken_grant.pipe), int'(taken_grant.slot), q,
+                        keep_slots[q] ? MaxCycles :
                         cycle + free_base + free_per_row * taken_rows + int'(rnd_range(free_jitter))
                         });
       end
@@ -756,7 +772,67 @@ module tb_mrb_qsched #(
     bump_pct = 0;
   endtask
 
+  // Queue 15 keeps every slot it takes, as bags parked on a locked row do. It must stop at the
+  // slots not kept for the other queues, and queue 14 at its level, out of credit beside queue 15
+  // in credit, must still get bags and refills. Queue 7, enabled meanwhile, takes its kept slot.
+  // The queues are ones whose shares the later cases do not check, because queue 15 leaves with
+  // a large credit.
+  task automatic kept_slots_case();
+    int expected_peak;
+    expected_peak = 2 * Slots - (NumQ - 1);
+    directed_traffic();
+    free_jitter = 4;
+    set_queue(15, 1'b1, 1'b0, 2, 255, 0);
+    set_queue(14, 1'b1, 1'b0, 2, 1, 0);
+    keep_slots[15] = 1'b1;
+    traffic(32'h8000, 2, 2, 0);
+    clear_stats();
+    run(1000);
+    $display("kept slots: queue 15 holds %0d, expected %0d", m_inflight[15], expected_peak);
+    if (max_inflight_seen[15] != expected_peak || m_inflight[15] != expected_peak) begin
+      fail($sformatf("queue 15 peaked at %0d slots, %0d expected", max_inflight_seen[15],
+                     expected_peak));
+    end
+
+    traffic(32'h4000, 2, 2, 0);
+    clear_stats();
+    run(5000);
+    $display("kept slots: queue 14 bags %0d, queue 15 bags %0d", bags_granted[14],
+             bags_granted[15]);
+    if (bags_granted[14] < 100) fail("queue 14 starved beside a queue holding its slots");
+    if (bags_granted[15] != 0) fail("queue 15 took a slot kept for another queue");
+
+    set_queue(7, 1'b1, 1'b0, 1, 1, 0);
+    keep_slots[7] = 1'b1;
+    traffic(32'h80, 2, 2, 0);
+    clear_stats();
+    run(2000);
+    $display("kept slots: enabled queue 7 holds %0d, queue 14 bags %0d", m_inflight[7],
+             bags_granted[14]);
+    if (max_inflight_seen[7] != 1) fail("queue 7 did not get exactly its kept slot");
+    if (bags_granted[14] < 40) fail("queue 14 starved beside two queues holding their slots");
+
+    // let the held slots go
+    keep_slots[15] = 1'b0;
+    keep_slots[7] = 1'b0;
+    foreach (frees[i]) if (frees[i].due > cycle) frees[i].due = cycle;
+    clear_stats();
+    run(3000);
+    $display("kept slots released: bags q7:%0d q15:%0d", bags_granted[7], bags_granted[15]);
+    if (bags_granted[7] == 0 || bags_granted[15] == 0) fail("no bags after the slots returned");
+
+    all_off();
+    run(500);
+    ready_pct = 30;
+    hold_pct = 10;
+    take_pct = 20;
+    bump_pct = 5;
+    free_jitter = 40;
+  endtask
+
   task automatic main_cases();
+    kept_slots_case();
+
     // equal weights, different bag sizes
     for (int q = 0; q < 4; q++) set_queue(q, 1'b1, 1'b0, 2, 1, 0);
     rows_min[0]  = 1;
@@ -1091,6 +1167,7 @@ module tb_mrb_qsched #(
     for (int q = 0; q < MaxQueues; q++) begin
       withdraw_pct[q] = 0;
       offer_gap[q] = 0;
+      keep_slots[q] = 1'b0;
     end
     job_take_queue = '0;
     slot_free = '0;
