@@ -933,6 +933,45 @@ below, with the answer where the RTL was read for it.
      - No. The model still has the earlier pipeline, and this is a known
        issue.
 
+Slot reservation
+~~~~~~~~~~~~~~~~
+
+The slot kept for every queue with no bag in flight was planned after the
+case below was run at the top level, and the plan was given with the
+requirements to a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Table 0 FP32, dimension 16, 5,000 rows, queues 0 and 1 enabled with
+       cap field 0, memory latency 1 to 6 cycles. The host locks row 17 of
+       table 0, then queue 0 posts a job of 276 bags, bag b = {17,
+       1000 + b}, and 3,000 cycles later queue 1 posts 10 bags of two rows
+       in 100 to 4,099. Every bag of queue 0 parks on row 17 and keeps its
+       slot, queue 0 holds all 128 slots, and queue 1 gets none until the
+       release 8,000 cycles later. The same happens under an optimizer lock
+       and with several queues meeting one hot row, so a smaller cap is no
+       fix.
+     - high
+     - ``mrb_qsched`` keeps one slot for each queue with no bag in flight,
+       enabled or not, and grants a queue with bags in flight only while
+       more slots are free than queues with none. A register of free slots
+       less such queues, kept by events, holds the grant path short. A
+       queue running alone holds at most 113 bags. The level stall was
+       changed with it, because a queue in credit refused by the rule
+       stopped the wait count of its level and an idle queue of the level
+       out of credit never saw a refill.
+     - ``tb_mrb_qsched`` (queue 15 keeps every slot it takes: before the
+       fix it held 128 and queue 14 got no bag in 5,000 cycles, after it
+       holds 113 and queue 14 gets 228; with the old stall rule queue 14
+       stopped after 16), formal ``slots_kept`` and ``margin_match``
+       (planted faults q01 and q02)
+
 Drain guarantee
 ---------------
 
@@ -960,7 +999,9 @@ place its data will go is already reserved.
    path. A bag with a parked request issues nothing more, so the hold queue
    never fills.
 7. Slots are freed in per-queue dispatch order, and the oldest bag of every
-   queue holds its slot, so output drains and slots return.
+   queue holds its slot, so output drains and slots return. A bag parked on
+   a lock keeps its slot, and one slot is kept for every queue with no bag
+   in flight, so parked bags never stop the dispatch of another queue.
 8. In ``mrb_train``, gradient-array reads are row reads of a bag that holds
    its slot, and the optimizer's row and state reads land in buffers that it
    reserves before it issues them. Writes never wait for a read, because a

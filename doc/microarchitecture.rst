@@ -96,9 +96,32 @@ latencies, instead of three.
 read, row count known). It stays high until that bag is granted or the job stops. ``offer[q]``
 carries the bag's row count, which deficit round robin charges. ``mrb_qsched``
 grants at most one bag per cycle, with the queue, the pipe and a free slot of
-that pipe, only to a queue whose ``offer_valid`` is high in that cycle and that is not paused and is below its slot
-cap. The slot leaves the free list when ``grant_valid`` and ``grant_ready``
-are both high. ``slot_free`` returns it.
+that pipe, only to a queue whose ``offer_valid`` is high in that cycle and
+that is not paused, is below its slot cap and is allowed a slot. The pipe is
+the one with more free slots, alternating on a tie. The slot leaves the free
+list at the decision, so a grant held by ``grant_ready`` low already counts
+as taken, and ``slot_free`` or a withdrawal returns it.
+
+A bag whose row read is held by a lock keeps its slot while it is parked
+(``parked_q`` in ``mrb_fetch_slots``), and the slots of a queue return in
+dispatch order. To keep a parked queue from holding every slot,
+``mrb_qsched`` keeps one slot for each of the ``Cfg.num_queues`` queues that
+has no bag in flight, enabled or not. ``margin_q`` holds the free slots of
+both pipes less the number of such queues (``TotalSlots - num_queues`` after
+reset). A queue with no bag in flight (``idle``) may take any free slot, which
+leaves the margin unchanged. A queue with bags in flight is allowed a slot
+(``permit``) only while ``margin_q`` is nonzero, and its grant lowers the
+margin by one. Each returned slot raises it by one and each queue whose
+in-flight count reaches zero lowers it by one. Up to three queues drain in a
+cycle, one per free lane and one by a withdrawal, so each lane looks up
+whether its own queue drains (``drained``) and a queue freed on both lanes
+counts once. A queue granted in the cycle it drains stays in flight. The
+margin is a register, so the grant path sees a zero test and a two-way
+select per queue and no count. A withdrawal returns its slot to the margin
+one cycle late, which only delays a grant. An elaboration check requires
+``Cfg.num_queues`` to be at most the slots of both pipes, and
+``mrb_qsched_margin_count`` and ``mrb_qsched_slots_kept`` check that the
+free slots never fall below the queues with none in flight.
 
 The offers come from the bag former, ``mrb_fetch_bags``. It reads each
 running queue's offsets, and for a gradient job its segment rows, into two
@@ -150,11 +173,15 @@ Otherwise it is stalled (``level_stalled``), is not ready, and its own
 refilled at the next decision. Levels below a stalled level are served
 meanwhile. The count is cleared when the level stops stalling or is refilled.
 It runs in cycles rather than decisions, because a lower-level grant held by
-``grant_ready`` low would otherwise stretch the wait. The stall is decided on
-``waiting``, which is ``eligible`` without the free-slot test, so the count
-also runs while every slot is in use. Otherwise the levels below, served
-during the wait, would take each freed slot, the level would be eligible for
-single cycles only, and the count would restart at each of them.
+``grant_ready`` low would otherwise stretch the wait. A level stalls when one
+of its queues is ``waiting`` (``eligible`` without the slot tests), none of
+its eligible queues holds credit, and one of its queues blocks. The count
+therefore also runs while every slot is in use. Otherwise the levels below,
+served during the wait, would take each freed slot, the level would be
+eligible for single cycles only, and the count would restart at each of
+them. A queue in credit that waits without ``permit`` does not stop the
+count, because an idle queue of its level out of credit would otherwise wait
+for a refill that never comes.
 
 A refill writes the smaller of credit plus ``weight * 32`` and the limit,
 which is twice the quantum for a queue with work left and one quantum for a

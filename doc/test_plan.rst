@@ -30,7 +30,8 @@ Unit tests
        uniqueness, withdrawn offers refunded, completion ring hold, refills
        past paused and capped queues in credit, credit after every refill,
        charges of 131,071 rows within the fairness bound, descriptor reads
-       and ``queue_busy``
+       and ``queue_busy``, the slot kept for each queue with no bag in
+       flight while one queue keeps every slot it takes
    * - ``tb_mrb_qsched_wait``
      - ``mrb_qsched``
      - a lower level is served while a level waits for a queue in credit
@@ -797,7 +798,8 @@ assume these contract terms from the checker instance.
        ``mrb_qsched_slot_in_range``
    * - ``grant_offered``, ``grant_eligible``
      - A grant goes only to a queue that offers a bag, and in the cycle of
-       the decision the queue was enabled, not paused and below its slot cap.
+       the decision the queue was enabled, not paused, below its slot cap and
+       allowed a slot.
      - as above
      - k-induction, depth 4, proved
      - ``mrb_qsched_grant_offered``, ``mrb_qsched_grant_eligible``,
@@ -808,6 +810,14 @@ assume these contract terms from the checker instance.
      - as above
      - k-induction, depth 4, proved
      - ``mrb_qsched_strict_priority``
+   * - ``slots_kept``, ``margin_match``
+     - The free slots, counting a pending grant as taken, are never fewer
+       than the queues with no bag in flight, and the scheduler's margin
+       equals their difference. ``grant_eligible`` includes the slot rule.
+     - as above
+     - k-induction, depth 4, proved
+     - ``mrb_qsched_slots_kept``, ``mrb_qsched_margin_count``,
+       ``mrb_qsched_grant_spare``
    * - ``mrb_qsched_read_busy``, ``mrb_qsched_open_busy``
      - ``queue_busy`` is high in every cycle in which a descriptor request
        of the queue is at the port or its read is open. A read is open from
@@ -1197,6 +1207,17 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - a retag also moves its table to a free entry, so the bags of the
        new version count on two entries
      - ``entry_of_landing``, step 5
+   * - q01
+     - ``mrb_qsched``, 10
+     - a queue with bags in flight takes a slot kept for a queue with none,
+       so a queue that has none can find every slot held
+     - ``grant_eligible``, step 7
+   * - q02
+     - ``mrb_qsched``, 10
+     - a queue whose last two bags return on both lanes in one cycle counts
+       as drained twice, so the margin falls short and slots kept for no
+       queue are never granted
+     - ``margin_match``, step 8
 
 The retire watermark of ``mrb_tblver`` is bounded at depth 10 from reset,
 which covers a version retired after its last release but not a long

@@ -60,6 +60,12 @@ module mrb_qsched_formal
   queue_t [NumPorts-1:0][SlotsPerPipe-1:0] owner_q;
   count_t [NumQueues-1:0] inflight_q;
 
+  // slots kept for queues with no bag in flight, a pending grant counted in flight
+  count_t [NumQueues-1:0] held;
+  count_t free_slots;
+  count_t idle_queues;
+  logic [NumQueues-1:0] allowed;
+
   // queue state one cycle back, when a fresh grant was decided
   logic grant_held_q;
   logic [NumQueues-1:0] eligible;
@@ -184,6 +190,21 @@ module mrb_qsched_formal
     end
   end
 
+  // A queue with no bag in flight may take any free slot, and a queue with bags in flight only one
+  // beyond those kept for the queues with none.
+  always_comb begin
+    free_slots  = count_t'(NumPorts * SlotsPerPipe);
+    idle_queues = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      held[q] = inflight_q[q] + count_t'(pending && u_dut.grant_q.queue_id == queue_t'(q));
+      free_slots = free_slots - held[q];
+      idle_queues = idle_queues + count_t'(held[q] == '0);
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      allowed[q] = held[q] == '0 ? free_slots != '0 : free_slots > idle_queues;
+    end
+  end
+
   // A queue that holds the pending grant is not eligible for the next one, and neither is a
   // queue whose grant is withdrawn, because its offer is low.
   always_comb begin
@@ -192,7 +213,7 @@ module mrb_qsched_formal
       cap = queue_cfg[q].slot_cap == '0 ? count_t'(NumPorts * MaxSlotsPerPipe) :
           count_t'(queue_cfg[q].slot_cap);
       eligible[q] = queue_cfg[q].enable && !queue_cfg[q].pause && offer_valid[q] &&
-          inflight_q[q] < cap && !(grant_valid && grant.queue_id == queue_t'(q));
+          inflight_q[q] < cap && !(grant_valid && grant.queue_id == queue_t'(q)) && allowed[q];
     end
   end
 
@@ -287,12 +308,19 @@ module mrb_qsched_formal
       assert property (@(posedge clk) !rst_n || u_dut.free_map_q[p][s] == !(owned_q[p][s] ||
         pending && u_dut.grant_q.pipe == p[0] && u_dut.grant_q.slot == slot_t'(s)));
     end
+    for (genvar s = 0; s < SlotsPerPipe; s++) begin : g_owner_range
+      owner_range :
+      assert property (@(posedge clk) !rst_n || !owned_q[p][s] || 32'(owner_q[p][s]) < NumQueues);
+    end
     free_unused :
     assert property (@(posedge clk) !rst_n || (u_dut.free_map_q[p] >> SlotsPerPipe) == '0);
     free_count_match :
     assert property (@(posedge clk) !rst_n ||
       u_dut.free_count_q[p] == 7'(u_dut.free_map_q[p][0]) + 7'(u_dut.free_map_q[p][1]));
   end
+
+  margin_match :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.margin_q) + 32'(idle_queues) == 32'(free_slots));
 
   pending_range :
   assert property (@(posedge clk) !rst_n || !pending ||
@@ -304,6 +332,8 @@ module mrb_qsched_formal
   assert property (@(posedge clk) !rst_n || !grant_held_q || pending);
 
   // properties
+  slots_kept :
+  assert property (@(posedge clk) !rst_n || free_slots >= idle_queues);
   slot_in_range :
   assert property (@(posedge clk) !rst_n || !grant_valid || 32'(grant.slot) < SlotsPerPipe);
   slot_unique :
