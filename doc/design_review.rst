@@ -937,8 +937,9 @@ Slot reservation
 ~~~~~~~~~~~~~~~~
 
 The slot kept for every queue with no bag in flight was planned after the
-case below was run at the top level, and the plan was given with the
-requirements to a reviewer who had no part in it.
+first case below was run at the top level. The plan was then given with the
+requirements to a reviewer who had no part in it, and the other rows are the
+faults reported. The gradient case is open.
 
 .. list-table::
    :header-rows: 1
@@ -971,6 +972,50 @@ requirements to a reviewer who had no part in it.
        holds 113 and queue 14 gets 228; with the old stall rule queue 14
        stopped after 16), formal ``slots_kept`` and ``margin_match``
        (planted faults q01 and q02)
+   * - A queue has two bags in flight, and both free their slots in one
+       cycle, one on each ``slot_free`` lane (or one is freed as its queue's
+       held grant is withdrawn). A drain looked up per lane counts the queue
+       twice, the margin falls one short for good, and after 112 such events
+       every queue is held to one bag.
+     - medium
+     - A lane counts its queue's drain only when no earlier lane of the cycle
+       named the same queue, and a withdrawal only when neither lane did.
+     - formal ``margin_match`` (planted fault q02 fails it at step 8),
+       ``mrb_qsched_margin_count`` in every unit and top-level run
+   * - The plan changes what the ports show but not the specification. A
+       model built from the cap field and the eligibility rule grants a lone
+       queue its 114th bag, and a queue whose bags park meets the conditions
+       of the row-share bound while getting no rows.
+     - medium
+     - The specification states the slot rule under Queue scheduling, at the
+       cap field and in Limits, adds the slot rule to the conditions of the
+       share bound, and says under Row patches that the later bags of a
+       waiting bag's queue wait too.
+     - ``tb_mrb_qsched`` (every decision against a model of the new rule)
+   * - Level 3 has two queues with parked bags, one in credit, and no spare
+       slot, while an idle queue of level 0 has its bag formed. Level 3
+       stalls and its count reaches 64. Were the level then ready without an
+       eligible queue, it would be refilled with no bag or win every
+       decision, and the level 0 queue would lose decisions or never get its
+       kept slot.
+     - low
+     - None in the RTL, where a level whose count has run out is ready only
+       with an eligible queue. The microarchitecture now says so.
+     - ``tb_mrb_qsched`` (queue 7 at level 1 gets its kept slot while level
+       2 stalls beside queue 15)
+   * - ``mrb_train``: the host locks row 17, and a gradient job of 200
+       segments runs with segment 0 on row 17. Segment 0 holds ticket 0 and
+       its ring space while its lock waits, segments 1 to 127 take the other
+       tickets, and the header of segment 128 is refused. It heads its
+       pipe's drain order in ``mrb_out``, so the lookup vectors of every
+       other queue on that pipe wait until the release.
+     - high
+     - Open. The slot rule does not reach it, because the blocked resource
+       is the drain order of a pipe. A fix grants a gradient bag only
+       against an optimizer credit (a ticket and the largest gradient ring
+       share, returned with ``grad_done``), or lets ``mrb_out`` drain another
+       queue's done bag past a refused header.
+     - none yet, not run
 
 Drain guarantee
 ---------------

@@ -258,7 +258,8 @@ set wins.
      - ``CONFIG``
      - RW
      - [0] enable, [1] pause, [3:2] priority (3 is the highest), [15:8]
-       weight (0 counts as 1), [23:16] cap on bags in flight (0 means 128)
+       weight (0 counts as 1), [23:16] cap on bags in flight (0 means 128,
+       and the slot rule of Queue scheduling applies as well)
    * - 0x18
      - ``CPL_COUNT``
      - RO

@@ -169,9 +169,10 @@ paused queue therefore neither blocks nor is refilled and keeps its credit,
 and a queue at its cap is refilled but does not block. A level with an eligible
 queue but none in credit is refilled at once if none of its queues blocks.
 Otherwise it is stalled (``level_stalled``), is not ready, and its own
-``wait_q`` counts cycles up to 64, at which the level becomes ready and is
-refilled at the next decision. Levels below a stalled level are served
-meanwhile. The count is cleared when the level stops stalling or is refilled.
+``wait_q`` counts cycles up to 64. From then on the level is ready whenever
+it has an eligible queue, and it is refilled at the next such decision.
+Levels below a stalled level are served meanwhile. The count is cleared when
+the level stops stalling or is refilled.
 It runs in cycles rather than decisions, because a lower-level grant held by
 ``grant_ready`` low would otherwise stretch the wait. A level stalls when one
 of its queues is ``waiting`` (``eligible`` without the slot tests), none of
