@@ -225,6 +225,7 @@ module mrb_qsched
   // on a locked row hold their slots until the release. A queue with bags in flight takes only
   // a slot beyond those kept for the others.
   assign spare = margin_q != '0;
+
   // a job that stops withdraws its offer, and a grant already made for it is dropped
   assign withdrawn = grant_valid_q && !offer_valid[grant_q.queue_id];
   assign load = !grant_valid_q || grant_ready || withdrawn;
@@ -439,9 +440,9 @@ module mrb_qsched
     end
   end
 
-  // Slot margin, kept by events. A queue drains when its last bag in flight returns and it gets
-  // no grant in the same cycle. At most three queues drain at once, one per return, so each
-  // return lane looks up its own queue.
+  // Slot margin, kept by events. At most three queues drain at once, one per return, so each
+  // return lane looks up its own queue and a queue named by two lanes counts once. A queue
+  // granted in the cycle of its last return counts as drained and then granted while idle.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       drained[q] = !idle[q] && inflight_q[q] == inflight_t'(queue_freed[q][0]) +
@@ -542,12 +543,17 @@ module mrb_qsched
 `ifndef SYNTHESIS
   logic grant_held;
   logic [NumPorts-1:0][FreeCountWidth-1:0] free_ones;
+  int unsigned idle_count;
+  int unsigned free_total;
 
   assign grant_held = grant_valid && !grant_ready;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) free_ones[p] = FreeCountWidth'($countones(free_map_q[p]));
   end
+
+  assign idle_count = $countones(idle);
+  assign free_total = 32'(free_count_q[0]) + 32'(free_count_q[1]);
 
   mrb_qsched_grant_held :
   assert property (@(posedge clk) disable iff (!rst_n) grant_held |=> grant_valid || withdrawn);
@@ -589,11 +595,9 @@ module mrb_qsched
   end
 
   mrb_qsched_margin_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(margin_q) + 32'($countones(idle)) == 32'(free_count_q[0]) + 32'(free_count_q[1]));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(margin_q) + idle_count == free_total);
   mrb_qsched_slots_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(free_count_q[0]) + 32'(free_count_q[1]) >= 32'($countones(idle)));
+  assert property (@(posedge clk) disable iff (!rst_n) free_total >= idle_count);
   mrb_qsched_grant_spare :
   assert property (@(posedge clk) disable iff (!rst_n) issue && !idle[pick_queue] |-> spare);
   mrb_qsched_idle_slot :

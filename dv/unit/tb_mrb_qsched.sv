@@ -297,13 +297,16 @@ module tb_mrb_qsched #(
           if (s_inflight[q] == 0) idle_queues++;
         end
         if (s_free_count[0] + s_free_count[1] < idle_queues) begin
-          fail($sformatf("%0d slots free for %0d queues with none in flight",
-                         s_free_count[0] + s_free_count[1], idle_queues));
+          fail($sformatf(
+               "%0d slots free for %0d queues with none in flight",
+               s_free_count[0] + s_free_count[1],
+               idle_queues
+               ));
         end
         for (int q = 0; q < NumQ; q++) begin
           bit allowed;
-          allowed = s_inflight[q] == 0 ? any_free :
-              s_free_count[0] + s_free_count[1] > idle_queues;
+          allowed = s_free_count[0] + s_free_count[1] > idle_queues;
+          if (s_inflight[q] == 0) allowed = any_free;
           s_cap[q] = cap_of(q);
           s_waiting[q] = offer_valid[q] && queue_cfg[q].enable && !queue_cfg[q].pause &&
               m_inflight[q] < s_cap[q] && !(grant_valid && int'(grant.queue_id) == q);
@@ -318,15 +321,15 @@ module tb_mrb_qsched #(
       // while every slot is in use.
       begin
         bit level_eligible[4];
-        bit level_credit[4];
-        bit level_blocked[4];
-        bit level_waiting[4];
+        bit level_credit  [4];
+        bit level_blocked [4];
+        bit level_waiting [4];
         bit load;
         foreach (level_eligible[l]) begin
           level_eligible[l] = 1'b0;
-          level_credit[l] = 1'b0;
-          level_blocked[l] = 1'b0;
-          level_waiting[l] = 1'b0;
+          level_credit[l]   = 1'b0;
+          level_blocked[l]  = 1'b0;
+          level_waiting[l]  = 1'b0;
         end
         for (int q = 0; q < NumQ; q++) begin
           int l;
@@ -434,6 +437,7 @@ module tb_mrb_qsched #(
   } desc_state_e;
 
   desc_state_e desc_state[MaxQueues];
+  bit choose_reads = 1'b1;
   int desc_time[MaxQueues];
   int port_owner[NumPorts];
   int take_now;
@@ -469,13 +473,13 @@ module tb_mrb_qsched #(
       // the bag taken at the last edge leaves its offer
       if (taken_last) begin
         int q;
+        int due;
         q = int'(taken_grant.queue_id);
         offers[q] = 1'b0;
         next_offer[q] = cycle + offer_gap[q] + rnd_range(offer_gap_max);
-        frees.push_back('{int'(taken_grant.pipe), int'(taken_grant.slot), q,
-                        keep_slots[q] ? MaxCycles :
-                        cycle + free_base + free_per_row * taken_rows + int'(rnd_range(free_jitter))
-                        });
+        due = cycle + free_base + free_per_row * taken_rows + int'(rnd_range(free_jitter));
+        if (keep_slots[q]) due = MaxCycles;
+        frees.push_back('{int'(taken_grant.pipe), int'(taken_grant.slot), q, due});
       end
       // a job that stops withdraws its offer, granted or not
       for (int q = 0; q < MaxQueues; q++) begin
@@ -560,8 +564,8 @@ module tb_mrb_qsched #(
         end
       end
       for (int q = 0; q < NumQ; q++) begin
-        if (desc_state[q] == DescNone && job_pending[q] && port_owner[q%NumPorts] < 0 &&
-            take_now != q && rnd_range(
+        if (choose_reads && desc_state[q] == DescNone && job_pending[q] &&
+            port_owner[q%NumPorts] < 0 && take_now != q && rnd_range(
                 99
             ) < take_pct) begin
           desc_state[q] = DescChosen;
@@ -762,14 +766,26 @@ module tb_mrb_qsched #(
   end
 
   // every offer taken at once, returns after a fixed time
+  function automatic bit reads_open();
+    for (int q = 0; q < NumQ; q++) if (desc_state[q] != DescNone) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Open descriptor reads are taken first, because a directed case may move a producer back to
+  // its consumer, and a read left open would be taken later from an empty ring.
   task automatic directed_traffic();
     all_off();
     free_base = 10;
     free_per_row = 2;
     ready_pct = 100;
     hold_pct = 0;
-    take_pct = 0;
     bump_pct = 0;
+    choose_reads = 1'b0;
+    take_pct = 25;
+    for (int waited = 0; waited < 5000 && reads_open(); waited++) run(1);
+    if (reads_open()) fail("descriptor reads still open after 5,000 cycles");
+    choose_reads = 1'b1;
+    take_pct = 0;
   endtask
 
   // Queue 15 keeps every slot it takes, as bags parked on a locked row do. It must stop at the
@@ -790,8 +806,8 @@ module tb_mrb_qsched #(
     run(1000);
     $display("kept slots: queue 15 holds %0d, expected %0d", m_inflight[15], expected_peak);
     if (max_inflight_seen[15] != expected_peak || m_inflight[15] != expected_peak) begin
-      fail($sformatf("queue 15 peaked at %0d slots, %0d expected", max_inflight_seen[15],
-                     expected_peak));
+      fail($sformatf(
+           "queue 15 peaked at %0d slots, %0d expected", max_inflight_seen[15], expected_peak));
     end
 
     traffic(32'h4000, 2, 2, 0);
@@ -814,7 +830,7 @@ module tb_mrb_qsched #(
 
     // let the held slots go
     keep_slots[15] = 1'b0;
-    keep_slots[7] = 1'b0;
+    keep_slots[7]  = 1'b0;
     foreach (frees[i]) if (frees[i].due > cycle) frees[i].due = cycle;
     clear_stats();
     run(3000);
