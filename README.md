@@ -392,6 +392,12 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
+- While a host lock holds a row that every bag of three queues needs, a
+  fourth queue's lookups of other rows do not complete within 8,000 cycles
+  at five of seeds 1 to 11 (`lock_slots_shared`, seeds 3, 5, 9, 10, 11 on
+  `mrb_infer`), although each queue keeps its slot. They complete after the
+  release with correct vectors. With one such queue (`lock_slots`) the
+  other queue completes at every seed run.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
