@@ -939,7 +939,8 @@ Slot reservation
 The slot kept for every queue with no bag in flight was planned after the
 first case below was run at the top level. The plan was then given with the
 requirements to a reviewer who had no part in it, and the other rows are the
-faults reported. The gradient case is open.
+faults reported. The gradient case and the reorder window case, found by
+the top-level tests, are open.
 
 .. list-table::
    :header-rows: 1
@@ -971,7 +972,8 @@ faults reported. The gradient case is open.
        fix it held 128 and queue 14 got no bag in 5,000 cycles, after it
        holds 113 and queue 14 gets 228; with the old stall rule queue 14
        stopped after 16), formal ``slots_kept`` and ``margin_match``
-       (planted faults q01 and q02)
+       (planted faults q01 and q02), top-level ``lock_slots`` on both
+       variants and ``lock_slots_optim`` on ``mrb_train``
    * - A queue has two bags in flight, and both free their slots in one
        cycle, one on each ``slot_free`` lane (or one is freed as its queue's
        held grant is withdrawn). A drain looked up per lane counts the queue
@@ -1015,7 +1017,22 @@ faults reported. The gradient case is open.
        against an optimizer credit (a ticket and the largest gradient ring
        share, returned with ``grad_done``), or lets ``mrb_out`` drain another
        queue's done bag past a refused header.
-     - none yet, not run
+     - run at the top level on ``mrb_train`` (dimensions 16 and 128, seeds 1
+       and 2): the lookups of the other queue wait until the release before
+       and after the slot rule, a known issue
+   * - ``mrb_infer``: queues 0, 2 and 3 each post 100 bags that hold row 17
+       (locked by the host) among up to three other rows, in random order
+       modes, and queue 1 then posts two jobs of two-row bags. At some seeds
+       queue 1's bag takes its kept slot but does not finish until the
+       release, and fewer reads are held at the lock than the hot bags have
+       issued. A deterministic bag parked on row 17 may keep its other
+       returned rows in the 64-row reorder window of its pipe, so the window
+       fills and queue 1's bag waits for space.
+     - high
+     - Open, not yet traced in the RTL. The slot rule gives queue 1 its
+       slot, so the blocked resource lies past the dispatch.
+     - top-level ``lock_slots_shared`` on ``mrb_infer`` (fails at seeds 3,
+       5, 9, 10 and 11, passes at 1, 2, 4, 6, 7 and 8), a known failure
 
 Drain guarantee
 ---------------
