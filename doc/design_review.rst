@@ -972,8 +972,9 @@ the top-level tests, are open.
        fix it held 128 and queue 14 got no bag in 5,000 cycles, after it
        holds 113 and queue 14 gets 228; with the old stall rule queue 14
        stopped after 16), formal ``slots_kept`` and ``margin_match``
-       (planted faults q01 and q02), top-level ``lock_slots`` on both
-       variants and ``lock_slots_optim`` on ``mrb_train``
+       (planted faults q01 and q02), top-level ``lock_slots`` (both
+       variants) and ``lock_slots_optim`` (``mrb_train``), which fail before
+       the fix
    * - A queue has two bags in flight, and both free their slots in one
        cycle, one on each ``slot_free`` lane (or one is freed as its queue's
        held grant is withdrawn). A drain looked up per lane counts the queue
