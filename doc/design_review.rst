@@ -933,6 +933,108 @@ below, with the answer where the RTL was read for it.
      - No. The model still has the earlier pipeline, and this is a known
        issue.
 
+Slot reservation
+~~~~~~~~~~~~~~~~
+
+The slot kept for every queue with no bag in flight was planned after the
+first case below was run at the top level. The plan was then given with the
+requirements to a reviewer who had no part in it, and the other rows are the
+faults reported. The gradient case and the reorder window case, found by
+the top-level tests, are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Table 0 FP32, dimension 16, 5,000 rows, queues 0 and 1 enabled with
+       cap field 0, memory latency 1 to 6 cycles. The host locks row 17 of
+       table 0, then queue 0 posts a job of 276 bags, bag b = {17,
+       1000 + b}, and 3,000 cycles later queue 1 posts 10 bags of two rows
+       in 100 to 4,099. Every bag of queue 0 parks on row 17 and keeps its
+       slot, queue 0 holds all 128 slots, and queue 1 gets none until the
+       release 8,000 cycles later. The same happens under an optimizer lock
+       and with several queues meeting one hot row, so a smaller cap is no
+       fix.
+     - high
+     - ``mrb_qsched`` keeps one slot for each queue with no bag in flight,
+       enabled or not, and grants a queue with bags in flight only while
+       more slots are free than queues with none. A register of free slots
+       less such queues, kept by events, holds the grant path short. A
+       queue running alone holds at most 113 bags. The level stall was
+       changed with it, because a queue in credit refused by the rule
+       stopped the wait count of its level and an idle queue of the level
+       out of credit never saw a refill.
+     - ``tb_mrb_qsched`` (queue 15 keeps every slot it takes: before the
+       fix it held 128 and queue 14 got no bag in 5,000 cycles, after it
+       holds 113 and queue 14 gets 228; with the old stall rule queue 14
+       stopped after 16), formal ``slots_kept`` and ``margin_match``
+       (planted faults q01 and q02), top-level ``lock_slots`` (both
+       variants) and ``lock_slots_optim`` (``mrb_train``), which fail before
+       the fix
+   * - A queue has two bags in flight, and both free their slots in one
+       cycle, one on each ``slot_free`` lane (or one is freed as its queue's
+       held grant is withdrawn). A drain looked up per lane counts the queue
+       twice, the margin falls one short for good, and after 112 such events
+       every queue is held to one bag.
+     - medium
+     - A lane counts its queue's drain only when no earlier lane of the cycle
+       named the same queue, and a withdrawal only when neither lane did.
+     - formal ``margin_match`` (planted fault q02 fails it at step 8),
+       ``mrb_qsched_margin_count`` in every unit and top-level run
+   * - The plan changes what the ports show but not the specification. A
+       model built from the cap field and the eligibility rule grants a lone
+       queue its 114th bag, and a queue whose bags park meets the conditions
+       of the row-share bound while getting no rows.
+     - medium
+     - The specification states the slot rule under Queue scheduling, at the
+       cap field and in Limits, adds the slot rule to the conditions of the
+       share bound, and says under Row patches that the later bags of a
+       waiting bag's queue wait too.
+     - ``tb_mrb_qsched`` (every decision against a model of the new rule)
+   * - Level 3 has two queues with parked bags, one in credit, and no spare
+       slot, while an idle queue of level 0 has its bag formed. Level 3
+       stalls and its count reaches 64. Were the level then ready without an
+       eligible queue, it would be refilled with no bag or win every
+       decision, and the level 0 queue would lose decisions or never get its
+       kept slot.
+     - low
+     - None in the RTL, where a level whose count has run out is ready only
+       with an eligible queue. The microarchitecture now says so.
+     - ``tb_mrb_qsched`` (queue 7 at level 1 gets its kept slot while level
+       2 stalls beside queue 15)
+   * - ``mrb_train``: the host locks row 17, and a gradient job of 200
+       segments runs with segment 0 on row 17. Segment 0 holds ticket 0 and
+       its ring space while its lock waits, segments 1 to 127 take the other
+       tickets, and the header of segment 128 is refused. It heads its
+       pipe's drain order in ``mrb_out``, so the lookup vectors of every
+       other queue on that pipe wait until the release.
+     - high
+     - Open. The slot rule does not reach it, because the blocked resource
+       is the drain order of a pipe. A fix grants a gradient bag only
+       against an optimizer credit (a ticket and the largest gradient ring
+       share, returned with ``grad_done``), or lets ``mrb_out`` drain another
+       queue's done bag past a refused header.
+     - run at the top level on ``mrb_train`` (dimensions 16 and 128, seeds 1
+       and 2): the lookups of the other queue wait until the release before
+       and after the slot rule, a known issue
+   * - ``mrb_infer``: queues 0, 2 and 3 each post 100 bags that hold row 17
+       (locked by the host) among up to three other rows, in random order
+       modes, and queue 1 then posts two jobs of two-row bags. At some seeds
+       queue 1's bag takes its kept slot but does not finish until the
+       release, and fewer reads are held at the lock than the hot bags have
+       issued. A deterministic bag parked on row 17 may keep its other
+       returned rows in the 64-row reorder window of its pipe, so the window
+       fills and queue 1's bag waits for space.
+     - high
+     - Open, not yet traced in the RTL. The slot rule gives queue 1 its
+       slot, so the blocked resource lies past the dispatch.
+     - top-level ``lock_slots_shared`` on ``mrb_infer`` (fails at seeds 3,
+       5, 9, 10 and 11, passes at 1, 2, 4, 6, 7 and 8), a known failure
+
 Drain guarantee
 ---------------
 
@@ -960,7 +1062,9 @@ place its data will go is already reserved.
    path. A bag with a parked request issues nothing more, so the hold queue
    never fills.
 7. Slots are freed in per-queue dispatch order, and the oldest bag of every
-   queue holds its slot, so output drains and slots return.
+   queue holds its slot, so output drains and slots return. A bag parked on
+   a lock keeps its slot, and one slot is kept for every queue with no bag
+   in flight, so parked bags never stop the dispatch of another queue.
 8. In ``mrb_train``, gradient-array reads are row reads of a bag that holds
    its slot, and the optimizer's row and state reads land in buffers that it
    reserves before it issues them. Writes never wait for a read, because a

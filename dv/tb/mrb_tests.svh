@@ -926,6 +926,7 @@
           bit known;
           run_ctrl_test(name, known);
           if (!known) run_bad_test(name, known);
+          if (!known) run_lockslots_test(name, known);
           if (!known) tb_error($sformatf("unknown test %s", name));
         end
       endcase

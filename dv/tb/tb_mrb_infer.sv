@@ -66,6 +66,7 @@ module tb_mrb_infer;
 `include "mrb_tests_regmap.svh"
 `include "mrb_tests_ctrl.svh"
 `include "mrb_tests_bad.svh"
+`include "mrb_tests_lockslots.svh"
   endclass
 
   mrb_suite suite;
