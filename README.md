@@ -394,10 +394,11 @@ every top-level test.
   `axi_req`, `stream_req`).
 - While a host lock holds a row that every bag of three queues needs, a
   fourth queue's lookups of other rows do not complete within 8,000 cycles
-  at five of seeds 1 to 11 (`lock_slots_shared`, seeds 3, 5, 9, 10, 11 on
-  `mrb_infer`), although each queue keeps its slot. They complete after the
-  release with correct vectors. With one such queue (`lock_slots`) the
-  other queue completes at every seed run.
+  at some seeds (`lock_slots_shared`, seeds 3, 5, 9, 10 and 11 of seeds 1 to
+  11 on `mrb_infer`, seeds 2, 3 and 4 of 1 to 6 on `mrb_train`), although
+  each queue keeps its slot. They complete after the release with correct
+  vectors. With one such queue (`lock_slots`, and `lock_slots_optim` under
+  an optimizer update) the other queue completes at every seed run.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
