@@ -57,6 +57,7 @@ build_unit() {
   [ -z "$opt" ] && [[ $large_unit_benches == *" $name "* ]] && opt=-O0
   [ -n "$opt" ] && flags+=(-MAKEFLAGS "OPT_FAST=$opt")
   mkdir -p "$dir"
+  rm -f "$dir/obj/V$name"
   verilator "${vflags[@]}" "${flags[@]}" -j "${UNIT_BUILD_JOBS:-2}" "$@" --top-module "$name" -Mdir "$dir/obj" >"$logs/build_$name.log" 2>&1
 }
 
@@ -106,6 +107,8 @@ elif [ -z "$tops" ] || [ ! -f "$tb_sources" ]; then
   fi
 elif [ -z "$only" ] || echo "$tops" | awk '{print $1}' | grep -qx "$only"; then
   mkdir -p "$build/unit/$tb"
+  # a failed build must not leave the binary of an earlier one to be run
+  rm -f "$build/unit/$tb/obj/V$tb"
   take_slot "$build_priority" "$build_jobs"
   # shellcheck disable=SC2046
   verilator "${vflags[@]}" "${top_flags[@]}" -j "$build_jobs" $(cat "$tb_sources") --top-module "$tb" \
