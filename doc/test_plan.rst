@@ -611,6 +611,18 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        four times
      - no read of the row while the host holds it, the row ends as the
        patch or as the update applied to the patch
+   * - ``grad_lock_dim16``, ``grad_lock_dim128``
+     - Software locks row 17 of an FP32 table of 5,000 rows of dimension 16
+       or 128. Queue 2 then runs an SGD job of 200 segments of one or two
+       entries, segment 0 on row 17 and segment k on row 1000 + k, and 3,000
+       cycles later queue 1 posts ten deterministic SUM bags of up to eight
+       rows between 100 and 4,099, none of them a gradient row. Memory
+       latency is 1 to 6 cycles.
+     - The lookup record arrives within 20,000 cycles of its doorbell while
+       the lock is held, with its vectors bit for bit. No gradient record
+       and no read or write of row 17 come before the release. After it,
+       row 17 holds the update of the contents written under the lock, and
+       the other 199 rows match the model bit for bit.
    * - ``grad_long``
      - one segment of 70,000 entries between two short ones
      - one Adagrad update, bit for bit

@@ -804,6 +804,6 @@
         "grad_retire": test_grad_retire();
         "grad_reset": test_grad_reset();
         "optim_model_dump": test_optim_model_dump();
-        default: known = 0;
+        default: run_gradlock_test(name, known);
       endcase
     endtask

@@ -104,6 +104,7 @@ module tb_mrb_train;
 `include "mrb_tests_load.svh"
 `include "mrb_tests_numerics.svh"
 `include "mrb_tests_train.svh"
+`include "mrb_tests_gradlock.svh"
 `include "mrb_tests_regmap.svh"
 `include "mrb_tests_ctrl.svh"
   endclass
