@@ -325,8 +325,10 @@ every top-level test.
   lookup job of other rows on another queue does not complete until the
   release (`grad_lock_dim16` and `grad_lock_dim128`, known failures). The
   optimizer writes the next 127 rows at dimension 16 and 63 at dimension 128
-  and then takes no more, and no vector of the lookup is written. The
-  specification lets only bags that need the locked row wait.
+  and then takes no more, and no vector of the lookup is written. At
+  dimension 16 the lookup's bags are dispatched but not output, and at
+  dimension 128 none is dispatched, because the gradient queue holds all 128
+  slots. The specification lets only bags that need the locked row wait.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
