@@ -107,6 +107,7 @@ module tb_mrb_train;
 `include "mrb_tests_gradlock.svh"
 `include "mrb_tests_regmap.svh"
 `include "mrb_tests_ctrl.svh"
+`include "mrb_tests_lockslots.svh"
   endclass
 
   mrb_suite suite;
