@@ -326,9 +326,10 @@ every top-level test.
   release (`grad_lock_dim16` and `grad_lock_dim128`, known failures). The
   optimizer writes the next 127 rows at dimension 16 and 63 at dimension 128
   and then takes no more, and no vector of the lookup is written. At
-  dimension 16 the lookup's bags are dispatched but not output, and at
-  dimension 128 none is dispatched, because the gradient queue holds all 128
-  slots. The specification lets only bags that need the locked row wait.
+  dimension 16 all ten lookup bags are dispatched but not output. At
+  dimension 128 the gradient queue holds 113 slots, and the one lookup bag
+  that gets the slot kept for its queue is not output either. The
+  specification lets only bags that need the locked row wait.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
