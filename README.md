@@ -50,9 +50,13 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   large bag can keep a port busy.
 - Strict priority between four levels and deficit round robin by rows within
   a level, with refunds for withdrawn grants. Lower levels are served while a
-  level waits for a late queue in credit.
+  level waits for a late queue in credit. One accumulator slot is kept for
+  every queue with no bag in flight, so bags parked on a locked row cannot
+  take every slot (a queue alone holds at most 113 of the 128).
 - Index range policies zero, skip and abort, with poisoned bags that still
-  complete and a record that reports the lowest bad bag.
+  complete, in error whatever their row count, and a record that reports the
+  lowest bad bag. A bag on a table descriptor that is not valid leaves as a
+  vector of 8 elements in error.
 - Table commit without draining, a version count pool (192 entries, 324 in
   `mrb_train`), retire watermark per table.
 - A row lock table shared by host patches and the optimizer, with locks of
@@ -202,9 +206,9 @@ simulation speed was not measured, so it was not taken.
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-140.0 ps); hold fails in `mrb_dequant` by 2.3 ps in both (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train` |
-| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -416.9 ps setup, -11.5 ps hold; `mrb_train` -447.4 ps, -11.5 ps; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver` (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
-| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; `mrb_fetch_slots` +405.7 / +457.5, +18.9 / +36.8, recovery +959.1 / +1,239.0, removal +19.9 / +61.3, 7,637 cells, 1,024.3 um2, 3.3 GB peak, 1,387 s; all routed with 0 DRC. Only `mrb_fetch_slots` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
+| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-140.0 ps); hold fails in `mrb_dequant` by 2.3 ps in both (missed); hold figures from the earlier port hold budget, not measured again; see the unit table below | `make synth VARIANT=infer`, `VARIANT=train` |
+| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -416.9 ps setup, -11.5 ps hold; `mrb_train` -447.4 ps, -11.5 ps, hold with the earlier port hold budget and not measured again; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver` (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
+| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; all four with the earlier port hold budget (+125 ps minimum delays) and not repeated; `mrb_fetch_slots` with the present budget (20 ps both ways) +348.5 / +432.2 setup, +32.7 / +11.9 hold, recovery +876.3 / +1,205.1, removal +50.3 / +27.5, 8,842 cells (1,230 of them hold buffers), 1,112.3 um2, 3.3 GB peak, 4,938 s; all routed with 0 DRC. Only `mrb_fetch_slots` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
@@ -254,6 +258,26 @@ hold slacks (-11.5 ps, before the clock tree) are at `pick_valid` of
 reports two unconstrained endpoints, bit 272 of the `init` input of each
 `mrb_fetch_issue`, which that unit does not use, and fails on them as on the
 slack.
+
+The hold column above and both whole-variant hold figures were measured with
+the earlier port budget of +125 ps minimum delays, under which no output hold
+check could fail. The ports now have a hold budget of 20 ps both ways
+(interface specification, Ports). The units below were synthesized
+again alone with that budget (`make synth UNIT=name`, on the RTL before the
+slot reservation, the poison and the FIFO check changes), and every other
+hold figure was not measured again.
+
+| unit | hold, earlier budget (ps) | hold, present budget (ps) | worst path now |
+| --- | --- | --- | --- |
+| `mrb_qsched` | 36.2 | 2.8 | input to output |
+| `mrb_regs` | 37.6 | 9.2 | input to output |
+| `mrb_dedup` | 3.3 | 3.3 | register to register |
+| `mrb_fetch_job` | 36.3 | 7.4 | input to output |
+| `mrb_fetch_slots` | 36.7 | 14.2 | input to output |
+| `mrb_fetch_issue` | 30.8 | -30.0 | input to a RAM macro pin |
+| `mrb_axim` | 1.7 | -30.0 | input to a RAM macro pin |
+| `mrb_fetch_bags` | 36.0 | -30.0 | input to a RAM macro pin |
+| `mrb_tblver` | 35.6 | -30.0 | input to a RAM macro pin |
 
 Deterministic order rose from 65% to 86% between two full runs, with no
 change aimed at the reorder window. The changes in between were the
@@ -362,6 +386,24 @@ every top-level test.
   across units can be optimistic by the slew of a weak glue driver, 12 to
   40 ps in a comparison with a flat run of a small netlist and up to 20 ps on
   `mrb_fetch_slots`.
+- The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
+  20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
+  and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags` and
+  `mrb_tblver`, where an input reaches a macro pin through little logic.
+  Synthesis does no hold repair, and only the layout flow inserts buffers.
+  The budget gives no credit for a unit's own clock tree (83 ps at BC in
+  `mrb_qsched`), so hold repair after the clock tree inserted 1,230 buffers
+  in `mrb_fetch_slots` (8.3% of its area) and 157 in `mrb_qsched`.
+- The interface specification gives no bound on how long RREADY stays low.
+  It falls only while the port's four-beat input buffer is full, and a bound
+  would need a proof over every consumer of the returning beats.
+- In `mrb_train` the vector of a bag stopped by `SHAPE_CHANGE` onto a larger
+  dimension is written at `output + b * S` with the S of the job's first bag,
+  so it runs past its own S bytes and can run past an array sized for the
+  old dimension. The specification states this.
+- A job on a table number that a build lacks is tested in `tb_mrb_fetch` at
+  8 tables, with the fetch unit driving a real `mrb_tblver`, not at the top
+  level, because every top-level testbench is built at 64 tables.
 - Register to register, every unit meets setup in its own run except
   `mrb_out` in `mrb_train` (-140.0 ps), whose training build (the completion
   record writer) was synthesized for the first time here and has had no
@@ -453,10 +495,10 @@ every top-level test.
   The park and unpark outputs are not checked by the proof. The lock proof
   uses four held reads per pipe, below the sizing rule, and with two rows
   never refuses a host lock at the full share.
-- `sched_wait_full` holds every accumulator slot with long bags, so its
-  bound on the level wait is checked with few decisions. It passed on
-  `mrb_infer` with the count that runs while every slot is in use, and
-  failed without it.
+- `sched_wait_full` holds every accumulator slot not kept for an idle queue
+  with long bags, so its bound on the level wait is checked with few
+  decisions. It passed on `mrb_infer` with the count that runs while every
+  slot is in use, and failed without it.
 - Lowest-set-bit picks use the shared encoder `mrb_prio_enc` in
   `mrb_rr_arb`, `mrb_qsched`, `mrb_tblver`, `mrb_pool`, `mrb_out`, the row
   lock units and the optimizer's ticket picks.
