@@ -386,6 +386,27 @@ every top-level test.
   across units can be optimistic by the slew of a weak glue driver, 12 to
   40 ps in a comparison with a flat run of a small netlist and up to 20 ps on
   `mrb_fetch_slots`.
+- `reset_mid` fails on `mrb_train` (a known failure). After the reset in
+  mid-traffic, vector and record writes go to addresses that no job may
+  write, records leave as bursts of four beats, and a record is issued while
+  14 vector beats still wait for their B response. It passed before the
+  slot reservation, the poison change, the FIFO check and the port budget
+  were merged together, and it was not run on each alone, so the change that
+  caused it is not known. This is data corruption, and no release can ship
+  with it.
+- `sched_priority` fails on both variants (a known failure): a level-0 bag
+  leaves while levels 2 and 3 still hold more bags than there are slots,
+  because a level-0 queue with no bag in flight takes the slot kept for it.
+  The test still checks strict priority without the slot rule, and it has
+  not been brought in line with the specification.
+- `lock_slots_shared` stalls because reads of a parked slot that were picked
+  4 to 10 cycles after its locked read enter the 8-entry output pool of
+  `mrb_fetch_issue` after the park and are never moved on while the slot is
+  parked. Once a pipe's pool is full, its pick credit is zero and nothing
+  more is picked on that pipe, the rows of a queue's kept slot included. The
+  three-read bound of the held-read pools assumes the reads that follow a
+  park stop at three, which is short of the pick-to-park distance. This was
+  read from a stopped simulation of the failing seeds, not yet mended.
 - The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
   20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
   and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags` and
