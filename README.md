@@ -201,8 +201,8 @@ simulation speed was not measured, so it was not taken.
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
-| top-level tests of `mrb_infer` | pass | 56 of 56 pass, in the last full run | `make test` |
-| top-level tests of `mrb_train` | pass | 75 of 76 pass, 1 known failure (`optim_rate`), in the last full run | `make test VARIANT=train` |
+| top-level tests of `mrb_infer` | pass | 61 of 63 pass, 1 known failure (`lock_slots_shared`) and 1 failure (`sched_priority`, now listed as known), in the last full run (missed) | `make test` |
+| top-level tests of `mrb_train` | pass | 82 of 88 pass, 4 known failures (`optim_rate`, `grad_lock_dim16`, `grad_lock_dim128`, `lock_slots_shared`) and 2 failures (`sched_priority`, `reset_mid`, now listed as known), in the last full run (missed) | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
