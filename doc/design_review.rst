@@ -670,7 +670,8 @@ held for this change.
      - high
      - The reader counts the words in the fold and issues a word only while
        they and the FIFO's contents leave room in the 16-entry FIFO.
-       ``mrb_pool_fold_room`` and ``mrb_pool_acc_fold_credit`` check it.
+       ``mrb_pool_in_fifo_push_room`` of the drain FIFO and
+       ``mrb_pool_acc_fold_credit`` check it.
      - ``tb_mrb_pool`` (``acc_ready`` at 70% in random traffic)
    * - A deterministic bag drains through the fold with one copy, and each
        word passes its adders with -0.0 as the other operand. If that changed

@@ -113,7 +113,6 @@ module mrb_out_pack
   out_beat_t                             vector_beat;
   out_beat_t                             record_beat;
   out_beat_t                             push_beat;
-  logic                                  out_ready;
   logic                                  out_valid;
   out_beat_t                             out_beat;
   logic        [OutCountWidth-1:0]       out_count;
@@ -287,7 +286,7 @@ module mrb_out_pack
       .rst_n     (rst_n),
       .push_data (push_beat),
       .push_valid(record_push || vector_push),
-      .push_ready(out_ready),
+      .push_ready(),
       .pop_data  (out_beat),
       .pop_valid (out_valid),
       .pop_ready (sink_ready),
@@ -453,8 +452,6 @@ module mrb_out_pack
   end
 
 `ifndef SYNTHESIS
-  mrb_out_pack_room :
-  assert property (@(posedge clk) disable iff (!rst_n) record_push || vector_push |-> out_ready);
   mrb_out_pack_one_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(record_push && meta_out.valid));
   mrb_out_pack_stream_stable :

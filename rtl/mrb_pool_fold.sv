@@ -46,7 +46,6 @@ module mrb_pool_fold
   fold_t fold_out;
   word_t fold_out_value;
   word_t drain_value;
-  logic push_ready;
 
   // fold input: the word read, registered off the banks
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +173,7 @@ module mrb_pool_fold
       .rst_n     (rst_n),
       .push_data ('{data: drain_value, last: fold_out.last}),
       .push_valid(fold_out.valid),
-      .push_ready(push_ready),
+      .push_ready(),
       .pop_data  (acc),
       .pop_valid (acc_valid),
       .pop_ready (acc_ready),
@@ -184,8 +183,6 @@ module mrb_pool_fold
   assign word_valid = fold_out.valid;
 
 `ifndef SYNTHESIS
-  mrb_pool_fold_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fold_out.valid |-> push_ready);
   mrb_pool_fold_held_word :
   assert property (@(posedge clk) disable iff (!rst_n) fold_out.valid |-> fold_out.word_end);
 `endif

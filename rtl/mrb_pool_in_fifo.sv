@@ -29,7 +29,6 @@ module mrb_pool_in_fifo #(
   logic                      pop;
   logic                      read;
   logic [         Width-1:0] read_data;
-  logic                      head_ready;
   logic [HeadCountWidth-1:0] head_count;
 
   assign push_ready = count_q != CountWidth'(Depth);
@@ -85,7 +84,7 @@ module mrb_pool_in_fifo #(
       .rst_n     (rst_n),
       .push_data (T'(read_data)),
       .push_valid(reading_q),
-      .push_ready(head_ready),
+      .push_ready(),
       .pop_data  (pop_data),
       .pop_valid (pop_valid),
       .pop_ready (pop_ready),
@@ -93,8 +92,6 @@ module mrb_pool_in_fifo #(
   );
 
 `ifndef SYNTHESIS
-  mrb_pool_in_fifo_head_room :
-  assert property (@(posedge clk) disable iff (!rst_n) reading_q |-> head_ready);
   mrb_pool_in_fifo_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_q == stored_q + CountWidth'(head_count) + CountWidth'(reading_q));

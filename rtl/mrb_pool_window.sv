@@ -71,7 +71,6 @@ module mrb_pool_window
   beat_ptr_t                                     drain_next;
   logic                                          reading_q;
   pipe_beat_t                                    read_data;
-  logic                                          out_push_ready;
   logic       [$clog2(OutDepth+1)-1:0]           out_count;
 
   // row lookup, lowest free entry for a new row
@@ -236,7 +235,7 @@ module mrb_pool_window
       .rst_n     (rst_n),
       .push_data (read_data),
       .push_valid(reading_q),
-      .push_ready(out_push_ready),
+      .push_ready(),
       .pop_data  (out_beat),
       .pop_valid (out_valid),
       .pop_ready (out_ready),
@@ -289,8 +288,6 @@ module mrb_pool_window
   ) && $onehot0(
       head_match[1]
   ));
-  mrb_pool_window_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) reading_q |-> out_push_ready);
   mrb_pool_window_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(
