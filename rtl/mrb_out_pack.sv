@@ -24,7 +24,7 @@ module mrb_out_pack
     output job_done_t                  job_done,
     output logic                       stream_beat_event,
     output logic                       target_read,
-    output logic        [SlotWidth:0]  target_entry,
+    output logic        [ SlotWidth:0] target_entry,
     input  addr_t                      target_addr,
     output logic        [NumPorts-1:0] vec_run_valid,
     output write_run_t  [NumPorts-1:0] vec_run,
@@ -131,9 +131,9 @@ module mrb_out_pack
 
   // vector writes
   logic                                  run_sent_q;
-  tag_index_t                            next_tag_q   [ NumPorts];
-  logic        [         Tags-1:0]       tag_busy_q   [ NumPorts];
-  tag_entry_t  [         Tags-1:0]       tag_table_q  [ NumPorts];
+  tag_index_t                            next_tag_q   [   NumPorts];
+  logic        [         Tags-1:0]       tag_busy_q   [   NumPorts];
+  tag_entry_t  [         Tags-1:0]       tag_table_q  [   NumPorts];
 
   // accept accumulator beats while the output buffer has room for them
   always_comb begin
@@ -473,7 +473,9 @@ module mrb_out_pack
   end
   mrb_out_pack_grad_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grad_valid && !grad_ready |=> grad_valid && $stable(grad));
+      grad_valid && !grad_ready |=> grad_valid && $stable(
+      grad
+  ));
 `endif
 
 endmodule
