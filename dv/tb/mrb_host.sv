@@ -485,8 +485,8 @@ module mrb_host
   endtask
 
   // output array with a write window over each vector's bytes and none over its padding
-  function automatic void place_output(mrb_job j);
-    mrb_tbl_desc d = model.active(j.table_id);
+  function automatic void place_output(mrb_job j, mrb_tbl_desc desc = null);
+    mrb_tbl_desc d = desc != null ? desc : model.active(j.table_id);
     longint unsigned stride;
     if (j.out_addr != 0) return;
     // a job on a descriptor that is not valid may write one vector of 8 elements from output

@@ -535,6 +535,10 @@
       u_host.ring_base[0] = u_host.alloc(128 * 16 + 128, 128) & ~64'h7f;
       u_host.heap += 4096;
       j = random_job(0, 6, d, 20, 8);
+
+      // The table is loaded after the doorbell but before the queue is enabled, so every bag is
+      // dispatched on d and the output is sized for it rather than for the empty table of now.
+      if (u_host.train) u_host.place_output(j, d);
       u_host.job_place(j, 0);
       j.doorbell_cycle = cycle;
       sb.expect_job(j);

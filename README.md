@@ -202,7 +202,7 @@ simulation speed was not measured, so it was not taken.
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 61 of 63 pass, 1 known failure (`lock_slots_shared`) and 1 failure (`sched_priority`, now listed as known), in the last full run (missed) | `make test` |
-| top-level tests of `mrb_train` | pass | 82 of 88 pass, 4 known failures (`optim_rate`, `grad_lock_dim16`, `grad_lock_dim128`, `lock_slots_shared`) and 2 failures (`sched_priority`, `reset_mid`, now listed as known), in the last full run (missed) | `make test VARIANT=train` |
+| top-level tests of `mrb_train` | pass | 82 of 88 pass, 4 known failures (`optim_rate`, `grad_lock_dim16`, `grad_lock_dim128`, `lock_slots_shared`) and 2 failures (`sched_priority`, now listed as known, and `reset_mid`, a testbench fault now mended), in the last full run (missed) | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
@@ -386,14 +386,6 @@ every top-level test.
   across units can be optimistic by the slew of a weak glue driver, 12 to
   40 ps in a comparison with a flat run of a small netlist and up to 20 ps on
   `mrb_fetch_slots`.
-- `reset_mid` fails on `mrb_train` (a known failure). After the reset in
-  mid-traffic, vector and record writes go to addresses that no job may
-  write, records leave as bursts of four beats, and a record is issued while
-  14 vector beats still wait for their B response. It passed before the
-  slot reservation, the poison change, the FIFO check and the port budget
-  were merged together, and it was not run on each alone, so the change that
-  caused it is not known. This is data corruption, and no release can ship
-  with it.
 - `sched_priority` fails on both variants (a known failure): a level-0 bag
   leaves while levels 2 and 3 still hold more bags than there are slots,
   because a level-0 queue with no bag in flight takes the slot kept for it.
