@@ -101,6 +101,8 @@ module mrb_core
   logic grad_beat_ready;
   logic grad_done_valid;
   grad_done_t grad_done;
+  logic credit_valid;
+  opt_credit_t credit;
   logic [ReleaseLanes-1:0] release_valid;
   count_idx_t [ReleaseLanes-1:0] release_idx;
   table_t [NumPorts-1:0] mark_table;
@@ -589,7 +591,9 @@ module mrb_core
       .grad_beat          (grad_beat),
       .grad_beat_ready    (grad_beat_ready),
       .grad_done_valid    (grad_done_valid),
-      .grad_done          (grad_done)
+      .grad_done          (grad_done),
+      .credit_valid       (credit_valid),
+      .credit             (credit)
   );
 
   // version count releases, the optimizer on the last lane
@@ -696,7 +700,9 @@ module mrb_core
         .grad_done_valid    (grad_done_valid),
         .grad_done          (grad_done),
         .count_release_valid(release_valid[NumPorts]),
-        .count_release_idx  (release_idx[NumPorts])
+        .count_release_idx  (release_idx[NumPorts]),
+        .credit_valid       (credit_valid),
+        .credit             (credit)
     );
   end else begin : g_no_optim
     /* verilator lint_off UNUSEDSIGNAL */
@@ -715,6 +721,8 @@ module mrb_core
     assign grad_beat_ready = 1'b0;
     assign grad_done_valid = 1'b0;
     assign grad_done = '0;
+    assign credit_valid = 1'b0;
+    assign credit = '0;
     for (genvar port = 0; port < NumPorts; port++) begin : g_port
       assign wr_run_valid[port][WriteOptRow] = 1'b0;
       assign wr_run[port][WriteOptRow] = '0;

@@ -56,6 +56,7 @@ rtl/mrb_pool_rows.sv
 rtl/mrb_pool.sv
 rtl/mrb_out_pack.sv
 rtl/mrb_out_record.sv
+rtl/mrb_out_credit.sv
 rtl/mrb_out.sv
 rtl/mrb_core.sv
 rtl/mrb_infer.sv

@@ -44,7 +44,9 @@ module mrb_optim
     output logic                         grad_done_valid,
     output grad_done_t                   grad_done,
     output logic                         count_release_valid,
-    output count_idx_t                   count_release_idx
+    output count_idx_t                   count_release_idx,
+    output logic                         credit_valid,
+    output opt_credit_t                  credit
 );
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
@@ -120,8 +122,11 @@ module mrb_optim
   logic header_pipe_q;
   beat_count_t need_grad;
   beat_count_t need_row;
+  logic ring_room;
   logic space_room;
   logic intake_alloc;
+  logic header_claim;
+  logic skip_take;
   lane_count_t free_lanes;
   logic lock_queue_room;
   skip_count_t skip_count;
@@ -135,10 +140,10 @@ module mrb_optim
   group_idx_t beat_group_q;
   lane_mask_t beat_lanes;
 
-  assign space_room = ticket_count_t'(alloc_q - retire_q) < ticket_count_t'(NumTickets) &&
+  assign ring_room = ticket_count_t'(alloc_q - retire_q) < ticket_count_t'(NumTickets) &&
       grad_used_q + grad_count_t'(need_grad) <= grad_count_t'(GradRingBeats) &&
-      row_used_q[header_pipe_q] + row_count_t'(need_row) <= row_count_t'(RowRingBeats) &&
-      lock_queue_room;
+      row_used_q[header_pipe_q] + row_count_t'(need_row) <= row_count_t'(RowRingBeats);
+  assign space_room = ring_room && lock_queue_room;
 
   mrb_optim_intake #(
       .Cfg           (Cfg),
@@ -161,6 +166,8 @@ module mrb_optim
       .alloc_ticket   (alloc_ticket),
       .alloc_grad_base(grad_alloc_q),
       .alloc_valid    (intake_alloc),
+      .header_claim   (header_claim),
+      .skip_take      (skip_take),
       .grad_beat_valid(grad_beat_valid),
       .grad_beat_last (grad_beat.last),
       .grad_beat_ready(grad_beat_ready),
@@ -575,6 +582,25 @@ module mrb_optim
     end
   end
 
+  // Space goes back to mrb_out as it is freed here: a skipped header's at once, a row's ring
+  // beats when the engine has read them, and its ticket at retirement. mrb_out sends a header
+  // only against this credit, so a header is never refused for space held behind a lock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_valid <= 1'b0;
+      credit       <= '0;
+    end else begin
+      credit_valid   <= skip_take || free_space || retire;
+      credit.tickets <= 2'(skip_take) + 2'(retire);
+      credit.grad    <= (skip_take ? credit_beats_t'(need_grad) : '0) +
+          (free_space ? credit_beats_t'(grad_size_q[free_ticket]) : '0);
+      for (int p = 0; p < NumPorts; p++) begin
+        credit.row[p] <= (skip_take && header_pipe_q == 1'(p) ? credit_beats_t'(need_row) : '0) +
+            (free_space && pipe_q[free_ticket] == 1'(p) ? credit_beats_t'(row_size_q[free_ticket]) : '0);
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   initial begin
     assert (NumTickets == 1 << TicketWidth && NumTickets <= MaxOptimRows)
@@ -585,6 +611,8 @@ module mrb_optim
   assert property (@(posedge clk) disable iff (!rst_n)
       grad_used_q <= grad_count_t'(GradRingBeats) &&
       row_used_q[0] <= row_count_t'(RowRingBeats) && row_used_q[1] <= row_count_t'(RowRingBeats));
+  mrb_optim_credit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) header_claim |-> ring_room);
   mrb_optim_ack_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       lock_ack_valid |-> busy_q[lock_ack.ticket] &&

@@ -30,6 +30,8 @@ module mrb_optim_intake
     input opt_ticket_t alloc_ticket,
     input logic [GradPtrWidth-1:0] alloc_grad_base,
     output logic alloc_valid,
+    output logic header_claim,
+    output logic skip_take,
 
     // gradient beats of the decided headers, in order
     input logic grad_beat_valid,
@@ -108,6 +110,8 @@ module mrb_optim_intake
   assign grad_ready = !header_valid_q || header_take;
   assign slot_read = grad_valid && grad_ready;
   assign alloc_valid = header_take && !intake_skip;
+  assign header_claim = header_valid_q && !intake_skip;
+  assign skip_take = header_take && intake_skip;
 
   assign intake_skip_info = '{
           report: '{

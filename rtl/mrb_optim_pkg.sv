@@ -52,16 +52,6 @@ package mrb_optim_pkg;
     logic        error;
   } opt_skip_t;
 
-  // fmt of a gradient bag is that of its FP32 gradient entries, so the fetch
-  // unit passes the format of the table's rows in out_fmt instead
-  function automatic row_fmt_e row_fmt_of_grad(input out_fmt_e out_fmt);
-    case (out_fmt)
-      OutBf16: return FmtBf16;
-      OutFp16: return FmtFp16;
-      default: return FmtFp32;
-    endcase
-  endfunction
-
   // the lookup fields of a bag are not kept
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic optim_ctx_t ctx_of_bag(input bag_ctx_t bag);

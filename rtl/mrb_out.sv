@@ -57,7 +57,9 @@ module mrb_out
     output acc_beat_t grad_beat,
     input logic grad_beat_ready,
     input logic grad_done_valid,
-    input grad_done_t grad_done
+    input grad_done_t grad_done,
+    input logic credit_valid,
+    input opt_credit_t credit
 );
 
   localparam int unsigned Queues = Cfg.num_queues;
@@ -136,6 +138,11 @@ module mrb_out
   logic         [    Queues-1:0] list_push;
   logic         [    Queues-1:0] list_pop;
 
+  // optimizer credit of the gradient bag at each queue's head
+  logic         [    Queues-1:0] head_moved;
+  logic         [    Queues-1:0] credit_fit;
+  logic                          credit_take;
+
   // memory writes of the training variant
   logic                          stream_done_valid;
   job_done_t                     stream_done;
@@ -171,6 +178,7 @@ module mrb_out
     for (int queue = 0; queue < Queues; queue++) begin
       list_push[queue] = bag_valid && bag.queue_id == queue_t'(queue);
       list_pop[queue]  = select && select_queue == queue_t'(queue) && !select_packet.record;
+      head_moved[queue] = list_pop[queue] || (list_push[queue] && length_q[queue] == '0);
     end
   end
 
@@ -284,7 +292,8 @@ module mrb_out
           !record_due[queue];
       vector_ready[queue] = !record_ready[queue] && length_q[queue] != '0 &&
           entry_done_q[head_entry] && (entry_mode_q[head_entry] != PoolMean ||
-          entry_grad_q[head_entry] || entry_scaled_q[head_entry]);
+          entry_grad_q[head_entry] || entry_scaled_q[head_entry]) &&
+          (!entry_grad_q[head_entry] || credit_fit[queue]);
     end
   end
 
@@ -292,6 +301,7 @@ module mrb_out
   assign record_stream = Train ? '0 : record_ready;
   assign queue_request = record_stream | vector_ready;
   assign select = select_valid && packet_ready;
+  assign credit_take = select && !select_packet.record && select_packet.grad;
 
   mrb_rr_arb #(
       .Width(Queues)
@@ -437,6 +447,39 @@ module mrb_out
     assign unused_stream_done = ^{stream_done_valid, stream_done};
     // verilator lint_on UNUSEDSIGNAL
 
+    // A gradient bag leaves its queue only against optimizer credit, because its header would
+    // otherwise head the drain order while the optimizer's space is held behind a locked row.
+    opt_need_t entry_need_q[Entries];
+    opt_need_t [Queues-1:0] head_need;
+    logic [Queues-1:0] head_pipe;
+
+    always_ff @(posedge clk) begin
+      if (bag_valid) entry_need_q[bag_entry] <= opt_need_of(bag.out_fmt, bag.dim);
+    end
+
+    always_comb begin
+      for (int queue = 0; queue < Queues; queue++) begin
+        head_need[queue] = entry_need_q[head_q[queue]];
+        head_pipe[queue] = head_q[queue][EntryWidth-1];
+      end
+    end
+
+    mrb_out_credit #(
+        .Cfg   (Cfg),
+        .Queues(Queues)
+    ) u_credit (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .head_need   (head_need),
+        .head_pipe   (head_pipe),
+        .head_moved  (head_moved),
+        .take_valid  (credit_take),
+        .take_queue  (select_queue),
+        .credit_valid(credit_valid),
+        .credit      (credit),
+        .fit         (credit_fit)
+    );
+
     mrb_out_record #(
         .Cfg(Cfg)
     ) u_record (
@@ -482,8 +525,10 @@ module mrb_out
     // verilator lint_off UNUSEDSIGNAL
     logic unused_write;
     assign unused_write = ^{queue_cfg, rec_run_ready, rec_beat_ready, rec_done_valid, rec_done,
-        grad_done_valid, grad_done};
+        grad_done_valid, grad_done, credit_valid, credit, head_moved, credit_take};
     // verilator lint_on UNUSEDSIGNAL
+
+    assign credit_fit = '0;
 
     assign target_addr = '0;
     assign record_start = '0;

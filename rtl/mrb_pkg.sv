@@ -376,6 +376,16 @@ package mrb_pkg;
     return beat_count_t'((row_data_bytes(fmt, dim) + 12'(DataBytes - 1)) >> 6);
   endfunction
 
+  // fmt of a gradient bag is that of its FP32 gradient entries, so the fetch
+  // unit passes the format of the table's rows in out_fmt instead
+  function automatic row_fmt_e row_fmt_of_grad(input out_fmt_e out_fmt);
+    case (out_fmt)
+      OutBf16: return FmtBf16;
+      OutFp16: return FmtFp16;
+      default: return FmtFp32;
+    endcase
+  endfunction
+
   function automatic logic [11:0] row_bytes(input row_fmt_e fmt, input dim_t dim);
     return row_data_bytes(fmt, dim) + (fmt_is_quant(fmt) ? 12'd4 : 12'd0);
   endfunction
@@ -873,6 +883,28 @@ package mrb_pkg;
     lock_op_e    op;
     opt_ticket_t ticket;
   } opt_lock_ack_t;
+
+  // optimizer space of one gradient row, in beats of the gradient ring and of its port's row ring
+  typedef struct packed {
+    beat_count_t grad;
+    beat_count_t row;
+  } opt_need_t;
+
+  function automatic opt_need_t opt_need_of(input out_fmt_e out_fmt, input dim_t dim);
+    opt_need_t need;
+    need.grad = beat_count_t'((dim + dim_t'(15)) >> 4);
+    need.row  = row_data_beats(row_fmt_of_grad(out_fmt), dim);
+    return need;
+  endfunction
+
+  // optim to out: tickets and ring beats given back in one cycle
+  typedef logic [$clog2(2 * MaxRowBeats + 1)-1:0] credit_beats_t;
+
+  typedef struct packed {
+    logic [1:0]                   tickets;
+    credit_beats_t                grad;
+    credit_beats_t [NumPorts-1:0] row;
+  } opt_credit_t;
 
   // out to optim: header of a gradient accumulator, whose beats follow on acc_beat_t
   typedef struct packed {

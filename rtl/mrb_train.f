@@ -58,6 +58,7 @@ rtl/mrb_pool_rows.sv
 rtl/mrb_pool.sv
 rtl/mrb_out_pack.sv
 rtl/mrb_out_record.sv
+rtl/mrb_out_credit.sv
 rtl/mrb_out.sv
 rtl/mrb_optim_scale.sv
 rtl/mrb_optim_elem.sv
