@@ -65,6 +65,8 @@ module tb_mrb_optim;
   grad_done_t grad_done;
   logic count_release_valid;
   count_idx_t count_release_idx;
+  logic credit_valid;
+  opt_credit_t credit;
 
   mrb_optim #(
       .Cfg(Cfg)
@@ -108,7 +110,9 @@ module tb_mrb_optim;
       .grad_done_valid    (grad_done_valid),
       .grad_done          (grad_done),
       .count_release_valid(count_release_valid),
-      .count_release_idx  (count_release_idx)
+      .count_release_idx  (count_release_idx),
+      .credit_valid       (credit_valid),
+      .credit             (credit)
   );
 
   initial begin
@@ -299,6 +303,37 @@ module tb_mrb_optim;
     next_bag++;
   endtask
 
+  // mrb_out's credit: tickets and ring beats free in the optimizer less the headers sent
+  localparam int CreditTickets = Cfg.optim_rows;
+  localparam int CreditGrad = Cfg.optim_beats / 2;
+  localparam int CreditRow = Cfg.optim_beats / 4;
+  int credit_tickets;
+  int credit_grad;
+  int credit_row[NumPorts];
+
+  function automatic void credit_reset();
+    credit_tickets = CreditTickets;
+    credit_grad = CreditGrad;
+    foreach (credit_row[p]) credit_row[p] = CreditRow;
+  endfunction
+
+  function automatic bit credit_full();
+    return credit_tickets == CreditTickets && credit_grad == CreditGrad &&
+        credit_row[0] == CreditRow && credit_row[1] == CreditRow;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && credit_valid) begin
+      credit_tickets += int'(credit.tickets);
+      credit_grad += int'(credit.grad);
+      foreach (credit_row[p]) credit_row[p] += int'(credit.row[p]);
+      if (credit_tickets > CreditTickets || credit_grad > CreditGrad || credit_row[0] > CreditRow ||
+          credit_row[1] > CreditRow)
+        fail($sformatf("credit returned beyond the optimizer's space: %0d tickets, %0d gradient beats, %0d and %0d row beats",
+                       credit_tickets, credit_grad, credit_row[0], credit_row[1]));
+    end
+  end
+
   logic grad_ready_seen;
   logic beat_taken_seen;
   always @(posedge clk) begin
@@ -314,8 +349,18 @@ module tb_mrb_optim;
 
   task automatic send_header();
     int id;
+    int need_grad;
+    int need_row;
+    int pipe;
     id = pending.pop_front();
     header_active = 1'b1;
+    need_grad = (int'(bags[id].ctx.dim) + 15) / 16;
+    need_row = (int'(row_data_bytes(bags[id].fmt, bags[id].ctx.dim)) + 63) / 64;
+    pipe = int'(bags[id].ctx.pipe);
+    while (credit_tickets == 0 || credit_grad < need_grad || credit_row[pipe] < need_row) @(negedge clk);
+    credit_tickets--;
+    credit_grad -= need_grad;
+    credit_row[pipe] -= need_row;
     grad_valid = 1'b1;
     grad = '{pipe: bags[id].ctx.pipe, slot: bags[id].ctx.slot, error: bags[id].vector_error};
     do @(negedge clk); while (!grad_ready_seen);
@@ -680,6 +725,16 @@ module tb_mrb_optim;
       guard++;
       if (guard > 200000) fail($sformatf("%0d bags never completed", open_bags()));
     end
+
+    // every ticket and ring beat comes back once the rows have retired
+    guard = 0;
+    while (!credit_full()) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 1000)
+        fail($sformatf("credit not returned: %0d tickets, %0d gradient beats, %0d and %0d row beats free",
+                       credit_tickets, credit_grad, credit_row[0], credit_row[1]));
+    end
   endtask
 
   // reset in the middle of traffic: every model forgets its work, memory keeps its bytes
@@ -712,6 +767,7 @@ module tb_mrb_optim;
       state_writes[p].delete();
       for (int s = 0; s < MaxSlotsPerPipe; s++) slot_owner[p][s] = -1;
     end
+    credit_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -746,6 +802,7 @@ module tb_mrb_optim;
     lock_delay = 20;
     row_pool = 8;
     new_tables();
+    credit_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 

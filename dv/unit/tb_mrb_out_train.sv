@@ -2,7 +2,17 @@ module tb_mrb_out_train;
   import mrb_pkg::*;
   import mrb_tb_fp_pkg::*;
 
-  localparam mrb_cfg_t Cfg = MrbTrainCfg;
+  // An optimizer of 8 rows, so that the rows the model holds fill it with the few gradient jobs
+  // that the bench keeps open.
+  function automatic mrb_cfg_t small_optimizer(input mrb_cfg_t base);
+    mrb_cfg_t cfg;
+    cfg = base;
+    cfg.optim_rows = 8;
+    cfg.optim_beats = 128;
+    return cfg;
+  endfunction
+
+  localparam mrb_cfg_t Cfg = small_optimizer(MrbTrainCfg);
   localparam int unsigned Queues = 4;
   localparam int unsigned TargetJobs = 300;
   localparam int unsigned WatchdogCycles = 20000;
@@ -29,6 +39,7 @@ module tb_mrb_out_train;
     int beats;
     longint unsigned done_at;
     bit done_sent;
+    bit headed;
     bit taken;
   endclass
 
@@ -121,6 +132,8 @@ module tb_mrb_out_train;
   logic grad_beat_ready;
   logic grad_done_valid;
   grad_done_t grad_done;
+  logic credit_valid;
+  opt_credit_t credit;
 
   mrb_out #(
       .Cfg  (Cfg),
@@ -174,7 +187,9 @@ module tb_mrb_out_train;
       .grad_beat          (grad_beat),
       .grad_beat_ready    (grad_beat_ready),
       .grad_done_valid    (grad_done_valid),
-      .grad_done          (grad_done)
+      .grad_done          (grad_done),
+      .credit_valid       (credit_valid),
+      .credit             (credit)
   );
 
   initial clk = 1'b0;
@@ -199,10 +214,19 @@ module tb_mrb_out_train;
   job_item record_job;
   record_done_t rec_dones[$];
 
-  // optimizer model
+  // optimizer model, whose space is given back with each done pulse
+  localparam int unsigned OptTickets = Cfg.optim_rows;
+  localparam int unsigned OptGradBeats = Cfg.optim_beats / 2;
+  localparam int unsigned OptRowBeats = Cfg.optim_beats / 4;
   bag_item grad_item;
   int grad_beat_count;
   grad_item_t grad_dones[$];
+  int opt_tickets;
+  int opt_grad_beats;
+  int opt_row_beats[NumPorts];
+  bit hold_dones;
+  int held_phases;
+  int vectors_past_waiting;
 
   int unsigned seed;
   longint unsigned cycle;
@@ -223,6 +247,28 @@ module tb_mrb_out_train;
   function automatic void fail(input string reason);
     $display("FAIL tb_mrb_out_train: %s", reason);
     $fatal(1);
+  endfunction
+
+  // gradient ring and row ring beats of a gradient bag, the row in the table's format
+  function automatic int grad_beats_of(input bag_item item);
+    return (item.dim + 15) / 16;
+  endfunction
+
+  function automatic int row_beats_of(input bag_item item);
+    return (item.dim * (item.out_fmt == OutFp32 ? 4 : 2) + 63) / 64;
+  endfunction
+
+  // a finished gradient bag that the optimizer has no room for
+  function automatic bit grad_waiting();
+    foreach (slots[p, s]) begin
+      bag_item item;
+      item = slots[p][s];
+      if (item != null && item.grad && item.done_sent && !item.headed &&
+          (opt_tickets == OptTickets || opt_grad_beats + grad_beats_of(item) > OptGradBeats ||
+           opt_row_beats[item.pipe] + row_beats_of(item) > OptRowBeats))
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic int random_range(input int low, input int high);
@@ -327,6 +373,9 @@ module tb_mrb_out_train;
     rec_dones.delete();
     grad_item = null;
     grad_dones.delete();
+    opt_tickets = 0;
+    opt_grad_beats = 0;
+    foreach (opt_row_beats[p]) opt_row_beats[p] = 0;
     end_queue.delete();
     ends_pending = 0;
   endfunction
@@ -356,6 +405,8 @@ module tb_mrb_out_train;
       grad_beat_ready <= 1'b0;
       grad_done_valid <= 1'b0;
       grad_done       <= '0;
+      credit_valid    <= 1'b0;
+      credit          <= '0;
       clear_state();
     end else begin
       cycle <= cycle + 1;
@@ -364,6 +415,7 @@ module tb_mrb_out_train;
       vec_done_valid <= '0;
       rec_done_valid <= '0;
       grad_done_valid <= 1'b0;
+      credit_valid <= 1'b0;
 
       if (stream_req.tvalid) fail("stream beat in the training variant");
       if (rec_run_valid[1] || rec_beat_valid[1]) fail("record on port 1");
@@ -412,6 +464,7 @@ module tb_mrb_out_train;
             vec_dones[p].push_back(pending_done);
             run_item[p] = null;
             vectors++;
+            if (grad_waiting()) vectors_past_waiting++;
             last_progress = cycle;
           end
         end
@@ -520,6 +573,14 @@ module tb_mrb_out_train;
         grad_item = slots[grad.pipe][grad.slot];
         if (grad_item == null || !grad_item.grad) fail("gradient header of a lookup bag");
         if (grad.error !== grad_item.error) fail("gradient header error");
+        if (opt_tickets == OptTickets || opt_grad_beats + grad_beats_of(grad_item) > OptGradBeats ||
+            opt_row_beats[grad_item.pipe] + row_beats_of(grad_item) > OptRowBeats)
+          fail($sformatf("gradient header beyond the optimizer's space: %0d tickets, %0d gradient beats, %0d row beats on port %0d in use",
+                         opt_tickets, opt_grad_beats, opt_row_beats[grad_item.pipe], grad_item.pipe));
+        opt_tickets++;
+        opt_grad_beats += grad_beats_of(grad_item);
+        opt_row_beats[grad_item.pipe] += row_beats_of(grad_item);
+        grad_item.headed = 1'b1;
         grad_beat_count = 0;
       end
       if (grad_beat_valid && grad_item == null) fail("gradient beat before its header");
@@ -548,12 +609,22 @@ module tb_mrb_out_train;
       end
       grad_ready <= $urandom % 100 < ready_percent;
       grad_beat_ready <= $urandom % 100 < ready_percent;
-      if (grad_dones.size() != 0) begin
+      if (grad_dones.size() != 0 && !hold_dones) begin
         int pick;
         pick = $urandom % grad_dones.size();
         if (cycle >= grad_dones[pick].at) begin
           job_item job;
+          bag_item item;
           job = grad_dones[pick].job;
+          item = grad_dones[pick].item;
+          opt_tickets--;
+          opt_grad_beats -= grad_beats_of(item);
+          opt_row_beats[item.pipe] -= row_beats_of(item);
+          credit_valid <= 1'b1;
+          credit <= '0;
+          credit.tickets <= 2'd1;
+          credit.grad <= credit_beats_t'(grad_beats_of(item));
+          credit.row[item.pipe] <= credit_beats_t'(row_beats_of(item));
           grad_done_valid <= 1'b1;
           grad_done.queue_id <= job.queue_id;
           grad_done.job <= job_id_t'(job.number);
@@ -771,6 +842,22 @@ module tb_mrb_out_train;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     generate_on = 1'b1;
+
+    // The optimizer model holds its done pulses, and with them its space, as a row held behind a
+    // host lock would. Gradient bags then wait for space while the vectors of other queues leave.
+    hold_dones = 1'b0;
+    held_phases = 0;
+    vectors_past_waiting = 0;
+    for (int phase = 0; phase < 2; phase++) begin
+      while (jobs_started < TargetJobs * (phase + 1) / 5) @(posedge clk);
+      hold_dones = 1'b1;
+      repeat (4000) @(posedge clk);
+      $display("hold %0d: %0d tickets, %0d gradient beats, %0d and %0d row beats in use, waiting %0d, vectors %0d, jobs %0d",
+               phase, opt_tickets, opt_grad_beats, opt_row_beats[0], opt_row_beats[1], grad_waiting(),
+               vectors, jobs_started);
+      hold_dones = 1'b0;
+      held_phases++;
+    end
     while (jobs_started < TargetJobs / 2) @(posedge clk);
     ready_percent = 30;
     while (jobs_started < TargetJobs) @(posedge clk);
@@ -780,9 +867,11 @@ module tb_mrb_out_train;
     generate_on = 1'b0;
     repeat (50) @(posedge clk);
     foreach (slots[p, s]) if (slots[p][s] != null) fail("slot never freed");
+    if (opt_tickets != 0 || opt_grad_beats != 0) fail("optimizer space still in use at the end");
+    if (vectors_past_waiting == 0) fail("no vector left while a gradient bag waited for optimizer space");
     if (write_errors == 0 || record_errors == 0) fail("no write errors were exercised");
-    $display("jobs %0d, vectors %0d, gradients %0d, write errors %0d, record errors %0d", jobs_done,
-             vectors, gradients, write_errors, record_errors);
+    $display("jobs %0d, vectors %0d, gradients %0d, write errors %0d, record errors %0d, vectors past a gradient bag waiting for space %0d",
+             jobs_done, vectors, gradients, write_errors, record_errors, vectors_past_waiting);
     $display("PASS tb_mrb_out_train");
     $finish;
   end

@@ -1,0 +1,244 @@
+module mrb_out_credit_formal
+  import mrb_pkg::*;
+(
+    input logic clk,
+    input opt_need_t [3:0] head_need,
+    input logic [3:0] head_pipe,
+    input logic [3:0] head_moved,
+    input logic take_valid,
+    input queue_t take_queue,
+    input logic arrive,
+    input logic arrive_skip,
+    input logic free
+);
+
+  localparam mrb_cfg_t Cfg = MrbLayoutCfg;
+  localparam int unsigned Queues = 4;
+  localparam int unsigned NumTickets = Cfg.optim_rows;
+  localparam int unsigned GradRingBeats = Cfg.optim_beats / 2;
+  localparam int unsigned RowRingBeats = Cfg.optim_beats / 4;
+  localparam int unsigned Depth = NumTickets + 1;
+  localparam int unsigned IndexWidth = $clog2(Depth);
+
+  typedef struct packed {
+    opt_need_t need;
+    logic      pipe;
+  } header_t;
+
+  logic rst_n;
+  logic reset_done_q = 1'b0;
+
+  logic [Queues-1:0] fit;
+  logic credit_valid;
+  opt_credit_t credit;
+
+  // reset in the first cycle only
+  always_ff @(posedge clk) reset_done_q <= 1'b1;
+  assign rst_n = reset_done_q;
+
+  mrb_out_credit #(
+      .Cfg   (Cfg),
+      .Queues(Queues)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .head_need   (head_need),
+      .head_pipe   (head_pipe),
+      .head_moved  (head_moved),
+      .take_valid  (take_valid),
+      .take_queue  (take_queue),
+      .credit_valid(credit_valid),
+      .credit      (credit),
+      .fit         (fit)
+  );
+
+  // headers sent and not yet decided, then rows holding space, both in order
+  header_t sent_q[Depth];
+  logic [IndexWidth:0] sent_count_q;
+  header_t held_q[Depth];
+  logic [IndexWidth:0] held_count_q;
+
+  // optimizer space in use, as mrb_optim counts it
+  int unsigned used_tickets_q;
+  int unsigned used_grad_q;
+  int unsigned used_row_q[NumPorts];
+
+  // space given back in flight to the unit
+  int unsigned back_tickets;
+  int unsigned back_grad;
+  int unsigned back_row[NumPorts];
+
+  header_t taken;
+  header_t taken_q;
+  logic taken_valid_q;
+  header_t decided;
+  header_t freed;
+  logic decide;
+  logic release_space;
+
+  assign taken = '{need: head_need[take_queue], pipe: head_pipe[take_queue]};
+  assign decided = sent_q[0];
+  assign freed = held_q[0];
+  assign decide = arrive && sent_count_q != '0;
+  assign release_space = free && held_count_q != '0;
+
+  // mrb_out: the head of a queue is stable until it moves, and the select takes only a fitting
+  // head of a queue within the configuration, which moves it
+  always_comb begin
+    assume (32'(take_queue) < Queues);
+    if (take_valid) assume (fit[take_queue] && head_moved[take_queue]);
+    for (int q = 0; q < Queues; q++) begin
+      assume (32'(head_need[q].grad) <= GradRingBeats && 32'(head_need[q].row) <= RowRingBeats);
+    end
+  end
+
+  logic [Queues-1:0] moved_q;
+  opt_need_t [Queues-1:0] need_q;
+  logic [Queues-1:0] pipe_q;
+
+  always_ff @(posedge clk) begin
+    taken_valid_q <= rst_n && take_valid;
+    taken_q <= taken;
+    moved_q <= head_moved;
+    need_q  <= head_need;
+    pipe_q  <= head_pipe;
+  end
+
+  always_comb begin
+    if (reset_done_q) begin
+      for (int q = 0; q < Queues; q++) begin
+        if (!moved_q[q]) assume (head_need[q] == need_q[q] && head_pipe[q] == pipe_q[q]);
+      end
+    end
+  end
+
+  // mrb_optim: a skipped header gives its space back at once, a decided one when it is freed
+  always_comb begin
+    back_tickets = 0;
+    back_grad = 0;
+    back_row[0] = 0;
+    back_row[1] = 0;
+    if (credit_valid) begin
+      back_tickets = 32'(credit.tickets);
+      back_grad = 32'(credit.grad);
+      back_row[0] = 32'(credit.row[0]);
+      back_row[1] = 32'(credit.row[1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_count_q <= '0;
+      held_count_q <= '0;
+      used_tickets_q <= 0;
+      used_grad_q <= 0;
+      used_row_q[0] <= 0;
+      used_row_q[1] <= 0;
+      credit_valid <= 1'b0;
+      credit <= '0;
+      for (int i = 0; i < Depth; i++) begin
+        sent_q[i] <= '0;
+        held_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (decide) sent_q[i] <= i + 1 < Depth ? sent_q[i+1] : '0;
+        if (release_space) held_q[i] <= i + 1 < Depth ? held_q[i+1] : '0;
+      end
+      if (taken_valid_q) sent_q[32'(sent_count_q)-32'(decide)] <= taken_q;
+      if (decide && !arrive_skip) held_q[32'(held_count_q)-32'(release_space)] <= decided;
+      sent_count_q <= sent_count_q + (IndexWidth + 1)'(taken_valid_q) - (IndexWidth + 1)'(decide);
+      held_count_q <= held_count_q + (IndexWidth + 1)'(decide && !arrive_skip) -
+          (IndexWidth + 1)'(release_space);
+
+      used_tickets_q <= used_tickets_q + 32'(decide && !arrive_skip) - 32'(release_space);
+      used_grad_q <= used_grad_q + (decide && !arrive_skip ? 32'(decided.need.grad) : 0) -
+          (release_space ? 32'(freed.need.grad) : 0);
+      for (int p = 0; p < NumPorts; p++) begin
+        used_row_q[p] <= used_row_q[p] +
+            (decide && !arrive_skip && decided.pipe == 1'(p) ? 32'(decided.need.row) : 0) -
+            (release_space && freed.pipe == 1'(p) ? 32'(freed.need.row) : 0);
+      end
+
+      credit_valid <= (decide && arrive_skip) || release_space;
+      credit.tickets <= 2'(decide && arrive_skip) + 2'(release_space);
+      credit.grad <= (decide && arrive_skip ? credit_beats_t'(decided.need.grad) : '0) +
+          (release_space ? credit_beats_t'(freed.need.grad) : '0);
+      for (int p = 0; p < NumPorts; p++) begin
+        credit.row[p] <= (decide && arrive_skip && decided.pipe == 1'(p) ?
+            credit_beats_t'(decided.need.row) : '0) +
+            (release_space && freed.pipe == 1'(p) ? credit_beats_t'(freed.need.row) : '0);
+      end
+    end
+  end
+
+  // every sent header is decided with its space free in the optimizer
+  logic room;
+
+  assign room = used_tickets_q < NumTickets &&
+      used_grad_q + 32'(decided.need.grad) <= GradRingBeats &&
+      used_row_q[decided.pipe] + 32'(decided.need.row) <= RowRingBeats;
+
+  // Tickets and beats are each in exactly one place: free in the unit, sent, in use in the
+  // optimizer or on their way back. A take is still counted free while it sits in the take register.
+  int unsigned sent_tickets;
+  int unsigned sent_grad;
+  int unsigned sent_row[NumPorts];
+  int unsigned held_grad;
+  int unsigned held_row[NumPorts];
+
+  always_comb begin
+    sent_tickets = 32'(sent_count_q);
+    sent_grad = 0;
+    sent_row[0] = 0;
+    sent_row[1] = 0;
+    for (int i = 0; i < Depth; i++) begin
+      if (32'(i) < 32'(sent_count_q)) begin
+        sent_grad = sent_grad + 32'(sent_q[i].need.grad);
+        sent_row[sent_q[i].pipe] = sent_row[sent_q[i].pipe] + 32'(sent_q[i].need.row);
+      end
+    end
+    held_grad = 0;
+    held_row[0] = 0;
+    held_row[1] = 0;
+    for (int i = 0; i < Depth; i++) begin
+      if (32'(i) < 32'(held_count_q)) begin
+        held_grad = held_grad + 32'(held_q[i].need.grad);
+        held_row[held_q[i].pipe] = held_row[held_q[i].pipe] + 32'(held_q[i].need.row);
+      end
+    end
+  end
+
+  tickets_kept :
+  assert property (@(posedge clk) !rst_n ||
+    32'(u_dut.tickets_q) + sent_tickets + used_tickets_q + back_tickets == NumTickets);
+  grad_kept :
+  assert property (@(posedge clk) !rst_n ||
+    32'(u_dut.grad_q) + sent_grad + used_grad_q + back_grad == GradRingBeats);
+  row_kept :
+  assert property (@(posedge clk) !rst_n ||
+    32'(u_dut.row_q[0]) + sent_row[0] + used_row_q[0] + back_row[0] == RowRingBeats &&
+    32'(u_dut.row_q[1]) + sent_row[1] + used_row_q[1] + back_row[1] == RowRingBeats);
+  used_match :
+  assert property (@(posedge clk) !rst_n || used_tickets_q == 32'(held_count_q) &&
+    used_grad_q == held_grad && used_row_q[0] == held_row[0] && used_row_q[1] == held_row[1]);
+  back_range :
+  assert property (@(posedge clk) !rst_n || credit_valid || credit == '0);
+
+  for (genvar q = 0; q < Queues; q++) begin : g_fit
+    fit_true :
+    assert property (@(posedge clk) !rst_n || !u_dut.fit[q] || !taken_valid_q && !moved_q[q] &&
+      u_dut.tickets_q != '0 && 32'(u_dut.grad_q) >= 32'(need_q[q].grad) &&
+      32'(u_dut.row_q[pipe_q[q]]) >= 32'(need_q[q].row));
+  end
+
+  take_match :
+  assert property (@(posedge clk) !rst_n || u_dut.take_q == taken_valid_q);
+  sent_bound :
+  assert property (@(posedge clk) !rst_n || 32'(sent_count_q) + 32'(held_count_q) <= NumTickets);
+
+  // property
+  credit_room :
+  assert property (@(posedge clk) !rst_n || !decide || arrive_skip || room);
+
+endmodule
