@@ -1013,14 +1013,23 @@ the top-level tests, are open.
        pipe's drain order in ``mrb_out``, so the lookup vectors of every
        other queue on that pipe wait until the release.
      - high
-     - Open. The slot rule does not reach it, because the blocked resource
-       is the drain order of a pipe. A fix grants a gradient bag only
-       against an optimizer credit (a ticket and the largest gradient ring
-       share, returned with ``grad_done``), or lets ``mrb_out`` drain another
-       queue's done bag past a refused header.
-     - run at the top level on ``mrb_train`` (dimensions 16 and 128, seeds 1
-       and 2): the lookups of the other queue wait until the release before
-       and after the slot rule, a known issue
+     - ``mrb_out`` selects a gradient bag only against optimizer credit: a
+       ticket and the bag's own gradient ring and row ring beats, returned
+       by ``mrb_optim`` as it frees them. A queue whose head waits for credit
+       is skipped, so the other queues' vectors leave and the gradient bags
+       wait in their slots. The credit is taken at the output select and not
+       at the scheduler's grant, so it is not held across the gradient
+       fetch and the optimizer keeps its concurrency. A header that reaches
+       the optimizer always finds its space, which also keeps the
+       ``grad_race`` case above closed.
+     - top-level ``grad_lock_dim16`` and ``grad_lock_dim128`` on
+       ``mrb_train`` (fail before the fix), ``tb_mrb_out_train`` (the
+       optimizer model holds its space, vectors must pass the waiting
+       gradient bags, and a header beyond the model's space fails),
+       ``tb_mrb_optim`` (headers sent against the returned credit, every
+       ticket and beat back at the end), formal ``mrb_out_credit``
+       (planted faults c01 and c02), ``mrb_optim_credit_room`` in every
+       run
    * - ``mrb_infer``: queues 0, 2 and 3 each post 100 bags that hold row 17
        (locked by the host) among up to three other rows, in random order
        modes, and queue 1 then posts two jobs of two-row bags. At some seeds

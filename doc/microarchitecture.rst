@@ -627,6 +627,12 @@ engine has read it. A row that waits for its lock therefore holds its own
 space and that of every later row, and a row held by a long host lock stops
 new updates once the gradient ring or the tickets run out. Freeing tickets
 out of order would not remove that stall while the rings free in order.
+``mrb_out`` sends a header only against the credit that ``mrb_optim``
+returns (see Output writes), so a header is never refused for tickets or
+ring space, and the stall holds only the gradient bags, in their slots
+(``mrb_optim_credit_room``). A header can still wait a few cycles for an
+Adagrad lane, the two-entry beat queue or the lock command queue, all of
+which drain without a lock.
 
 .. list-table:: Optimizer latencies
    :header-rows: 1
@@ -666,7 +672,7 @@ unless noted, and are counted between the first and the last completion of
    * - FP32
      - Adagrad
      - 400
-     - 0.092
+     - 0.087
    * - BF16
      - SGD
      - 400
@@ -1020,6 +1026,23 @@ through unchanged until ``last``. Its MEAN mode never waits for a scale. The
 slot is freed when the last beat is taken, without ``count_release``, which
 ``mrb_optim`` sends. A gradient free uses the other ``slot_free`` lane when a
 vector frees a slot in the same cycle.
+
+A gradient bag is selected only against optimizer credit, because its header
+would otherwise head the drain order while the optimizer holds its space
+behind a locked row, and the vectors of every queue would wait behind it.
+``mrb_out_credit`` counts the optimizer's free tickets, gradient ring beats
+and row ring beats of each port, less those of the headers already selected.
+The need of each bag is taken from its dimension and format at dispatch
+(``opt_need_of``: ``ceil(dim / 16)`` gradient beats and the row's data beats
+in the table's format). A queue whose head is a gradient bag is offered to
+the arbiter only while a ticket and the bag's ring beats on its pipe's port
+are free, so it is skipped and the other queues are served while it waits.
+The select takes the credit. ``mrb_optim`` gives it back on ``credit`` as it
+frees its own space: a skipped header's at its decision, a row's ring beats
+once the engine has read them, and its ticket at retirement. Each queue's
+fit is registered to keep the compare out of the select path. The take lands
+a cycle after the select, so every fit is held low for two cycles after a
+take, and a queue's fit for one cycle after its head moves.
 
 Each queue keeps one counter per value of ``job[0]``, raised when a bag of
 that job is selected and lowered by the bag's vector ``wr_done`` or its

@@ -98,7 +98,7 @@ Unit tests
    * - ``tb_mrb_out_train``
      - ``mrb_out`` with ``Train``
      - vector runs, strobes, record placement and order, record after every
-       vector write, error codes, gradient hand-off
+       vector write, error codes, gradient hand-off, optimizer credit (below)
    * - ``tb_mrb_axim_write``
      - ``mrb_axim`` write side
      - bursts, 4 KiB splits, whole-burst buffering, reordered B, errors per
@@ -115,10 +115,21 @@ Unit tests
      - every written byte of SGD and Adagrad updates on FP32, BF16 and FP16
        rows of dimension 8 to 512 against a C reference, shared rows, read
        and write errors, skipped bags, bags poisoned at dispatch whose
-       header has no error flag, resets in mid-traffic, update rate
+       header has no error flag, resets in mid-traffic, update rate, headers
+       sent only against the returned credit, every ticket and ring beat
+       returned once the rows have retired
    * - ``tb_mrb_bfm``
      - testbench models
      - memory and stream sink protocol checks flag bad traffic
+
+The optimizer model of ``tb_mrb_out_train`` keeps the space of every
+gradient header it takes (a ticket, ``ceil(dim / 16)`` gradient beats and
+the row's beats in the bag's format on its port, from the sizes of
+``MrbTrainCfg``) and fails on a header beyond it. It gives the space back
+with each ``grad_done`` on ``credit``. Twice in a run it holds every
+``grad_done`` for 4,000 cycles, as a row behind a host lock would, and the
+bench counts the vectors written while a finished gradient bag waits for
+space. It fails when none was.
 
 The split-row case of ``tb_mrb_pool`` runs four rounds. A deterministic
 BF16 bag of two rows returns the first beats of its second row, which wait in
@@ -786,7 +797,7 @@ reset in mid-operation is not covered. A ``.sby`` file names only the files of
 ``read_slang`` (``-y rtl``), which takes each module and package from the file
 of its name, so a unit split into more files needs no change to the proof.
 
-Three harnesses close by k-induction (smtbmc with yices). Each also asserts
+Four harnesses close by k-induction (smtbmc with yices). Each also asserts
 invariants that tie its shadow to the unit's registers by hierarchical name
 (every write ID in exactly one place, count entries equal to the bags on
 them, a pending grant holding its slot), and these are proved along with the
@@ -1054,6 +1065,19 @@ assume these contract terms from the checker instance.
      - ``mrb_rr_arb``, width 4
      - abc pdr, proved
      - ``mrb_rr_arb_onehot``, ``mrb_rr_arb_grant_requested``
+   * - ``credit_room``
+     - A gradient header that the optimizer decides without skipping finds
+       a ticket and its ring beats free. The harness keeps the optimizer's
+       space in use, frees it in order and gives it back on ``credit`` as
+       ``mrb_optim`` does. The invariants ``tickets_kept``, ``grad_kept``
+       and ``row_kept`` hold each ticket and beat in exactly one place (free
+       in ``mrb_out_credit``, sent, in use or on its way back), and
+       ``fit_true`` holds a registered fit to the counters.
+     - ``mrb_out_credit``, 4 queues, sizes of ``MrbLayoutCfg`` (2 tickets,
+       32 gradient beats, 16 row beats per port)
+     - k-induction, depth 4, proved
+     - ``mrb_optim_credit_room``, ``mrb_out_credit_take_fit``,
+       ``mrb_out_credit_bound``
 
 The assumptions are as follows:
 
@@ -1093,6 +1117,11 @@ The assumptions are as follows:
   ``inval_ready`` are high, nothing is delivered and ``inval_done`` follows
   each invalidation by a cycle. Every input is free from step 27.
 * ``mrb_rr_arb``: a request is held until it is granted with ``advance``.
+* ``mrb_out_credit``: the need and pipe at a queue's head change only in
+  the cycle after ``head_moved``, each need is within the rings, and a take
+  names a queue within the configuration whose fit is high and whose head
+  moves. Headers are decided in the order they were taken, each at any time
+  and skipped or not, and the space in use is freed in order at any time.
 
 A commit can wait up to four cycles for a count entry. When the committing
 table's entry still counts bags and the only reusable entry has just died,
@@ -1316,6 +1345,16 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
        as drained twice, so the margin falls short and slots kept for no
        queue are never granted
      - ``margin_match``, step 8
+   * - c01
+     - ``mrb_out_credit``, 8
+     - the fit is held low only in the cycle after a take, so a second
+       gradient bag is sent against space that the first has taken
+     - ``fit_true``, step 5
+   * - c02
+     - ``mrb_out_credit``, 8
+     - row ring space is always taken from port 0, so headers of port 1
+       are sent beyond that port's row ring
+     - ``row_kept``, step 5
 
 The retire watermark of ``mrb_tblver`` is bounded at depth 10 from reset,
 which covers a version retired after its last release but not a long
@@ -1416,6 +1455,9 @@ proofs took 7.0 min.
    * - ``mrb_rr_arb``
      - abc pdr
      - below 1 s
+   * - ``mrb_out_credit``
+     - k-induction, depth 4
+     - 2 s, from a later run of this proof and its faults alone
    * - ``mrb_tblver``
      - k-induction, depth 8
      - 35 s

@@ -85,7 +85,9 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   deterministic WSUM bags from the gradient array, then SGD or row-wise
   Adagrad with FP32 state, pipelined square root and divide, FP16 round to
   nearest even and BF16 stochastic rounding from a 32-bit LFSR, under row
-  locks, up to 128 rows in progress.
+  locks, up to 128 rows in progress. A gradient bag leaves `mrb_out` only
+  against optimizer credit, so bags that the optimizer has no room for wait
+  in their slots and never hold back other queues' vectors.
 
 ## Documents
 
@@ -196,7 +198,7 @@ simulation speed was not measured, so it was not taken.
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,595 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
-| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.092 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
+| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.087 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
 | the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
@@ -212,8 +214,8 @@ simulation speed was not measured, so it was not taken.
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
-| SymbiYosys proofs | all proved | 4 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 8.5 minutes with the planted faults at three jobs on a loaded machine | `make formal` |
-| planted faults of the proofs | each fails its proof on its named assertion | 27 of 27 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`) | `make formal` |
+| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), wall time not recorded in the last run | `make formal` |
+| planted faults of the proofs | each fails its proof on its named assertion | 33 of 33 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 2 of `mrb_out_credit`) | `make formal` |
 | `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 55.5 minutes / 208.1 CPU minutes (11,917 s user, 568 s system) in the last full run, at `JOBS=6` while two synthesis runs used the other cores (missed); 37.7 minutes in the run before, alone | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
@@ -307,7 +309,7 @@ every top-level test.
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
   formed.
-- The optimizer misses its rate after two attempts: 0.092 / 0.092 / 0.102 /
+- The optimizer misses its rate after two attempts: 0.092 / 0.087 / 0.102 /
   0.102 rows per cycle (FP32 SGD, FP32 Adagrad, BF16 SGD, BF16 Adagrad) at
   dimension 128 with 400-cycle memory in `tb_mrb_optim`, against about 0.25
   (FP32) and 0.5 (BF16) that two ports carry. The gradient channel and the
@@ -320,12 +322,13 @@ every top-level test.
   to 0.034 (FP32 SGD and Adagrad, BF16 SGD) with 64-bit ones and lookup jobs
   always pending, against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
   figures less 10%), and is a known failure. The test draws the offset and
-  index widths of each case from its seed. Measured on an instrumented run:
+  index widths of each case from its seed, and its run at seed 1 measured
+  0.045 / 0.027 / 0.046 / 0.046. Measured on an instrumented run:
   a lock is acknowledged 640 to 770 cycles after its header, because it waits for
   every read checked before it to deliver at 400-cycle latency, against
   about 50 cycles in the unit bench. The 64-row gradient ring and the 32-row
-  FP32 row ring are held across that wait, so the optimizer's intake waits
-  on ring space about half the time in the SGD cases, which caps it near
+  FP32 row ring are held across that wait, so gradient headers wait for
+  ring space about half the time in the SGD cases, which caps it near
   0.05. One gradient queue also gets only one bag per 21 to 33 cycles from
   fetch (the header in flight, one bag formed at a time per queue). A
   release invalidates only the lines of its row (5.9 cycles on average in
@@ -351,15 +354,9 @@ every top-level test.
   tested bound.
 - Optimizer tickets and the gradient ring retire in order, so a row held by a
   long host lock stalls new updates once the ring or the 128 tickets run out.
-- While software holds a lock on the first row of a running gradient job, a
-  lookup job of other rows on another queue does not complete until the
-  release (`grad_lock_dim16` and `grad_lock_dim128`, known failures). The
-  optimizer writes the next 127 rows at dimension 16 and 63 at dimension 128
-  and then takes no more, and no vector of the lookup is written. At
-  dimension 16 all ten lookup bags are dispatched but not output. At
-  dimension 128 the gradient queue holds 113 slots, and the one lookup bag
-  that gets the slot kept for its queue is not output either. The
-  specification lets only bags that need the locked row wait.
+  The gradient bags then wait in their slots, up to 113 of them for a queue
+  running alone, and the lookups of other queues complete with the slots
+  left (`grad_lock_dim16` and `grad_lock_dim128`).
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
@@ -488,8 +485,11 @@ every top-level test.
 - The proofs cover `mrb_qsched` (open descriptor reads counted from its
   ports), the write side of `mrb_axim`, `mrb_tblver` (two release lanes, one
   version per snapshot, snapshot descriptor, with the descriptor RAMs
-  modelled in the harness) and `mrb_rr_arb`, by induction, with reset in the
-  first cycle only. `mrb_dedup` (each request leaves once, intact, within a
+  modelled in the harness), `mrb_rr_arb` and `mrb_out_credit`, by
+  induction, with reset in the first cycle only. The `mrb_out_credit` harness
+  keeps the optimizer's space in a model of its own, so the proof does not
+  reach the RTL of `mrb_optim`. There the same rule is checked in simulation
+  only (`mrb_optim_credit_room`). `mrb_dedup` (each request leaves once, intact, within a
   bound) is bounded at depth 13 in `make formal`, and its depth-14 run of
   `make formal-deep` has not been run to the end (a depth-15 trial passed
   steps 0 to 13 in 5.5 minutes). Its induction fails from an unreachable
