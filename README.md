@@ -357,6 +357,11 @@ every top-level test.
   The gradient bags then wait in their slots, up to 113 of them for a queue
   running alone, and the lookups of other queues complete with the slots
   left (`grad_lock_dim16` and `grad_lock_dim128`).
+- A gradient bag leaves `mrb_out` only once its whole optimizer need is
+  free, and the output arbiter skips it meanwhile. Gradient bags of other
+  queues with smaller needs can take the credit first each time it returns,
+  so the wait of a gradient queue on a wide table beside gradient queues on
+  narrow tables has no bound. No test drives that case.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
