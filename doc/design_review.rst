@@ -939,8 +939,9 @@ Slot reservation
 The slot kept for every queue with no bag in flight was planned after the
 first case below was run at the top level. The plan was then given with the
 requirements to a reviewer who had no part in it, and the other rows are the
-faults reported. The gradient case and the reorder window case, found by
-the top-level tests, are open.
+faults reported. The gradient case and the reorder window case were found
+by the top-level tests. The gradient case is fixed in ``mrb_out``, and the
+reorder window case is open.
 
 .. list-table::
    :header-rows: 1
