@@ -372,57 +372,180 @@
       make_table(40, TbFmtFp32, dim, 4_194_304, 0, d, 0);
     endtask
 
-    // strict priority: a lower level gets a bag only when no higher-level queue has one formed
+    // bags of rows that no other bag of the test reads, so every row read names its bag
+    function mrb_job distinct_job(int q, mrb_tbl_desc d, int bags, int rows, ref int next_index);
+      mrb_job j = new();
+      j.queue = q;
+      j.table_id = 40;
+      j.pool = TbPoolSum;
+      j.order = TbOrderArrival;
+      j.out_fmt = TbOutBf16;
+      j.tag = $urandom;
+
+      // an odd multiplier permutes the row numbers modulo a power of two
+      for (int b = 0; b < bags; b++) begin
+        longint picks[$];
+        for (int i = 0; i < rows; i++) begin
+          picks.push_back(longint'((64'(next_index) * 64'd2_654_435_761 + 64'(seed)) % d.rows));
+          next_index++;
+        end
+        j.add_bag(picks);
+      end
+      return j;
+    endfunction
+
+    // leading bags of a queue whose last row beat came before the given cycle, at least those that had left by then
+    function int bags_left_by(longint unsigned last_beat_max[$], longint unsigned at);
+      int count = 0;
+      while (count < last_beat_max.size() && last_beat_max[count] < at) count++;
+      return count;
+    endfunction
+
+    // A bag is in flight from its dispatch, which comes before its first row read, until its vector leaves, which
+    // comes after its last row beat. A lower-level queue with no bag in flight takes its kept slot while level 3
+    // waits, and the bags in flight never use the slots kept for the queues that have none.
     task test_sched_priority();
+      localparam int Slots = 128;
+      localparam int Queues = 16;
+      localparam int Levels = 3;
+      localparam int RowsPerBag = 16;
       mrb_tbl_desc d;
-      mrb_job high;
-      mrb_job middle;
-      mrb_job low;
+      mrb_job jobs[Levels];
+      string names[Levels] = '{"level 3", "level 2", "level 0"};
+      int bag_counts[Levels] = '{300, 80, 30};
+      int next_index = 0;
+      int held;
+      int owner_queue[longint];
+      int owner_bag[longint];
+      longint unsigned first_read[Levels][$];
+      longint unsigned last_beat[Levels][$];
+      longint unsigned last_beat_max[Levels][$];
+      int beats[Levels][$];
+      int row_beats;
       bit seen_middle = 0;
       bit seen_low = 0;
-      int slots = 128;
-      void'($value$plusargs("SCHED_SLOTS=%d", slots));
       max_cycles = 4_000_000;
       start_block();
       sched_table(d, 512);
+      row_beats = row_size(d.fmt, d.dim) / 64;
+      for (int p = 0; p < 2; p++) begin
+        mem[p].logging = 1;
+        mem[p].ar_log.delete();
+        mem[p].beat_log.delete();
+      end
+
+      // queues 3 to 15 never have a bag, so each keeps a slot and a queue holds at most the rest
+      held = Slots - (Queues - Levels);
       u_host.queue_setup(0, 4, 3, 1, 0);
       u_host.queue_setup(1, 4, 2, 1, 0);
       u_host.queue_setup(2, 4, 0, 1, 0);
-      high = uniform_job(0, 40, d.rows, 300, 16, 16);
-      middle = uniform_job(1, 40, d.rows, 80, 16, 16);
-      low = uniform_job(2, 40, d.rows, 30, 16, 16);
-      u_host.job(high);
-      while (high.next_bag < 50) @(posedge clk);
-      u_host.job(low);
-      u_host.job(middle);
+      foreach (jobs[q]) begin
+        jobs[q] = distinct_job(q, d, bag_counts[q], RowsPerBag, next_index);
+        for (int b = 0; b < jobs[q].num_bags(); b++)
+          for (longint unsigned i = jobs[q].offsets[b]; i < jobs[q].offsets[b+1]; i++) begin
+            owner_queue[jobs[q].indices[i]] = q;
+            owner_bag[jobs[q].indices[i]] = b;
+          end
+      end
+      u_host.job(jobs[0]);
+      while (jobs[0].next_bag < 50) @(posedge clk);
+      u_host.job(jobs[2]);
+      u_host.job(jobs[1]);
       for (int p = 0; p < 2; p++) mem[p].start_window();
 
-      // every bag dispatched is in a slot until it is output, so at most 128 higher-level bags remain
+      // the ports stay full under level 3 until the first lower-level vector
       while (!(seen_middle && seen_low) && sb.outstanding() != 0) begin
         @(posedge clk);
-        if (!seen_middle && middle.next_bag > 0) begin
+        if (!seen_middle && jobs[1].next_bag > 0) begin
           seen_middle = 1;
           for (int p = 0; p < 2; p++) mem[p].measuring = 0;
-          tb_note($sformatf("level 2 first vector with %0d level 3 bags not yet output", bags_left(high)));
-          if (bags_left(high) > slots)
-            tb_error($sformatf("level 2 bag output while level 3 still had %0d bags, more than the %0d slots",
-                               bags_left(high), slots));
+          tb_note($sformatf("level 2 first vector with %0d level 3 bags not yet output", bags_left(jobs[0])));
           for (int p = 0; p < 2; p++)
             if (mem[p].utilization() < 0.90)
               tb_error($sformatf("port %0d used %0.1f%% of read-beat slots under level 3, so the ports did not limit it",
                                  p, 100.0 * mem[p].utilization()));
         end
-        if (!seen_low && low.next_bag > 0) begin
+        if (!seen_low && jobs[2].next_bag > 0) begin
           seen_low = 1;
           tb_note($sformatf("level 0 first vector with %0d level 3 and %0d level 2 bags not yet output",
-                            bags_left(high), bags_left(middle)));
-          if (bags_left(high) + bags_left(middle) > slots)
-            tb_error($sformatf("level 0 bag output while levels 3 and 2 still had %0d bags, more than the %0d slots",
-                               bags_left(high) + bags_left(middle), slots));
+                            bags_left(jobs[0]), bags_left(jobs[1])));
         end
       end
       drain(3_000_000);
       check_completion_counts();
+      for (int p = 0; p < 2; p++) mem[p].logging = 0;
+
+      // first row read and last row beat of every bag
+      foreach (jobs[q]) begin
+        for (int b = 0; b < jobs[q].num_bags(); b++) begin
+          first_read[q].push_back('1);
+          last_beat[q].push_back(0);
+          beats[q].push_back(0);
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        rd_access_t reads[$] = mem[p].ar_log;
+        rd_access_t returns[$] = mem[p].beat_log;
+        foreach (reads[i]) begin
+          longint row;
+          if (reads[i].addr < d.base) continue;
+          row = longint'((reads[i].addr - d.base) / longint'(d.stride));
+          if (!owner_queue.exists(row)) continue;
+          if (reads[i].cycle < first_read[owner_queue[row]][owner_bag[row]])
+            first_read[owner_queue[row]][owner_bag[row]] = reads[i].cycle;
+        end
+        foreach (returns[i]) begin
+          longint row;
+          if (returns[i].addr < d.base) continue;
+          row = longint'((returns[i].addr - d.base) / longint'(d.stride));
+          if (!owner_queue.exists(row)) continue;
+          beats[owner_queue[row]][owner_bag[row]]++;
+          if (returns[i].cycle > last_beat[owner_queue[row]][owner_bag[row]])
+            last_beat[owner_queue[row]][owner_bag[row]] = returns[i].cycle;
+        end
+      end
+      foreach (jobs[q]) begin
+        longint unsigned running = 0;
+        for (int b = 0; b < jobs[q].num_bags(); b++) begin
+          if (beats[q][b] < RowsPerBag * row_beats)
+            tb_error($sformatf("%s bag %0d: %0d row beats read, %0d expected", names[q], b, beats[q][b],
+                               RowsPerBag * row_beats));
+          if (last_beat[q][b] > running) running = last_beat[q][b];
+          last_beat_max[q].push_back(running);
+        end
+      end
+
+      // a queue still has a bag to dispatch while fewer of its bags have left than its count less the slots it can hold
+      for (int q = 1; q < Levels; q++) begin
+        int waiting = bag_counts[0] - held - bags_left_by(last_beat_max[0], first_read[q][0]);
+        tb_note($sformatf("%s first row read at %0d with at least %0d level 3 bags to dispatch", names[q],
+                          first_read[q][0], waiting));
+        if (waiting <= 0)
+          tb_error($sformatf("%s got its first bag only after level 3 had dispatched its last, not in its kept slot",
+                             names[q]));
+      end
+
+      // bags surely in flight at each first row read
+      begin
+        int most = 0;
+        longint unsigned most_at = 0;
+        foreach (jobs[q])
+          foreach (first_read[q][b]) begin
+            longint unsigned at = first_read[q][b];
+            int count = 0;
+            foreach (jobs[k])
+              foreach (first_read[k][i]) if (first_read[k][i] <= at && last_beat[k][i] >= at) count++;
+            if (count > most) begin
+              most = count;
+              most_at = at;
+            end
+          end
+        tb_note($sformatf("at most %0d bags surely in flight, at %0d, of the %0d that the kept slots leave", most,
+                          most_at, held));
+        if (most > held)
+          tb_error($sformatf("%0d bags in flight at %0d, more than the %0d slots not kept for the %0d idle queues", most,
+                             most_at, held, Queues - Levels));
+      end
     endtask
 
     // row shares follow the weights within one level, for bags of different sizes
