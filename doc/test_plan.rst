@@ -316,11 +316,16 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        poll)
    * - ``sched_priority``
      - A level 3 queue with 300 bags of 16 rows of 2 KiB is running when a
-       level 2 and a level 0 queue get jobs. A lower level may get a bag
-       only once every higher-level bag is dispatched, and a dispatched bag
-       holds a slot until it is output.
-     - higher-level bags not yet output at the first vector of a lower
-       level, at most 128
+       level 2 and a level 0 queue get jobs. Every row of the test belongs
+       to one bag, so a bag is surely in flight from its first row read to
+       its last row beat, and a queue that has output ``k`` bags by a cycle
+       has had the last row beat of its first ``k`` bags before it. Each
+       lower-level queue must take its kept slot while level 3 still has
+       bags to dispatch, that is while level 3 has output fewer than its
+       300 bags less the 115 it can hold.
+     - bags surely in flight at any first row read, at most 115 (128 slots
+       less the 13 queues that never have a bag); read-beat slots used on
+       each port under level 3 until the first level 2 vector, at least 90%
    * - ``sched_weights``
      - Four queues of one level with weights 1, 2, 4 and 7 and bags of 32,
        8 to 40, 12 and 16 rows of 1 KiB

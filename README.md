@@ -307,6 +307,16 @@ every top-level test.
   traffic, so a lone queue cannot fill the ports. The specification promises
   priority and weights only while every queue of a level has its next bag
   formed.
+- `sched_priority` checks the slot kept for each queue with no bag in
+  flight and the slots left to the others, but not strict priority between
+  levels. A lower level may take a bag whenever the next bag of every
+  higher-level queue is not formed, and the specification bounds neither
+  forming nor the time from a dispatch to its first row read, so the ports
+  cannot tell a priority inversion from a late offsets read. In seed 1 on
+  `mrb_infer` the level 2 queue held five bags at once while level 3 still
+  had bags to dispatch, in a stretch where the level 3 offsets for bags 221
+  to 236 returned at cycle 33,866. Strict priority is checked decision by
+  decision only in `tb_mrb_qsched`.
 - The optimizer misses its rate after two attempts: 0.092 / 0.092 / 0.102 /
   0.102 rows per cycle (FP32 SGD, FP32 Adagrad, BF16 SGD, BF16 Adagrad) at
   dimension 128 with 400-cycle memory in `tb_mrb_optim`, against about 0.25
@@ -394,11 +404,6 @@ every top-level test.
   were merged together, and it was not run on each alone, so the change that
   caused it is not known. This is data corruption, and no release can ship
   with it.
-- `sched_priority` fails on both variants (a known failure): a level-0 bag
-  leaves while levels 2 and 3 still hold more bags than there are slots,
-  because a level-0 queue with no bag in flight takes the slot kept for it.
-  The test still checks strict priority without the slot rule, and it has
-  not been brought in line with the specification.
 - `lock_slots_shared` stalls because reads of a parked slot that were picked
   4 to 10 cycles after its locked read enter the 8-entry output pool of
   `mrb_fetch_issue` after the park and are never moved on while the slot is
