@@ -47,7 +47,6 @@ module mrb_fetch
 );
 
   localparam int unsigned OutEntries = 8;
-  localparam int unsigned Slots = Cfg.slots_per_pipe;
 
   // job engine and offset former
   logic [NumPorts-1:0] desc_req_valid;
@@ -100,7 +99,6 @@ module mrb_fetch
   logic [NumPorts-1:0] pick_valid;
   pick_t [NumPorts-1:0] pick;
   logic [NumPorts-1:0][1:0] output_free;
-  logic [NumPorts-1:0][Slots-1:0] parked;
   logic [NumPorts-1:0] window_return_valid;
   beat_count_t [NumPorts-1:0] window_return_beats;
 
@@ -254,7 +252,6 @@ module mrb_fetch
         .pick_valid          (pick_valid[p]),
         .pick                (pick[p]),
         .output_free         (output_free[p]),
-        .parked              (parked[p]),
         .sent_valid          (header_take[p]),
         .sent_slot           (header[p].slot)
     );
@@ -272,7 +269,6 @@ module mrb_fetch
         .beat_data          (aux_beat[p].data),
         .pick_valid         (pick_valid[p]),
         .pick               (pick[p]),
-        .parked             (parked[p]),
         .issue_valid        (issue_valid[p]),
         .issue              (issue[p]),
         .issue_ready        (issue_ready[p]),

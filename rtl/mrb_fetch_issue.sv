@@ -18,7 +18,6 @@ module mrb_fetch_issue
     input  data_t                   beat_data,
     input  logic                    pick_valid,
     input  pick_t                   pick,
-    input  logic        [Slots-1:0] parked,
     output logic                    issue_valid,
     output row_req_t                issue,
     input  logic                    issue_ready,
@@ -41,7 +40,6 @@ module mrb_fetch_issue
   localparam int unsigned BankDepth = Cfg.index_chunks / 2;
   localparam int unsigned BankAddrWidth = $clog2(BankDepth);
   localparam int unsigned WeightPoolBit = 7;
-  localparam int unsigned OutIndexWidth = $clog2(OutEntries);
   localparam int unsigned HeaderEntries = 8;
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
@@ -106,15 +104,11 @@ module mrb_fetch_issue
   bag_ctx_t                        header_ctx;
   addr_t                           header_addr;
 
-  // output pool, drained in any order so a parked slot does not block the pipe
-  logic        [   OutEntries-1:0] pool_valid_q;
-  row_req_t    [   OutEntries-1:0] pool_q;
-  logic        [   OutEntries-1:0] eligible;
-  logic        [OutIndexWidth-1:0] eligible_index;
-  logic                            eligible_any;
+  // output queue
+  logic                            out_push_ready;
+  logic                            out_valid;
+  row_req_t                        out_req;
   logic                            move;
-  logic        [OutIndexWidth-1:0] free_index;
-  logic                            free_any;
   logic                            retire_push_ready;
   logic                            retire_pop;
 
@@ -306,32 +300,25 @@ module mrb_fetch_issue
     m3_req.addr = m3_base_q + m3_product_q;
   end
 
-  // output pool
-  always_comb begin
-    free_any   = 1'b0;
-    free_index = '0;
-    for (int i = OutEntries - 1; i >= 0; i--) begin
-      eligible[i] = pool_valid_q[i] && !parked[pool_q[i].slot[SlotIndexWidth-1:0]];
-      if (!pool_valid_q[i]) begin
-        free_any   = 1'b1;
-        free_index = OutIndexWidth'(i);
-      end
-    end
-  end
-
-  mrb_rr_arb #(
-      .Width(OutEntries)
-  ) u_out_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (eligible),
-      .advance    (move),
-      .grant      (),
-      .grant_index(eligible_index),
-      .grant_valid(eligible_any)
+  // Rows of a parked slot leave in turn with the others and are held by the lock check, because
+  // rows kept here would fill the queue and stop every pick of the pipe.
+  mrb_fifo #(
+      .T             (row_req_t),
+      .Depth         (OutEntries),
+      .PushNeverWaits(1'b1)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_data (m3_req),
+      .push_valid(m3_valid_q && !m3_header_q),
+      .push_ready(out_push_ready),
+      .pop_data  (out_req),
+      .pop_valid (out_valid),
+      .pop_ready (move),
+      .count     ()
   );
 
-  assign move = eligible_any && (!issue_valid || issue_ready);
+  assign move = out_valid && (!issue_valid || issue_ready);
   assign output_free = 2'(move) + 2'(retire_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,8 +343,6 @@ module mrb_fetch_issue
       m3_q <= '0;
       m3_base_q <= '0;
       m3_product_q <= '0;
-      pool_valid_q <= '0;
-      pool_q <= '0;
       issue_valid <= 1'b0;
       issue <= '0;
       window_return_valid <= 1'b0;
@@ -409,15 +394,10 @@ module mrb_fetch_issue
       end
 
       if (move) begin
-        pool_valid_q[eligible_index] <= 1'b0;
         issue_valid <= 1'b1;
-        issue <= pool_q[eligible_index];
+        issue <= out_req;
       end else if (issue_ready) begin
         issue_valid <= 1'b0;
-      end
-      if (m3_valid_q && !m3_header_q) begin
-        pool_valid_q[free_index] <= 1'b1;
-        pool_q[free_index] <= m3_req;
       end
     end
   end
@@ -428,8 +408,8 @@ module mrb_fetch_issue
       issue_valid && !issue_ready |=> issue_valid && $stable(
       issue
   ));
-  mrb_fetch_issue_pool_space :
-  assert property (@(posedge clk) disable iff (!rst_n) m3_valid_q && !m3_header_q |-> free_any);
+  mrb_fetch_issue_out_space :
+  assert property (@(posedge clk) disable iff (!rst_n) m3_valid_q && !m3_header_q |-> out_push_ready);
   mrb_fetch_issue_header_slot :
   assert property (@(posedge clk) disable iff (!rst_n) h2_valid_q |-> !w_row);
   mrb_fetch_issue_header_space :

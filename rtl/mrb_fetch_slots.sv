@@ -34,7 +34,6 @@ module mrb_fetch_slots
     output logic                        pick_valid,
     output pick_t                       pick,
     input  logic         [         1:0] output_free,
-    output logic         [   Slots-1:0] parked,
     input  logic                        sent_valid,
     input  slot_t                       sent_slot
 );
@@ -546,12 +545,6 @@ module mrb_fetch_slots
         end
       end
     end
-  end
-
-  // a park takes effect on the output in its own cycle
-  always_comb begin
-    parked = parked_q;
-    if (park_valid) parked[park_slot[SlotIndexWidth-1:0]] = 1'b1;
   end
 
 `ifndef SYNTHESIS

@@ -46,9 +46,10 @@ module mrb_rowlock_check
   localparam int unsigned NumSlots = Cfg.slots_per_pipe;
   localparam int unsigned SlotIdxWidth = $clog2(NumSlots);
 
-  // a slot whose first read parks can have this many more reads in flight
-  // (the pick of mrb_fetch, its issue register and stage A)
-  localparam int unsigned SlotReadsAfterPark = 3;
+  // A slot whose first read parks can have this many more reads on their way to
+  // stage B: the eight output credits of mrb_fetch, its issue register, stage A
+  // and the pick made in the cycle of the park pulse.
+  localparam int unsigned SlotReadsAfterPark = 11;
   localparam int unsigned SlotHeldMax = 1 + SlotReadsAfterPark;
   localparam int unsigned SlotHeldWidth = $clog2(SlotHeldMax + 1);
   localparam int unsigned HoldNeeded = NumSlots * SlotHeldMax + 2;

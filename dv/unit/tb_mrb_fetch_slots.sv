@@ -52,7 +52,6 @@ module tb_mrb_fetch_slots;
   logic pick_valid;
   pick_t pick;
   logic [1:0] output_free;
-  logic [Slots-1:0] parked;
   logic issue_valid;
   row_req_t issue;
   logic issue_ready;
@@ -97,7 +96,6 @@ module tb_mrb_fetch_slots;
       .pick_valid          (pick_valid),
       .pick                (pick),
       .output_free         (output_free),
-      .parked              (parked),
       .sent_valid          (1'b0),
       .sent_slot           ('0)
   );
@@ -115,7 +113,6 @@ module tb_mrb_fetch_slots;
       .beat_data          (beat_data),
       .pick_valid         (pick_valid),
       .pick               (pick),
-      .parked             (parked),
       .issue_valid        (issue_valid),
       .issue              (issue),
       .issue_ready        (issue_ready),
