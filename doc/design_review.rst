@@ -369,30 +369,33 @@ Row lock engine
      - Fixed in the lock engine. ``mrb_rowlock_check`` counts held reads
        per slot and pulses ``park`` for the first and ``unpark`` for the
        last, so the one flag per slot in ``mrb_fetch`` stays set until every
-       held read of the slot has re-entered. With d = 3 (the pick, the issue
-       register and stage A) a slot holds at most four reads. Each pipe
-       keeps its held reads in its own ``mrb_rowlock_hold`` of 258 entries
-       (64 slots at four plus the two check stages), and a read is taken
-       only while its pipe has an entry left for it, so one pipe's pool
-       never stops the other pipe. An elaboration check enforces the size
-       and ``mrb_rowlock_slot_bound`` the four-read bound. Held reads wait
+       held read of the slot has re-entered. With d = 11 (the eight output
+       credits of ``mrb_fetch``, its issue register, stage A and the pick of
+       the pulse cycle, as the ``lock_slots_shared`` entry below found) a
+       slot holds at most twelve reads. Each pipe keeps its held reads in
+       its own ``mrb_rowlock_hold`` of 770 entries (64 slots at twelve plus
+       the two check stages), and a read is taken only while its pipe has an
+       entry left for it, so one pipe's pool never stops the other pipe. An
+       elaboration check enforces the size and ``mrb_rowlock_slot_bound``
+       the twelve-read bound. Held reads wait
        on a list of their lock, a release moves the list to the back of the
        pipe's released list, and released reads re-enter in that order. A
        row locked again at once therefore delays a held read of another row
-       by at most 257 re-entries, the bound the interface states. Free
+       by at most 769 re-entries, the bound the interface states. Free
        entries come from a counter and a FIFO, so no pick searches the
        pool.
-     - ``tb_mrb_rowlock`` (64 slots of pipe 0 each send 4 reads of a
-       locked row, then a read of another row on pipe 1 must pass within
+     - ``tb_mrb_rowlock`` (64 slots of pipe 0 each send 12 reads of a
+       locked row, then a read of another row on each pipe must pass within
        200 cycles), in ``tb_mrb_rowlock_share``. ``tb_mrb_rowlock`` fails a
        read still held 400 cycles (scaled by the output's ready rate) after
        its row was released, plus three cycles for each read still waiting
        at the release, which covers the re-entry bound in cycles but does
        not count re-entries. Mutant m48 (a release whose reads are appended
-       behind a stale tail and never re-enter) is run against it. The random traffic of the
-       bench issues no read of a parked slot, as ``mrb_fetch`` does. The
-       ``tb_mrb_fetch`` case with two parked rows of one bag does not exist
-       yet.
+       behind a stale tail and never re-enter) is run against it. The
+       random traffic of the bench sends at most eight more reads of a
+       parked slot after its ``park`` pulse, besides the one waiting on the
+       port, as ``mrb_fetch`` does. The ``tb_mrb_fetch`` case with two
+       parked rows of one bag does not exist yet.
    * - The optimizer bound of about 0.1 rows per cycle leaves out the
        acknowledge wait. At the top level an entry waits for the drain in
        progress and then for its own drain, and gradient-array reads count
@@ -773,10 +776,11 @@ so.
        bag pass the check and reach the port. The interface says the bag
        issues no further rows.
      - low
-     - The interface now says that a bag issues at most three further rows
-       after its first held read (the pick of ``mrb_fetch``, its issue
-       register and stage A of the check) and then none until every held
-       read of it has resumed.
+     - The interface now says that a bag issues a bounded number of further
+       rows after its first held read and then none until every held read
+       of it has resumed. The bound is eleven (the eight output credits of
+       ``mrb_fetch``, its issue register, stage A of the check and the pick
+       of the pulse cycle), as the ``lock_slots_shared`` entry below found.
      - ``mrb_rowlock_slot_bound`` in ``tb_mrb_rowlock`` and every top-level
        test
    * - A read held on host lock L1, with an optimizer lock L2 of the row
@@ -1025,15 +1029,31 @@ the top-level tests, are open.
        (locked by the host) among up to three other rows, in random order
        modes, and queue 1 then posts two jobs of two-row bags. At some seeds
        queue 1's bag takes its kept slot but does not finish until the
-       release, and fewer reads are held at the lock than the hot bags have
-       issued. A deterministic bag parked on row 17 may keep its other
-       returned rows in the 64-row reorder window of its pipe, so the window
-       fills and queue 1's bag waits for space.
+       release. Reads of a hot bag picked up to ten cycles after its locked
+       read reach the eight-entry output pool of ``mrb_fetch_issue`` after
+       the park, and the pool moved no read of a parked slot. Once a pipe's
+       pool holds only such reads, its output credits are gone and nothing
+       more is picked on that pipe, queue 1's rows included. The hold pools
+       assumed that at most three reads follow a park.
      - high
-     - Open, not yet traced in the RTL. The slot rule gives queue 1 its
-       slot, so the blocked resource lies past the dispatch.
-     - top-level ``lock_slots_shared`` on ``mrb_infer`` (fails at seeds 3,
-       5, 9, 10 and 11, passes at 1, 2, 4, 6, 7 and 8), a known failure
+     - Fixed in ``mrb_fetch_issue`` and the hold sizing. The pool is now an
+       eight-entry FIFO that sends every row on in pick order, parked slot
+       or not, and the lock check holds those of locked rows on the list of
+       their lock, as it holds the first. The pick of a slot stops once the
+       ``park`` pulse lands, so at most eleven reads follow its first held
+       read (the eight output credits, the issue register, stage A and the
+       pick of the pulse cycle). Each pipe's hold pool has 770 entries (64
+       slots at twelve reads plus the two check stages), which the
+       elaboration check enforces, and ``mrb_rowlock_slot_bound`` checks the
+       twelve-read bound. Held reads still re-enter in release order and,
+       for one lock, in park order, and the drain guarantee below holds as
+       stated.
+     - top-level ``lock_slots_shared`` (seeds 1 to 11 on ``mrb_infer``, 1 to
+       6 on ``mrb_train``), ``tb_mrb_fetch`` (a slot parked while the output
+       FIFO is full of its rows, and a bag of another queue on the same pipe
+       finishes before the unpark), ``tb_mrb_rowlock_share`` (64 slots of
+       one pipe at twelve held reads, then a read of another row passes on
+       each pipe)
 
 Drain guarantee
 ---------------
@@ -1059,7 +1079,8 @@ place its data will go is already reserved.
 6. Followers of a dedup entry or an MSHR wait only for a fill already in
    flight, and a fill never waits for a follower. Requests held by a row lock
    wait only for the release, and a release never waits on the gather request
-   path. A bag with a parked request issues nothing more, so the hold queue
+   path. A bag with a parked request issues at most eleven more reads, and
+   each pipe's hold pool has room for twelve held reads of every slot, so it
    never fills.
 7. Slots are freed in per-queue dispatch order, and the oldest bag of every
    queue holds its slot, so output drains and slots return. A bag parked on

@@ -194,8 +194,8 @@ parameters cannot be set from the flow.
      - 64 / 16
      - 8 / 4
    * - ``row_locks`` / ``hold_entries``
-     - 128 / 516
-     - 34 / 20
+     - 128 / 1540
+     - 34 / 52
    * - ``count_entries``
      - 192 (324 in ``MrbTrainCfg``)
      - 16

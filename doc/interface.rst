@@ -931,12 +931,12 @@ ports:
   before the lock was inserted has delivered its last beat. A lock inserted
   while an earlier lock is still draining is acknowledged after the next
   drain.
-* A bag whose read of a locked row is held issues at most three further rows,
+* A bag whose read of a locked row is held issues at most eleven further rows,
   which were already on their way to the lock check, and then none until
   every held read of it has resumed. Reads of rows that are not locked are
   never stalled by the reads that locks hold, at any number of held reads.
 * A held read is checked again after the release acknowledge of its lock,
-  before more than 257 other held reads of the same memory port have been
+  before more than 769 other held reads of the same memory port have been
   checked again. Held reads of one port are checked again in the order of
   the release acknowledges of their locks, and a held read that meets a lock
   again is held by that lock. A row that is locked again and again therefore

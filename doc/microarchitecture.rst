@@ -350,7 +350,8 @@ issue without window space, and ``reserved`` is set on every other row.
 parks it in its hold queue when the row is locked. It pulses ``park`` with the
 slot when the first read of a slot is held and ``unpark`` when the last held
 read of that slot re-enters, and ``hold_event`` for every held read.
-``mrb_fetch`` issues no row of a parked slot between the two.
+``mrb_fetch`` picks no row of a parked slot between the two, and rows of the
+slot that it picked before the ``park`` pulse still issue.
 
 ``delivered`` is pulsed by ``mrb_pool`` with the request's epoch when the last
 beat of a request is accepted at the pipe input. The lock acknowledge waits
@@ -389,6 +390,15 @@ picked on that second chunk until the update lands, so one slot can still be
 picked in every cycle. Every chunk between the first and the last of a bag
 holds at least eight rows, and a bag that leaves two chunks on consecutive
 picks has just taken its last row, so one chunk of lookahead is enough.
+
+A pick takes one of eight output credits. The credit returns when the row
+leaves the eight-entry output FIFO of ``mrb_fetch_issue`` for the issue
+register, or when its retire record is taken. Rows leave the FIFO in pick
+order whether or not their slot is parked, and the lock check holds those of
+locked rows. A parked slot therefore never keeps the credits of its pipe. At
+most nine rows of a slot issue after its ``park`` pulse: those behind the
+eight credits, the pick in the cycle of the pulse included, and the one in
+the issue register.
 
 A slot that holds no chunk of a pool may always take one. A slot that already
 holds one takes another only while the pool has at least two more free chunks
@@ -516,7 +526,7 @@ check but are counted in the epoch. A two-entry skid per pipe sits between
 the check and ``checked``, so ``checked_ready`` reaches no input ready.
 
 Held reads are kept in ``mrb_rowlock_hold``, one per pipe, with
-``Cfg.hold_entries / 2`` (258) entries each. The request of a held read is
+``Cfg.hold_entries / 2`` (770) entries each. The request of a held read is
 in a RAM behind ``mrb_ram_1r1w``, and flop tables hold the next pointer and
 the lock of each entry and the head and tail of a list for each lock entry.
 A park appends the read to the list of the lock that blocks it. A release
@@ -526,18 +536,18 @@ four-entry re-entry buffer has room. Free entries come first from a counter
 of entries never used and then from a FIFO of entries returned by the
 reads, so no pick searches the entries. A request is taken only while its
 pipe has an entry left for it (``claims_q``), so a pool never overflows. The check keeps a count of held reads per slot and pipe.
-Once the first read of a slot is held, at most three more reads of that
-slot reach the check (the one picked in ``mrb_fetch`` before the park
-reaches it, the issue register and stage A), so a slot holds at most four reads. Each pool
-is sized for every slot of its pipe at four held reads plus the two check
-stages (64 x 4 + 2). It can therefore fill only when every slot is parked,
-and reads of unlocked rows are never stalled by it. An elaboration check
-stops a configuration with fewer entries, and ``mrb_rowlock_slot_bound``
-checks the four-read bound in simulation.
+Once the first read of a slot is held, at most eleven more reads of that
+slot reach the check: up to two that left ``mrb_fetch`` before the ``park``
+pulse and the nine that it can still issue (Index buffer). A slot therefore holds at most twelve reads. Each pool is sized for every slot
+of its pipe at twelve held reads plus the two check stages (64 x 12 + 2). It
+can therefore fill only when every slot is parked, and reads of unlocked rows
+are never stalled by it. An elaboration check stops a configuration with
+fewer entries, and ``mrb_rowlock_slot_bound`` checks the twelve-read bound in
+simulation.
 
 Released reads re-enter in the order of their release and, for one lock, in
 the order they were parked. The released list holds only reads of the pipe's
-pool, so a released read re-enters before more than 257 other reads of its
+pool, so a released read re-enters before more than 769 other reads of its
 pipe have re-entered, however often other rows are locked and released
 meanwhile. A read that meets a lock again is parked on that lock's list.
 Re-entry takes stage A ahead of new reads of the pipe, one read per cycle,

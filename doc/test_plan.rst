@@ -40,7 +40,10 @@ Unit tests
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,
-       range policies, poison and stops, job ends, parking, window credits,
+       range policies, poison and stops, job ends, parking (at most nine
+       rows of a slot after its ``park`` pulse, and a slot parked with the
+       output FIFO full of its rows while a bag of another queue on the
+       same pipe finishes), window credits,
        ``bag.poisoned`` and the dimension 8 of a bag on a descriptor that is
        not valid, stops at an empty bag, a commit that leaves the descriptor
        not valid, jobs on tables the build lacks with a ``mrb_tblver`` at
@@ -63,8 +66,8 @@ Unit tests
    * - ``tb_mrb_rowlock_share``
      - ``mrb_rowlock``
      - a host relock at the host share is acknowledged, and 64 slots that
-       each park four reads of one locked row leave the other pipe
-       running
+       each park twelve reads of one locked row leave a read of another row
+       passing on both pipes
    * - ``tb_mrb_cache``
      - ``mrb_dedup``, ``mrb_cache``
      - every request served once with its own row and version, followers,

@@ -31,6 +31,9 @@ module tb_mrb_fetch;
   localparam int Watchdog = 20000;
   localparam logic [47:0] RingArea = 48'h0000_1000_0000;
   localparam logic [47:0] HeapArea = 48'h0000_2000_0000;
+  // rows of a slot that mrb_fetch may still issue after its park pulse: those behind its eight
+  // output credits and the one in its issue register
+  localparam int ParkedIssueLimit = 9;
   localparam int StreamJobs = 40;
   localparam int StreamLatency = 100;
   localparam int PrefetchJobs = 200;
@@ -238,7 +241,12 @@ module tb_mrb_fetch;
   longint slot_free_at[NumPorts][Slots];
   aux_pending_t aux_pending[NumPorts][$];
   bit parked[NumPorts][Slots];
-  bit park_exempt[NumPorts][Slots];
+  int park_budget[NumPorts][Slots];
+  int parked_issues;
+  int queue_ends[MaxQueues];
+  int grant_pipe;
+  bit issue_stall[NumPorts];
+  int held_park[NumPorts];
   longint unpark_at[NumPorts][Slots];
   longint arrive_at[NumPorts][Slots][$];
   int arrive_seq[NumPorts][Slots][$];
@@ -681,9 +689,12 @@ module tb_mrb_fetch;
     entry = entry_of(b, req.seq);
     if (entry >= b.rows || b.done[entry])
       fail($sformatf("issue seq %0d bag %0d twice or past end", req.seq, b.bag));
-    if (parked[p][req.slot] && !park_exempt[p][req.slot])
-      fail($sformatf("issue on parked slot %0d", req.slot));
-    park_exempt[p][req.slot] = 0;
+    if (parked[p][req.slot]) begin
+      if (park_budget[p][req.slot] == 0)
+        fail($sformatf("more than %0d rows of parked slot %0d issued", ParkedIssueLimit, req.slot));
+      park_budget[p][req.slot]--;
+      parked_issues++;
+    end
     pos = b.job.offsets[b.bag] + entry;
     index = b.job.indices[pos];
     if (index_bad(b.job, index)) fail($sformatf("out of range index %0d issued", index));
@@ -885,6 +896,7 @@ module tb_mrb_fetch;
     active[record.queue_id] = taken[record.queue_id].size() != 0 ?
         taken[record.queue_id].pop_front() : null;
     jobs_ended++;
+    queue_ends[record.queue_id]++;
     if (first_end < 0) first_end = cycle;
     last_end = cycle;
   endfunction
@@ -897,7 +909,7 @@ module tb_mrb_fetch;
     grant = '0;
     for (int p = 0; p < NumPorts; p++) begin
       aux_req_ready[p] = ($urandom % 100) >= backpressure;
-      issue_ready[p] = ($urandom % 100) >= backpressure;
+      issue_ready[p] = ($urandom % 100) >= backpressure && !issue_stall[p];
       retire_ready[p] = ($urandom % 100) >= backpressure;
       park_valid[p] = 0;
       unpark_valid[p] = 0;
@@ -938,7 +950,7 @@ module tb_mrb_fetch;
       for (int q = 0; q < MaxQueues; q++) if (offer_valid[q] && q != last_granted) candidates.push_back(q);
       if (candidates.size() != 0) begin
         int q = candidates[$urandom%candidates.size()];
-        int p = $urandom % NumPorts;
+        int p = grant_pipe >= 0 ? grant_pipe : $urandom % NumPorts;
         int free_slots[$];
         for (int s = 0; s < Slots; s++) if (!slot_busy[p][s]) free_slots.push_back(s);
         if (free_slots.size() != 0) begin
@@ -953,12 +965,15 @@ module tb_mrb_fetch;
     for (int p = 0; p < NumPorts; p++) begin
       // rowlock: park and unpark
       for (int s = 0; s < Slots; s++) begin
-        if (parked[p][s] && unpark_at[p][s] <= cycle && !unpark_valid[p]) begin
+        if (parked[p][s] && unpark_at[p][s] <= cycle && !unpark_valid[p] && held_park[p] != s) begin
           unpark_valid[p] = 1;
           unpark_slot[p]  = slot_t'(s);
         end
       end
-      if (!steady && $urandom % 64 == 0) begin
+      if (held_park[p] >= 0 && !parked[p][held_park[p]] && !unpark_valid[p]) begin
+        park_valid[p] = 1;
+        park_slot[p]  = slot_t'(held_park[p]);
+      end else if (!steady && $urandom % 64 == 0) begin
         int s = $urandom % Slots;
         if (!parked[p][s] && !(unpark_valid[p] && int'(unpark_slot[p]) == s)) begin
           park_valid[p] = 1;
@@ -988,7 +1003,7 @@ module tb_mrb_fetch;
     for (int p = 0; p < NumPorts; p++) begin
       if (park_valid[p]) begin
         parked[p][park_slot[p]] = 1;
-        park_exempt[p][park_slot[p]] = issue_valid[p] && issue[p].slot == park_slot[p];
+        park_budget[p][park_slot[p]] = ParkedIssueLimit;
         unpark_at[p][park_slot[p]] = cycle + 1 + $urandom % 60;
       end
       if (unpark_valid[p]) parked[p][unpark_slot[p]] = 0;
@@ -1169,7 +1184,7 @@ module tb_mrb_fetch;
         granted[p][s] = -1;
         slots[p][s] = null;
         parked[p][s] = 0;
-        park_exempt[p][s] = 0;
+        park_budget[p][s] = 0;
         arrive_at[p][s].delete();
         arrive_seq[p][s].delete();
       end
@@ -1266,6 +1281,13 @@ module tb_mrb_fetch;
     skipped_segments = 0;
     steady = 0;
     stream_latency = StreamLatency;
+    parked_issues = 0;
+    foreach (queue_ends[q]) queue_ends[q] = 0;
+    grant_pipe = -1;
+    for (int p = 0; p < NumPorts; p++) begin
+      issue_stall[p] = 0;
+      held_park[p] = -1;
+    end
     last_granted = -1;
     lookup_due = 0;
     lookup_grant = '0;
@@ -1494,6 +1516,66 @@ module tb_mrb_fetch;
                RateBags, lookup_rate, grad_rate);
       $display("tb_mrb_fetch: one queue, %0d bags of 32 rows, %.3f bags and %.2f rows per cycle",
                RateBags / 4, wide_rate, 32.0 * wide_rate);
+    end
+
+    // A bag of 64 rows on pipe 0 fills the output queue while issue waits, and its slot is then
+    // parked until a one-bag job of queue 1 on the same pipe has ended. The rows already picked
+    // leave, so queue 1's rows find output credits.
+    begin
+      int slot = -1;
+      int hot_ends;
+      int other_ends;
+      int issued_before;
+      longint start;
+      steady = 1;
+      backpressure = 0;
+      grant_pipe = 0;
+      issue_stall[0] = 1;
+      queue_job(make_job(0, FaultNone, 1, 64, 0, 1));
+      start = cycle;
+      while (cycle - start < 3000) begin
+        @(negedge clk);
+        drive();
+        #1;
+        sample ();
+        advance_models();
+      end
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_busy[0][s] && slots[0][s] != null && slots[0][s].job.queue_id == 0) slot = s;
+      end
+      if (slot < 0) fail("parked bag case: queue 0 has no slot on pipe 0");
+      held_park[0] = slot;
+      issued_before = parked_issues;
+      hot_ends = queue_ends[0];
+      other_ends = queue_ends[1];
+      repeat (3) begin
+        @(negedge clk);
+        drive();
+        #1;
+        sample ();
+        advance_models();
+      end
+      issue_stall[0] = 0;
+      queue_job(make_job(1, FaultNone, 1, 4, 0, 1));
+      start = cycle;
+      while (queue_ends[1] == other_ends) begin
+        @(negedge clk);
+        drive();
+        #1;
+        sample ();
+        advance_models();
+        if (cycle - start > 5000) fail("parked bag case: queue 1 waits for the unpark of queue 0");
+      end
+      if (!parked[0][slot]) fail("parked bag case: queue 0's slot was unparked");
+      if (queue_ends[0] != hot_ends) fail("parked bag case: queue 0's job ended while parked");
+      $display("tb_mrb_fetch: parked bag case, %0d rows of the parked slot issued after its park, queue 1 done in %0d cycles",
+               parked_issues - issued_before, cycle - start);
+      if (parked_issues - issued_before == 0) fail("parked bag case: no row was waiting at the park");
+      held_park[0] = -1;
+      grant_pipe = -1;
+      run_until_idle(400000);
+      steady = 0;
+      backpressure = 30;
     end
 
     // random traffic on every queue

@@ -16,6 +16,11 @@ module tb_mrb_rowlock #(
   localparam int GhostWindow = 4000;
   localparam int RateLocks = 64;
   localparam int ReentryCycles = 3;
+  // reads of a slot that mrb_fetch may still send after its park pulse, beside the one waiting on
+  // the request port: those behind its eight output credits
+  localparam int SentAfterPark = 8;
+  // reads of a slot that reach the check after its first held read
+  localparam int ReadsAfterPark = 11;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -125,6 +130,7 @@ module tb_mrb_rowlock #(
   tracked_t tracked[longint];
   longint undelivered[NumPorts][$];
   int park_balance[NumPorts][NumSlots];
+  int park_allowance[NumPorts][NumSlots];
 
   // per row: lockers in acceptance order, the one granted, and its grant cycles
   int key_queue[longint][$];
@@ -211,12 +217,14 @@ module tb_mrb_rowlock #(
     return key_of(table_t'($urandom_range(3)), row_t'($urandom_range(5)));
   endfunction
 
-  // a slot parked by an earlier pulse issues nothing, as in mrb_fetch
+  // a slot parked by an earlier pulse sends only the reads that mrb_fetch had picked before it
   function automatic int unparked_slot(int pipe);
     int start;
+    int slot;
     start = $urandom_range(NumSlots - 1);
     for (int i = 0; i < NumSlots; i++) begin
-      if (park_balance[pipe][(start+i)%NumSlots] == 0) return (start + i) % NumSlots;
+      slot = (start + i) % NumSlots;
+      if (park_balance[pipe][slot] == 0 || park_allowance[pipe][slot] > 0) return slot;
     end
     return -1;
   endfunction
@@ -260,7 +268,10 @@ module tb_mrb_rowlock #(
     opt_release_cycles.delete();
     for (int p = 0; p < NumPorts; p++) begin
       undelivered[p].delete();
-      for (int s = 0; s < NumSlots; s++) park_balance[p][s] = 0;
+      for (int s = 0; s < NumSlots; s++) begin
+        park_balance[p][s]   = 0;
+        park_allowance[p][s] = 0;
+      end
     end
     host.state = LockerIdle;
     host.hold_until = 0;
@@ -322,6 +333,7 @@ module tb_mrb_rowlock #(
         req_valid[p] = 1'b1;
         req[p] = random_request();
         req[p].slot = slot_t'(unparked_slot(p));
+        if (park_balance[p][req[p].slot] != 0) park_allowance[p][req[p].slot]--;
       end
       checked_ready[p] = $urandom_range(99) < p_ready;
     end
@@ -706,7 +718,10 @@ module tb_mrb_rowlock #(
         passed_count++;
       end
       if (hold_event[p]) parked_count++;
-      if (park_valid[p]) park_balance[p][park_slot[p]]++;
+      if (park_valid[p]) begin
+        park_balance[p][park_slot[p]]++;
+        park_allowance[p][park_slot[p]] = SentAfterPark;
+      end
       if (unpark_valid[p]) begin
         park_balance[p][unpark_slot[p]]--;
         if (park_balance[p][unpark_slot[p]] < 0) fail("unpark without a park");
@@ -1282,10 +1297,10 @@ module tb_mrb_rowlock #(
   task automatic share_cases();
     drain_all();
 
-    // 64 bags of pipe 0 each hold 1 + d reads of a locked row (d = 3, issued in runs), and a
-    // bag of pipe 1 that reads another row must still pass
+    // 64 bags of pipe 0 each hold 1 + d reads of a locked row (issued in runs), and then a read
+    // of another row must still pass on each pipe
     begin
-      localparam int Run = 4;
+      localparam int Run = 1 + ReadsAfterPark;
       longint row_x;
       int guard;
       int stalled_at;
@@ -1317,25 +1332,31 @@ module tb_mrb_rowlock #(
         end
         if (!req_taken[0]) stalled_at = n;
       end
-      request = random_request();
-      request.slot = slot_t'(0);
-      request.table_id = table_t'(row_x >> 32);
-      request.row = row_t'(row_x) + 1;
-      request.direct = 1'b0;
-      @(posedge clk);
-      #1;
-      req_taken[1] = 1'b0;
-      req[1] = request;
-      req_valid[1] = 1'b1;
-      guard = 0;
-      while (!tracked.exists(longint'(request.addr)) || !tracked[longint'(request.addr)].passed) begin
-        guard++;
-        if (guard > 200) break;
-        run_cycles(1);
+      if (stalled_at >= 0) begin
+        fail_late($sformatf("pipe 0 took no more reads after %0d held reads of %0d slots",
+                            stalled_at, NumSlots));
       end
-      if (guard > 200) begin
-        fail_late($sformatf("read of another row stalled behind %0d held reads of one row",
-                            stalled_at < 0 ? NumSlots * Run : stalled_at));
+      for (int p = 0; p < NumPorts; p++) begin
+        request = random_request();
+        request.slot = slot_t'(0);
+        request.table_id = table_t'(row_x >> 32);
+        request.row = row_t'(row_x) + 1;
+        request.direct = 1'b0;
+        @(posedge clk);
+        #1;
+        req_taken[p] = 1'b0;
+        req[p] = request;
+        req_valid[p] = 1'b1;
+        guard = 0;
+        while (!tracked.exists(longint'(request.addr)) || !tracked[longint'(request.addr)].passed) begin
+          guard++;
+          if (guard > 200) break;
+          run_cycles(1);
+        end
+        if (guard > 200) begin
+          fail_late($sformatf("read of another row on pipe %0d stalled behind %0d held reads of one row",
+                              p, stalled_at < 0 ? NumSlots * Run : stalled_at));
+        end
       end
       host_command(LockOpRelease, row_x, 400, "host release of X");
       host_manual = 1'b0;

@@ -219,9 +219,11 @@ simulation speed was not measured, so it was not taken.
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
 
-Both variants were synthesized bottom up on the RTL of this release. Each
-unit was synthesized with its parameters from the variant and timed alone,
-with inputs arriving at 40% of the period and outputs due at 60%, so its
+Both variants were synthesized bottom up on the RTL of this release, except
+that `mrb_fetch_issue` (its output pool is now a FIFO) and `mrb_rowlock` (each
+pipe's hold pool now has 770 entries instead of 258) were changed after the
+run and have not been synthesized again. Each unit was synthesized with its
+parameters from the variant and timed alone, with inputs arriving at 40% of the period and outputs due at 60%, so its
 input and output slacks are against that budget only. Its register-to-register
 and hold slacks stand as they are. The variant was then timed from its glue
 netlist with a Liberty timing model of each unit (`write_timing_model`), which
@@ -399,14 +401,6 @@ every top-level test.
   because a level-0 queue with no bag in flight takes the slot kept for it.
   The test still checks strict priority without the slot rule, and it has
   not been brought in line with the specification.
-- `lock_slots_shared` stalls because reads of a parked slot that were picked
-  4 to 10 cycles after its locked read enter the 8-entry output pool of
-  `mrb_fetch_issue` after the park and are never moved on while the slot is
-  parked. Once a pipe's pool is full, its pick credit is zero and nothing
-  more is picked on that pipe, the rows of a queue's kept slot included. The
-  three-read bound of the held-read pools assumes the reads that follow a
-  park stop at three, which is short of the pick-to-park distance. This was
-  read from a stopped simulation of the failing seeds, not yet mended.
 - The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
   20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
   and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags` and
@@ -470,13 +464,6 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
-- While a host lock holds a row that every bag of three queues needs, a
-  fourth queue's lookups of other rows do not complete within 8,000 cycles
-  at some seeds (`lock_slots_shared`, seeds 3, 5, 9, 10 and 11 of seeds 1 to
-  11 on `mrb_infer`, seeds 2, 3 and 4 of 1 to 6 on `mrb_train`), although
-  each queue keeps its slot. They complete after the release with correct
-  vectors. With one such queue (`lock_slots`, and `lock_slots_optim` under
-  an optimizer update) the other queue completes at every seed run.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
@@ -509,10 +496,13 @@ every top-level test.
   `mrb_rowlock_blocked_no_pass` covers a request checked against a blocking
   lock; a request behind a queued lock of the same row is covered by the
   drain checks instead. Weighted fairness has no proof.
-- Each pipe keeps its held reads in `mrb_rowlock_hold` (258 entries, a list
-  per lock and a free list). The bound of four held reads per slot rests on
-  the three-read lag of `mrb_fetch`, which only the assertion
+- Each pipe keeps its held reads in `mrb_rowlock_hold` (770 entries, a list
+  per lock and a free list). The bound of twelve held reads per slot rests on
+  the eleven-read lag of `mrb_fetch` after a park, which only the assertion
   `mrb_rowlock_slot_bound` checks, and the lock proof does not assume it.
+  Sizing every slot for that lag triples the pool, and its RAM and the flop
+  tables of next pointers, owners and free entries, over the 258 entries of
+  the three-read bound.
   The park and unpark outputs are not checked by the proof. The lock proof
   uses four held reads per pipe, below the sizing rule, and with two rows
   never refuses a host lock at the full share.
