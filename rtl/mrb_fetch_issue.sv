@@ -6,34 +6,34 @@ module mrb_fetch_issue
     parameter int unsigned OutEntries = 8,
     localparam int unsigned Slots = Cfg.slots_per_pipe
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    init_valid,
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              init_valid,
     // verilator lint_off UNUSEDSIGNAL
     // the fetch fields of init are kept by mrb_fetch_slots
-    input  slot_init_t              init,
+    input  slot_init_t        init,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    beat_valid,
-    input  logic        [      7:0] beat_payload,
-    input  data_t                   beat_data,
-    input  logic                    pick_valid,
-    input  pick_t                   pick,
-    output logic                    issue_valid,
-    output row_req_t                issue,
-    input  logic                    issue_ready,
-    output logic                    retire_valid,
-    output row_retire_t             retire,
-    input  logic                    retire_ready,
-    output logic        [      1:0] output_free,
-    output logic                    window_return_valid,
-    output beat_count_t             window_return_beats,
-    output logic                    stop_valid,
-    output stop_event_t             stop,
-    output logic                    issued_valid,
-    output queue_t                  issued_queue,
-    output logic                    header_valid,
-    output bag_ctx_t                header,
-    input  logic                    header_take
+    input  logic              beat_valid,
+    input  logic        [7:0] beat_payload,
+    input  data_t             beat_data,
+    input  logic              pick_valid,
+    input  pick_t             pick,
+    output logic              issue_valid,
+    output row_req_t          issue,
+    input  logic              issue_ready,
+    output logic              retire_valid,
+    output row_retire_t       retire,
+    input  logic              retire_ready,
+    output logic        [1:0] output_free,
+    output logic              window_return_valid,
+    output beat_count_t       window_return_beats,
+    output logic              stop_valid,
+    output stop_event_t       stop,
+    output logic              issued_valid,
+    output queue_t            issued_queue,
+    output logic              header_valid,
+    output bag_ctx_t          header,
+    input  logic              header_take
 );
 
   localparam int unsigned SlotIndexWidth = $clog2(Slots);
@@ -51,66 +51,66 @@ module mrb_fetch_issue
     stride_t  stride;
   } row_stage_t;
 
-  slot_ctx_t                       init_ctx;
-  slot_ctx_t                       ctx;
-  data_t                           bank_rdata        [2];
-  bank_addr_t                      bank_read_addr    [2];
-  logic                            beat_bank;
-  bank_addr_t                      beat_addr;
+  slot_ctx_t                   init_ctx;
+  slot_ctx_t                   ctx;
+  data_t                       bank_rdata        [2];
+  bank_addr_t                  bank_read_addr    [2];
+  logic                        beat_bank;
+  bank_addr_t                  beat_addr;
 
   // stage w: word select and range check
-  logic                            w_valid_q;
+  logic                        w_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // the weight entry addresses its bank a stage earlier
-  pick_t                           w_pick_q;
+  pick_t                       w_pick_q;
   // verilator lint_on UNUSEDSIGNAL
-  data_t                           index_line;
-  logic        [             63:0] index_value;
-  fp32_t                           weight_value;
-  logic                            out_of_range;
-  logic                            w_retire;
-  row_retire_t                     w_retire_data;
-  logic                            w_stop;
-  err_code_e                       w_error;
-  logic                            w_row;
-  row_stage_t                      w_stage;
+  data_t                       index_line;
+  logic        [         63:0] index_value;
+  fp32_t                       weight_value;
+  logic                        out_of_range;
+  logic                        w_retire;
+  row_retire_t                 w_retire_data;
+  logic                        w_stop;
+  err_code_e                   w_error;
+  logic                        w_row;
+  row_stage_t                  w_stage;
 
   // stages m1 to m3: row times stride plus base
-  logic                            m1_valid_q;
-  row_stage_t                      m1_q;
-  logic                            m2_valid_q;
-  row_req_t                        m2_q;
-  addr_t                           m2_base_q;
-  logic        [             31:0] m2_low_q;
-  logic        [             31:0] m2_high_q;
-  logic                            m3_valid_q;
-  row_req_t                        m3_q;
-  addr_t                           m3_base_q;
-  logic        [    AddrWidth-1:0] m3_product_q;
-  row_req_t                        m3_req;
+  logic                        m1_valid_q;
+  row_stage_t                  m1_q;
+  logic                        m2_valid_q;
+  row_req_t                    m2_q;
+  addr_t                       m2_base_q;
+  logic        [         31:0] m2_low_q;
+  logic        [         31:0] m2_high_q;
+  logic                        m3_valid_q;
+  row_req_t                    m3_q;
+  addr_t                       m3_base_q;
+  logic        [AddrWidth-1:0] m3_product_q;
+  row_req_t                    m3_req;
 
   // gradient bag headers: the row address of the segment takes the row path's multiplier
-  logic                            h1_valid_q;
-  row_stage_t                      h1_q;
-  logic                            h2_valid_q;
-  row_stage_t                      h2_q;
-  row_stage_t                      h_stage;
-  logic                            m1_header_q;
-  logic                            m2_header_q;
-  logic                            m3_header_q;
-  logic                            header_ctx_ready;
-  logic                            header_addr_ready;
-  logic                            header_ctx_valid;
-  bag_ctx_t                        header_ctx;
-  addr_t                           header_addr;
+  logic                        h1_valid_q;
+  row_stage_t                  h1_q;
+  logic                        h2_valid_q;
+  row_stage_t                  h2_q;
+  row_stage_t                  h_stage;
+  logic                        m1_header_q;
+  logic                        m2_header_q;
+  logic                        m3_header_q;
+  logic                        header_ctx_ready;
+  logic                        header_addr_ready;
+  logic                        header_ctx_valid;
+  bag_ctx_t                    header_ctx;
+  addr_t                       header_addr;
 
   // output queue
-  logic                            out_push_ready;
-  logic                            out_valid;
-  row_req_t                        out_req;
-  logic                            move;
-  logic                            retire_push_ready;
-  logic                            retire_pop;
+  logic                        out_push_ready;
+  logic                        out_valid;
+  row_req_t                    out_req;
+  logic                        move;
+  logic                        retire_push_ready;
+  logic                        retire_pop;
 
   // slot context
   always_comb begin
