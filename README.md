@@ -182,27 +182,27 @@ simulation speed was not measured, so it was not taken.
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on both variants | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 86% and 85% on `mrb_infer`, 85% and 85% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
-| the same with INT8_RW rows, stride 192 | 90% | 90% and 91% on `mrb_infer`, 91% and 91% on `mrb_train` | `make test TEST=perf_int8` |
+| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 99% and 100% on `mrb_infer`, 100% and 100% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
+| the same in deterministic order | 75% | 85% and 86% on `mrb_infer`, 85% and 85% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
+| the same with INT8_RW rows, stride 192 | 90% | 91% and 90% on `mrb_infer`, 91% and 91% on `mrb_train` | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
 | read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 40,000 cycles | 85% | 99.14% for the worst queue on `mrb_infer`, 99.34% on `mrb_train` | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
-| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 232.3 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
+| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 232.4 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
 | cycles per one-bag job on one queue, 400-cycle read latency, write responses 60 to 100 cycles after the last W beat | at most 928, two memory latencies and the job's own reads | 866.9 on `mrb_infer`, 865.7 on `mrb_train`, over 54 jobs after 10 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
-| cycles for eight bags of 65,535 rows of one row each | not set | 329,595 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
+| cycles for eight bags of 65,535 rows of one row each | not set | 329,596 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.092 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
 | the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
-| top-level tests of `mrb_infer` | pass | 61 of 63 pass, 1 known failure (`lock_slots_shared`) and 1 failure (`sched_priority`, now listed as known), in the last full run (missed) | `make test` |
-| top-level tests of `mrb_train` | pass | 82 of 88 pass, 4 known failures (`optim_rate`, `grad_lock_dim16`, `grad_lock_dim128`, `lock_slots_shared`) and 2 failures (`sched_priority`, `reset_mid`, now listed as known), in the last full run (missed) | `make test VARIANT=train` |
+| top-level tests of `mrb_infer` | pass | 61 of 63 pass, 1 known failure (`lock_slots_shared`, since fixed) and 1 failure (`sched_priority`, now listed as known), in the last full run (missed) | `make test` |
+| top-level tests of `mrb_train` | pass | 82 of 88 pass, 4 known failures (`optim_rate`, `grad_lock_dim16`, `grad_lock_dim128`, `lock_slots_shared`, the last since fixed) and 2 failures (`sched_priority`, `reset_mid`, now listed as known), in the last full run (missed) | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
@@ -218,6 +218,10 @@ simulation speed was not measured, so it was not taken.
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
+
+The `mrb_infer` throughput figures above, `big_bag` and `tb_mrb_fetch` were
+measured again at seed 1 after the output pool of `mrb_fetch_issue` became a
+FIFO. The `mrb_train` figures were measured before that change.
 
 Both variants were synthesized bottom up on the RTL of this release, except
 that `mrb_fetch_issue` (its output pool is now a FIFO) and `mrb_rowlock` (each
