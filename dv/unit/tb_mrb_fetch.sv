@@ -1523,6 +1523,7 @@ module tb_mrb_fetch;
     // leave, so queue 1's rows find output credits.
     begin
       int slot = -1;
+      job_c hot;
       int hot_ends;
       int other_ends;
       int issued_before;
@@ -1531,7 +1532,8 @@ module tb_mrb_fetch;
       backpressure = 0;
       grant_pipe = 0;
       issue_stall[0] = 1;
-      queue_job(make_job(0, FaultNone, 1, 64, 0, 1));
+      hot = make_job(0, FaultNone, 1, 64, 0, 1);
+      queue_job(hot);
       start = cycle;
       while (cycle - start < 3000) begin
         @(negedge clk);
@@ -1541,9 +1543,9 @@ module tb_mrb_fetch;
         advance_models();
       end
       for (int s = 0; s < Slots; s++) begin
-        if (slot_busy[0][s] && slots[0][s] != null && slots[0][s].job.queue_id == 0) slot = s;
+        if (slot_busy[0][s] && slots[0][s] != null && slots[0][s].job == hot) slot = s;
       end
-      if (slot < 0) fail("parked bag case: queue 0 has no slot on pipe 0");
+      if (slot < 0) fail("parked bag case: the bag of queue 0 has no slot on pipe 0");
       held_park[0] = slot;
       issued_before = parked_issues;
       hot_ends = queue_ends[0];

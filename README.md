@@ -226,7 +226,10 @@ FIFO. The `mrb_train` figures were measured before that change.
 Both variants were synthesized bottom up on the RTL of this release, except
 that `mrb_fetch_issue` (its output pool is now a FIFO) and `mrb_rowlock` (each
 pipe's hold pool now has 770 entries instead of 258) were changed after the
-run and have not been synthesized again. Each unit was synthesized with its
+run. `mrb_fetch_issue` was then synthesized again alone
+(`make synth UNIT=mrb_fetch_issue`, with the present port hold budget), and its
+row below gives that run. `mrb_rowlock` has not been synthesized again, and the
+variant was not timed again from its glue netlist. Each unit was synthesized with its
 parameters from the variant and timed alone, with inputs arriving at 40% of the period and outputs due at 60%, so its
 input and output slacks are against that budget only. Its register-to-register
 and hold slacks stand as they are. The variant was then timed from its glue
@@ -248,7 +251,7 @@ those of `mrb_infer`, and `mrb_train` differs where given.
 | `mrb_fetch_bags` | 419.9 | 719.0 | 36.0 | 76,618 | 14,814 |
 | `mrb_dedup` | -182.3 (`fill_done` to an output) | 1,434.7 | 3.3 | 66,403 | 12,006 |
 | `mrb_axim` (per port) | 260.0 | 1,315.4 | 1.7 | 47,835 | 8,147 |
-| `mrb_fetch_issue` (per pipe) | -221.4 (`parked` to `output_free`) | 1,221.9 | 30.8 | 38,012 | 10,552 |
+| `mrb_fetch_issue` (per pipe) | 289.1 (`issue_ready` to `output_free`) | 1,160.2 | -30.0 | 37,718 | 10,535 |
 | `mrb_regs` | 283.6 | 1,675.2 | 37.6 | 28,379 | 3,816 |
 | `mrb_qsched` | 201.0 | 1,170.8 | 36.9 | 17,582 | 2,120 |
 | `mrb_optim` in `mrb_train` | 281.0 | 504.4 | 2.1 | 641,631 | 114,593 |
