@@ -1051,9 +1051,9 @@ the top-level tests, are open.
      - top-level ``lock_slots_shared`` (seeds 1 to 11 on ``mrb_infer``, 1 to
        6 on ``mrb_train``), ``tb_mrb_fetch`` (a slot parked while the output
        FIFO is full of its rows, and a bag of another queue on the same pipe
-       finishes before the unpark), ``tb_mrb_rowlock_share`` (64 slots of
-       one pipe at twelve held reads, then a read of another row passes on
-       each pipe)
+       finishes before the unpark, which fails on the RTL before the fix),
+       ``tb_mrb_rowlock_share`` (64 slots of one pipe at twelve held reads,
+       then a read of another row passes on each pipe)
 
 Drain guarantee
 ---------------
