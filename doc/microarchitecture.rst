@@ -534,7 +534,11 @@ moves the whole list, at once, to the tail of the pipe's released list, and
 the released list is read from its head, one entry per cycle while a
 four-entry re-entry buffer has room. Free entries come first from a counter
 of entries never used and then from a FIFO of entries returned by the
-reads, so no pick searches the entries. A request is taken only while its
+reads, so no pick searches the entries. A pool whose FIFO would exceed
+4,096 bits, as at full size, keeps it in RAM (``mrb_pool_in_fifo``), and a
+returned entry can then be taken three cycles after the walk that returns it.
+Its read holds its claim until it passes stage B again, so a park still finds
+an entry in those cycles. Smaller pools keep the FIFO in flops. A request is taken only while its
 pipe has an entry left for it (``claims_q``), so a pool never overflows. The check keeps a count of held reads per slot and pipe.
 Once the first read of a slot is held, at most eleven more reads of that
 slot reach the check: up to two that left ``mrb_fetch`` before the ``park``

@@ -1367,7 +1367,10 @@ never refused at the full share (``lock_cmd_full``), and a relock at the
 full share needs two host grants, which come later than the first host grant
 at step 13. The hold pool of four reads per pipe is below the sizing rule
 for two slots. The rule serves ``mrb_fetch``, and the check itself takes a
-read only with a claim on the pool, so the pool cannot overflow. Cover runs
+read only with a claim on the pool, so the pool cannot overflow. A pool this
+small keeps its free entries in flops, so the RAM free list of the full size
+and its three-cycle return are not in the proof. They are run in
+``tb_mrb_rowlock`` and every top-level test. Cover runs
 of the harness on four lock entries (not part of ``make formal``) reached an
 optimizer lock acknowledged after a delivery at step 11, a host lock
 acknowledged after a delivery at step 13 and an optimizer release

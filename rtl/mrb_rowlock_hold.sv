@@ -23,6 +23,7 @@ module mrb_rowlock_hold
   localparam int unsigned HoldIdxWidth = $clog2(Depth);
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned ReentryDepth = 4;
+  localparam int unsigned FreeFlopBits = 4096;
 
   typedef logic [LockIdxWidth-1:0] lock_idx_t;
   typedef logic [HoldIdxWidth-1:0] hold_idx_t;
@@ -65,21 +66,42 @@ module mrb_rowlock_hold
   assign alloc_idx  = fresh_left ? hold_idx_t'(fresh_q) : recycled_idx;
   assign park_room  = fresh_left || recycled_valid;
 
-  mrb_fifo #(
-      .T             (hold_idx_t),
-      .Depth         (Depth),
-      .PushNeverWaits(1'b1)
-  ) u_free (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_data (ready_head_q),
-      .push_valid(walk),
-      .push_ready(),
-      .pop_data  (recycled_idx),
-      .pop_valid (recycled_valid),
-      .pop_ready (park_valid && !fresh_left),
-      .count     ()
-  );
+  // Returned entries go to RAM past the flop limit of the RAM wrappers. There an entry shows at
+  // the pop three cycles after its walk, while its read still holds a claim on its way back to
+  // stage B, so a park still finds an entry.
+  if (Depth * HoldIdxWidth > FreeFlopBits) begin : g_free_ram
+    mrb_pool_in_fifo #(
+        .T             (hold_idx_t),
+        .Depth         (Depth),
+        .PushNeverWaits(1'b1)
+    ) u_free (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_data (ready_head_q),
+        .push_valid(walk),
+        .push_ready(),
+        .pop_data  (recycled_idx),
+        .pop_valid (recycled_valid),
+        .pop_ready (park_valid && !fresh_left),
+        .count     ()
+    );
+  end else begin : g_free_flops
+    mrb_fifo #(
+        .T             (hold_idx_t),
+        .Depth         (Depth),
+        .PushNeverWaits(1'b1)
+    ) u_free (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_data (ready_head_q),
+        .push_valid(walk),
+        .push_ready(),
+        .pop_data  (recycled_idx),
+        .pop_valid (recycled_valid),
+        .pop_ready (park_valid && !fresh_left),
+        .count     ()
+    );
+  end
 
   mrb_ram_1r1w #(
       .Width($bits(row_req_t)),

@@ -507,9 +507,11 @@ every top-level test.
   per lock and a free list). The bound of twelve held reads per slot rests on
   the eleven-read lag of `mrb_fetch` after a park, which only the assertion
   `mrb_rowlock_slot_bound` checks, and the lock proof does not assume it.
-  Sizing every slot for that lag triples the pool, and its RAM and the flop
-  tables of next pointers, owners and free entries, over the 258 entries of
-  the three-read bound.
+  Sizing every slot for that lag triples the pool, its RAM and the flop
+  tables of next pointers and owners over the 258 entries of the three-read
+  bound, and the free entries move to a RAM FIFO. The lock proof runs with
+  the flop FIFO of small pools, so the RAM free list is checked in simulation
+  only.
   The park and unpark outputs are not checked by the proof. The lock proof
   uses four held reads per pipe, below the sizing rule, and with two rows
   never refuses a host lock at the full share.
