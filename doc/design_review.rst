@@ -1045,7 +1045,9 @@ the top-level tests, are open.
        pick of the pulse cycle). Each pipe's hold pool has 770 entries (64
        slots at twelve reads plus the two check stages), which the
        elaboration check enforces, and ``mrb_rowlock_slot_bound`` checks the
-       twelve-read bound. Held reads still re-enter in release order and,
+       twelve-read bound. Its free entries are kept in a RAM FIFO, because
+       a flop FIFO of 770 entries is past the flow's limit on inferred
+       memories. Held reads still re-enter in release order and,
        for one lock, in park order, and the drain guarantee below holds as
        stated.
      - top-level ``lock_slots_shared`` (seeds 1 to 11 on ``mrb_infer``, 1 to
