@@ -533,20 +533,22 @@ A park appends the read to the list of the lock that blocks it. A release
 moves the whole list, at once, to the tail of the pipe's released list, and
 the released list is read from its head, one entry per cycle while a
 four-entry re-entry buffer has room. Free entries come first from a counter
-of entries never used and then from a FIFO of entries returned by the
-reads, so no pick searches the entries. A pool whose FIFO would exceed
-4,096 bits, as at full size, keeps it in RAM (``mrb_pool_in_fifo``), and a
-returned entry can then be taken three cycles after the walk that returns it.
-Its read holds its claim until it passes stage B again, so a park still finds
-an entry in those cycles. Smaller pools keep the FIFO in flops. A request is taken only while its
-pipe has an entry left for it (``claims_q``), so a pool never overflows. The check keeps a count of held reads per slot and pipe.
+of entries never used and then from a FIFO of entries returned by the reads,
+so no pick searches the entries. A pool whose FIFO would exceed 4,096 bits,
+as at full size, keeps it in RAM (``mrb_pool_in_fifo``), and a returned
+entry can then be taken three cycles after the walk that returns it. Its
+read holds its claim until it passes stage B again, so a park still finds an
+entry in those cycles. Smaller pools keep the FIFO in flops. A request is
+taken only while its pipe has an entry left for it (``claims_q``), so a pool
+never overflows. The check keeps a count of held reads per slot and pipe.
 Once the first read of a slot is held, at most eleven more reads of that
 slot reach the check: up to two that left ``mrb_fetch`` before the ``park``
-pulse and the nine that it can still issue (Index buffer). A slot therefore holds at most twelve reads. Each pool is sized for every slot
-of its pipe at twelve held reads plus the two check stages (64 x 12 + 2). It
-can therefore fill only when every slot is parked, and reads of unlocked rows
-are never stalled by it. An elaboration check stops a configuration with
-fewer entries, and ``mrb_rowlock_slot_bound`` checks the twelve-read bound in
+pulse and the nine that it can still issue (Index buffer). A slot therefore
+holds at most twelve reads. Each pool is sized for every slot of its pipe at
+twelve held reads plus the two check stages (64 x 12 + 2). It can therefore
+fill only when every slot is parked, and reads of unlocked rows are never
+stalled by it. An elaboration check stops a configuration with fewer
+entries, and ``mrb_rowlock_slot_bound`` checks the twelve-read bound in
 simulation.
 
 Released reads re-enter in the order of their release and, for one lock, in
