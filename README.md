@@ -226,10 +226,10 @@ FIFO. The `mrb_train` figures were measured before that change.
 Both variants were synthesized bottom up on the RTL of this release, except
 that `mrb_fetch_issue` (its output pool is now a FIFO) and `mrb_rowlock` (each
 pipe's hold pool now has 770 entries instead of 258) were changed after the
-run. `mrb_fetch_issue` was then synthesized again alone
-(`make synth UNIT=mrb_fetch_issue`, with the present port hold budget), and its
-row below gives that run. `mrb_rowlock` has not been synthesized again, and the
-variant was not timed again from its glue netlist. Each unit was synthesized with its
+run. Both were then synthesized again alone (`make synth UNIT=name`, with the
+present port hold budget), and their rows below give those runs. Before the
+change `mrb_rowlock` had 266,351 cells and 42,231 um2, with 181.0 ps of setup
+slack. The variant was not timed again from its glue netlist. Each unit was synthesized with its
 parameters from the variant and timed alone, with inputs arriving at 40% of the period and outputs due at 60%, so its
 input and output slacks are against that budget only. Its register-to-register
 and hold slacks stand as they are. The variant was then timed from its glue
@@ -242,7 +242,7 @@ those of `mrb_infer`, and `mrb_train` differs where given.
 | `mrb_cache` | 102.1 | 601.3 | 23.1 | 1,181,190 | 248,339 |
 | `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) | 349.0 | 1.3 | 919,148 | 162,153 |
 | `mrb_dequant` (per port) | 279.2 | 1,257.0 | -2.3 | 283,680 | 42,550 |
-| `mrb_rowlock` | 181.0 | 274.8 | 19.4 | 266,351 | 42,231 |
+| `mrb_rowlock` | 242.9 | 242.9 | -30.0 | 361,984 | 68,032 |
 | `mrb_out` | 260.5 | 614.0 | 30.8 | 235,682 | 30,832 |
 | `mrb_out` in `mrb_train` | -140.0 | -140.0 | 30.8 | 294,720 | 38,923 |
 | `mrb_fetch_slots` (per pipe) | 300.5 | 301.1 | 36.3 | 231,240 | 30,548 |
@@ -410,9 +410,9 @@ every top-level test.
   not been brought in line with the specification.
 - The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
   20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
-  and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags` and
-  `mrb_tblver`, where an input reaches a macro pin through little logic.
-  Synthesis does no hold repair, and only the layout flow inserts buffers.
+  and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags`,
+  `mrb_tblver` and `mrb_rowlock`, where an input reaches a macro pin through
+  little logic. Synthesis does no hold repair, and only the layout flow inserts buffers.
   The budget gives no credit for a unit's own clock tree (83 ps at BC in
   `mrb_qsched`), so hold repair after the clock tree inserted 1,230 buffers
   in `mrb_fetch_slots` (8.3% of its area) and 157 in `mrb_qsched`.
