@@ -40,7 +40,10 @@ Unit tests
    * - ``tb_mrb_fetch``
      - ``mrb_fetch``
      - every index issued or retired exactly once, addresses, weights,
-       range policies, poison and stops, job ends, parking, window credits,
+       range policies, poison and stops, job ends, parking (at most nine
+       rows of a slot after its ``park`` pulse, and a slot parked with the
+       output FIFO full of its rows while a bag of another queue on the
+       same pipe finishes), window credits,
        ``bag.poisoned`` and the dimension 8 of a bag on a descriptor that is
        not valid, stops at an empty bag, a commit that leaves the descriptor
        not valid, jobs on tables the build lacks with a ``mrb_tblver`` at
@@ -63,8 +66,8 @@ Unit tests
    * - ``tb_mrb_rowlock_share``
      - ``mrb_rowlock``
      - a host relock at the host share is acknowledged, and 64 slots that
-       each park four reads of one locked row leave the other pipe
-       running
+       each park twelve reads of one locked row leave a read of another row
+       passing on both pipes
    * - ``tb_mrb_cache``
      - ``mrb_dedup``, ``mrb_cache``
      - every request served once with its own row and version, followers,
@@ -1408,7 +1411,10 @@ never refused at the full share (``lock_cmd_full``), and a relock at the
 full share needs two host grants, which come later than the first host grant
 at step 13. The hold pool of four reads per pipe is below the sizing rule
 for two slots. The rule serves ``mrb_fetch``, and the check itself takes a
-read only with a claim on the pool, so the pool cannot overflow. Cover runs
+read only with a claim on the pool, so the pool cannot overflow. A pool this
+small keeps its free entries in flops, so the RAM free list of the full size
+and its three-cycle return are not in the proof. They are run in
+``tb_mrb_rowlock`` and every top-level test. Cover runs
 of the harness on four lock entries (not part of ``make formal``) reached an
 optimizer lock acknowledged after a delivery at step 11, a host lock
 acknowledged after a delivery at step 13 and an optimizer release

@@ -184,20 +184,20 @@ simulation speed was not measured, so it was not taken.
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 100% and 100% on both variants | `make perf` (`perf_arrival_bf16`) |
-| the same in deterministic order | 75% | 86% and 85% on `mrb_infer`, 85% and 85% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
-| the same with INT8_RW rows, stride 192 | 90% | 90% and 91% on `mrb_infer`, 91% and 91% on `mrb_train` | `make test TEST=perf_int8` |
+| read-beat slots used per port, arrival order, BF16 dim 128, pooling factor 32, uniform indices over 4M rows, 16 queues, 400-cycle latency, random return order | 90% | 99% and 100% on `mrb_infer`, 100% and 100% on `mrb_train` | `make perf` (`perf_arrival_bf16`) |
+| the same in deterministic order | 75% | 85% and 86% on `mrb_infer`, 85% and 85% on `mrb_train` (64.9% and 65.5% before the changes described below the table) | `make perf` (`perf_determ_bf16`) |
+| the same with INT8_RW rows, stride 192 | 90% | 91% and 90% on `mrb_infer`, 91% and 91% on `mrb_train` | `make test TEST=perf_int8` |
 | the same with INT4_RW rows, compute-bound at half a port | 45% | 62% and 62% | `make test TEST=perf_int4` |
 | read beats kept by each queue on another table while one table is committed and patched repeatedly, against the same run without commits, over 40,000 cycles | 85% | 99.14% for the worst queue on `mrb_infer`, 99.34% on `mrb_train` | `make test TEST=commit_load` |
 | commit acknowledge after the COMMIT write | 64 cycles | 3 cycles at most | `make test TEST=commit_load` (checked by the host model) |
 | cache hits on a hot set of six rows in one set | 8 ways hold them | 99% (62% before allocation used all eight ways) | `make test TEST=tb_mrb_cache` |
 | MEAN vectors per cycle, dim 8, one row per bag | full rate | 0.986 | `make test TEST=tb_mrb_out` |
-| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 232.3 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
+| cycles per one-bag job on one queue, 100-cycle memory | descriptor read hidden | 232.4 at seed 1 (327 before the descriptor prefetch) | `make test TEST=tb_mrb_fetch` |
 | cycles per one-bag job on one queue, 400-cycle read latency, write responses 60 to 100 cycles after the last W beat | at most 928, two memory latencies and the job's own reads | 866.9 on `mrb_infer`, 865.7 on `mrb_train`, over 54 jobs after 10 | `make test TEST=job_stream` |
 | rows per cycle issued for one 65,535-row bag of distinct rows, 400-cycle memory | one per cycle | 0.994 (0.153 before the shared index buffer) | `make test TEST=tb_mrb_fetch_slots` |
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
-| cycles for eight bags of 65,535 rows of one row each | not set | 329,595 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
+| cycles for eight bags of 65,535 rows of one row each | not set | 329,596 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.087 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
 | the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
@@ -221,9 +221,18 @@ simulation speed was not measured, so it was not taken.
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
 
-Both variants were synthesized bottom up on the RTL of this release. Each
-unit was synthesized with its parameters from the variant and timed alone,
-with inputs arriving at 40% of the period and outputs due at 60%, so its
+The `mrb_infer` throughput figures above, `big_bag` and `tb_mrb_fetch` were
+measured again at seed 1 after the output pool of `mrb_fetch_issue` became a
+FIFO. The `mrb_train` figures were measured before that change.
+
+Both variants were synthesized bottom up on the RTL of this release, except
+that `mrb_fetch_issue` (its output pool is now a FIFO) and `mrb_rowlock` (each
+pipe's hold pool now has 770 entries instead of 258) were changed after the
+run. Both were then synthesized again alone (`make synth UNIT=name`, with the
+present port hold budget), and their rows below give those runs. Before the
+change `mrb_rowlock` had 266,351 cells and 42,231 um2, with 181.0 ps of setup
+slack. The variant was not timed again from its glue netlist. Each unit was synthesized with its
+parameters from the variant and timed alone, with inputs arriving at 40% of the period and outputs due at 60%, so its
 input and output slacks are against that budget only. Its register-to-register
 and hold slacks stand as they are. The variant was then timed from its glue
 netlist with a Liberty timing model of each unit (`write_timing_model`), which
@@ -235,7 +244,7 @@ those of `mrb_infer`, and `mrb_train` differs where given.
 | `mrb_cache` | 102.1 | 601.3 | 23.1 | 1,181,190 | 248,339 |
 | `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) | 349.0 | 1.3 | 919,148 | 162,153 |
 | `mrb_dequant` (per port) | 279.2 | 1,257.0 | -2.3 | 283,680 | 42,550 |
-| `mrb_rowlock` | 181.0 | 274.8 | 19.4 | 266,351 | 42,231 |
+| `mrb_rowlock` | 242.9 | 242.9 | -30.0 | 361,984 | 68,032 |
 | `mrb_out` | 260.5 | 614.0 | 30.8 | 235,682 | 30,832 |
 | `mrb_out` in `mrb_train` | -140.0 | -140.0 | 30.8 | 294,720 | 38,923 |
 | `mrb_fetch_slots` (per pipe) | 300.5 | 301.1 | 36.3 | 231,240 | 30,548 |
@@ -244,7 +253,7 @@ those of `mrb_infer`, and `mrb_train` differs where given.
 | `mrb_fetch_bags` | 419.9 | 719.0 | 36.0 | 76,618 | 14,814 |
 | `mrb_dedup` | -182.3 (`fill_done` to an output) | 1,434.7 | 3.3 | 66,403 | 12,006 |
 | `mrb_axim` (per port) | 260.0 | 1,315.4 | 1.7 | 47,835 | 8,147 |
-| `mrb_fetch_issue` (per pipe) | -221.4 (`parked` to `output_free`) | 1,221.9 | 30.8 | 38,012 | 10,552 |
+| `mrb_fetch_issue` (per pipe) | 289.1 (`issue_ready` to `output_free`) | 1,160.2 | -30.0 | 37,718 | 10,535 |
 | `mrb_regs` | 283.6 | 1,675.2 | 37.6 | 28,379 | 3,816 |
 | `mrb_qsched` | 201.0 | 1,170.8 | 36.9 | 17,582 | 2,120 |
 | `mrb_optim` in `mrb_train` | 281.0 | 504.4 | 2.1 | 641,631 | 114,593 |
@@ -398,19 +407,11 @@ every top-level test.
   across units can be optimistic by the slew of a weak glue driver, 12 to
   40 ps in a comparison with a flat run of a small netlist and up to 20 ps on
   `mrb_fetch_slots`.
-- `lock_slots_shared` stalls because reads of a parked slot that were picked
-  4 to 10 cycles after its locked read enter the 8-entry output pool of
-  `mrb_fetch_issue` after the park and are never moved on while the slot is
-  parked. Once a pipe's pool is full, its pick credit is zero and nothing
-  more is picked on that pipe, the rows of a queue's kept slot included. The
-  three-read bound of the held-read pools assumes the reads that follow a
-  park stop at three, which is short of the pick-to-park distance. This was
-  read from a stopped simulation of the failing seeds, not yet mended.
 - The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
   20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
-  and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags` and
-  `mrb_tblver`, where an input reaches a macro pin through little logic.
-  Synthesis does no hold repair, and only the layout flow inserts buffers.
+  and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags`,
+  `mrb_tblver` and `mrb_rowlock`, where an input reaches a macro pin through
+  little logic. Synthesis does no hold repair, and only the layout flow inserts buffers.
   The budget gives no credit for a unit's own clock tree (83 ps at BC in
   `mrb_qsched`), so hold repair after the clock tree inserted 1,230 buffers
   in `mrb_fetch_slots` (8.3% of its area) and 157 in `mrb_qsched`.
@@ -469,13 +470,6 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
-- While a host lock holds a row that every bag of three queues needs, a
-  fourth queue's lookups of other rows do not complete within 8,000 cycles
-  at some seeds (`lock_slots_shared`, seeds 3, 5, 9, 10 and 11 of seeds 1 to
-  11 on `mrb_infer`, seeds 2, 3 and 4 of 1 to 6 on `mrb_train`), although
-  each queue keeps its slot. They complete after the release with correct
-  vectors. With one such queue (`lock_slots`, and `lock_slots_optim` under
-  an optimizer update) the other queue completes at every seed run.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
@@ -511,10 +505,15 @@ every top-level test.
   `mrb_rowlock_blocked_no_pass` covers a request checked against a blocking
   lock; a request behind a queued lock of the same row is covered by the
   drain checks instead. Weighted fairness has no proof.
-- Each pipe keeps its held reads in `mrb_rowlock_hold` (258 entries, a list
-  per lock and a free list). The bound of four held reads per slot rests on
-  the three-read lag of `mrb_fetch`, which only the assertion
+- Each pipe keeps its held reads in `mrb_rowlock_hold` (770 entries, a list
+  per lock and a free list). The bound of twelve held reads per slot rests on
+  the eleven-read lag of `mrb_fetch` after a park, which only the assertion
   `mrb_rowlock_slot_bound` checks, and the lock proof does not assume it.
+  Sizing every slot for that lag triples the pool, its RAM and the flop
+  tables of next pointers and owners over the 258 entries of the three-read
+  bound, and the free entries move to a RAM FIFO. The lock proof runs with
+  the flop FIFO of small pools, so the RAM free list is checked in simulation
+  only.
   The park and unpark outputs are not checked by the proof. The lock proof
   uses four held reads per pipe, below the sizing rule, and with two rows
   never refuses a host lock at the full share.
