@@ -67,6 +67,7 @@ module tb_mrb_infer;
 `include "mrb_tests_ctrl.svh"
 `include "mrb_tests_bad.svh"
 `include "mrb_tests_lockslots.svh"
+`include "mrb_tests_lockmix.svh"
   endclass
 
   mrb_suite suite;
