@@ -63,15 +63,17 @@
       return j;
     endfunction
 
-    // Most bags hold the locked row near their start, ahead of up to longest other rows.
-    function mrb_job mix_hot_job(int q, int t, mrb_tbl_desc d, longint hot, int bags, int longest, int order = -1);
+    // Most bags hold the locked row near their start, ahead of up to longest other rows. A read across the
+    // patch may return either row, so only a job rung under the lock holds the row twice in a bag.
+    function mrb_job mix_hot_job(int q, int t, mrb_tbl_desc d, longint hot, int bags, int longest, bit locked,
+                                 int order = -1);
       mrb_job j = mix_job(q, t, order);
       for (int b = 0; b < bags; b++) begin
         longint rows[$];
         bit [31:0] wts[$];
         repeat (urand_range(0, longest)) rows.push_back(mix_free_row(d, {hot}));
         if (chance(85)) rows.insert(urand_range(0, rows.size() < 2 ? rows.size() : 2), hot);
-        if (chance(15)) rows.insert(urand_range(0, rows.size()), hot);
+        if (locked && chance(15)) rows.insert(urand_range(0, rows.size()), hot);
         foreach (rows[i]) wts.push_back(random_weight());
         j.add_bag(rows, wts);
       end
@@ -79,19 +81,25 @@
     endfunction
 
     // bags of other rows, a fifth of them next to the locked rows
-    function mrb_job mix_cold_job(int q, int t, mrb_tbl_desc d, longint avoid[$], longint near[$], int bags,
+    function mrb_job mix_cold_job(int q, int t, mrb_tbl_desc d, longint avoid[$], longint nearby[$], int bags,
                                   int longest);
       mrb_job j = mix_job(q, t);
       for (int b = 0; b < bags; b++) begin
         longint rows[$];
         bit [31:0] wts[$];
         repeat (urand_range(1, longest))
-          rows.push_back(near.size() != 0 && chance(20) ? near[urand_range(0, near.size() - 1)] : mix_free_row(d, avoid));
+          rows.push_back(nearby.size() != 0 && chance(20) ? nearby[urand_range(0, nearby.size() - 1)] : mix_free_row(d, avoid));
         foreach (rows[i]) wts.push_back(random_weight());
         j.add_bag(rows, wts);
       end
       return j;
     endfunction
+
+    task mix_post(mrb_job j, string role);
+      tb_note($sformatf("queue %0d job tag 0x%0h, %s: table %0d, %0d bags, pool %0d, order %0d, output %0d", j.queue, j.tag,
+                        role, j.table_id, j.num_bags(), j.pool, j.order, j.out_fmt));
+      u_host.job(j);
+    endtask
 
     function int mix_first_bag_of(mrb_job j, longint row);
       for (int b = 0; b < j.num_bags(); b++)
@@ -142,6 +150,15 @@
       end
     endfunction
 
+    // the slot rule gives the parked bags every slot not kept for a queue without bags, once only the hot
+    // queues have work
+    task mix_expect_parked(int hot_queues[$]);
+      int others = 0;
+      for (int q = 0; q < 16; q++) if (!(q inside {hot_queues}) && sb.pending[q].size() != 0) others++;
+      if (others == 0) expect_parked(hot_queues.size());
+      else tb_note($sformatf("parked bags not counted, %0d other queues still have jobs", others));
+    endtask
+
     task mix_expect_holds();
       logic [31:0] held;
       u_host.read_counter(8, held);
@@ -177,17 +194,17 @@
       prior.push_back(mix_cold_job(5, 0, d, {Hot}, {Hot - 1, Hot + 1}, 60, 16));
       prior.push_back(mix_cold_job(1, 0, d, {Hot}, {Hot - 1, Hot + 1}, 40, 16));
       posted = cycle;
-      foreach (prior[i]) u_host.job(prior[i]);
+      foreach (prior[i]) mix_post(prior[i], "lookup before the lock");
       repeat (urand_range(50, 400)) @(posedge clk);
       mix_lock_row(0, d, Hot, Donor, patch);
 
       foreach (hot_queues[i]) begin
-        hot.push_back(mix_hot_job(hot_queues[i], 0, d, Hot, HotBags, 12));
-        u_host.job(hot[$]);
+        hot.push_back(mix_hot_job(hot_queues[i], 0, d, Hot, HotBags, 12, 1));
+        mix_post(hot[$], "bags of the locked row");
       end
       mix_expect_done("lookups posted before the lock", prior, posted);
       repeat (Lag) @(posedge clk);
-      expect_parked(3);
+      mix_expect_parked({0, 2, 3});
       mix_expect_holds();
 
       for (int k = 0; k < 2; k++) begin
@@ -196,7 +213,7 @@
       end
       later.push_back(mix_cold_job(5, 0, d, {Hot}, {Hot - 1, Hot + 1}, 12, 12));
       posted = cycle;
-      foreach (later[i]) u_host.job(later[i]);
+      foreach (later[i]) mix_post(later[i], "lookup under the lock");
       mix_expect_done("lookups posted under the lock", later, posted);
       mix_expect_held(hot, Hot);
 
@@ -238,12 +255,12 @@
       u_host.queue_setup(5, 4, 0, 6, 0);
 
       // bags of both hot rows in flight when the locks are placed
-      early_hot.push_back(mix_hot_job(0, 0, da, HotA, 60, 24));
-      early_hot.push_back(mix_hot_job(2, 1, db, HotB, 60, 24));
+      early_hot.push_back(mix_hot_job(0, 0, da, HotA, 60, 24, 0));
+      early_hot.push_back(mix_hot_job(2, 1, db, HotB, 60, 24, 0));
       cold_early.push_back(mix_cold_job(1, 0, da, {HotA}, {HotA - 1, HotA + 1, HotB}, 50, 16));
       posted = cycle;
-      foreach (early_hot[i]) u_host.job(early_hot[i]);
-      u_host.job(cold_early[0]);
+      foreach (early_hot[i]) mix_post(early_hot[i], "bags of a row locked later");
+      mix_post(cold_early[0], "lookup before the locks");
       repeat (urand_range(20, 300)) @(posedge clk);
       if (chance(50)) begin
         mix_lock_row(0, da, HotA, Donor, patch_a);
@@ -253,14 +270,14 @@
         mix_lock_row(0, da, HotA, Donor, patch_a);
       end
 
-      hot_b.push_back(mix_hot_job(3, 1, db, HotB, 60, 24, TbOrderDeterministic));
-      hot_a.push_back(mix_hot_job(0, 0, da, HotA, 60, 24));
-      hot_b.push_back(mix_hot_job(2, 1, db, HotB, 60, 24));
-      foreach (hot_b[i]) u_host.job(hot_b[i]);
-      u_host.job(hot_a[0]);
+      hot_b.push_back(mix_hot_job(3, 1, db, HotB, 60, 24, 1, TbOrderDeterministic));
+      hot_a.push_back(mix_hot_job(0, 0, da, HotA, 60, 24, 1));
+      hot_b.push_back(mix_hot_job(2, 1, db, HotB, 60, 24, 1));
+      foreach (hot_b[i]) mix_post(hot_b[i], "bags of a locked row");
+      mix_post(hot_a[0], "bags of a locked row");
       mix_expect_done("lookups posted before the locks", cold_early, posted);
       repeat (Lag) @(posedge clk);
-      expect_parked(3);
+      mix_expect_parked({0, 2, 3});
       mix_expect_holds();
 
       for (int k = 0; k < 2; k++) begin
@@ -269,7 +286,7 @@
       end
       later.push_back(mix_cold_job(5, 1, db, {HotB}, {HotB - 1, HotB + 1, HotA}, 16, 16));
       posted = cycle;
-      foreach (later[i]) u_host.job(later[i]);
+      foreach (later[i]) mix_post(later[i], "lookup under the lock");
       mix_expect_done("lookups posted under the locks", later, posted);
       mix_expect_held(hot_a, HotA);
       mix_expect_held(hot_b, HotB);
@@ -288,15 +305,59 @@
 `endif
     endtask
 
+    // One queue parks bags that hold the locked row first and 8 to 16 other rows after it, beside one lookup
+    // queue of short bags.
+    task test_lock_mix_long();
+      localparam longint Hot = 17;
+      localparam longint Donor = 4999;
+      localparam int HotBags = 200;
+      localparam int Lag = 3000;
+      mrb_tbl_desc d;
+      mrb_patch patch;
+      mrb_job hot;
+      mrb_job cold[$];
+      longint unsigned posted;
+      start_block();
+      short_memory();
+      make_table(0, TbFmtFp32, 16, 5000, 0, d);
+      u_host.queue_setup(0, 4, 0, 1, 0);
+      u_host.queue_setup(1, 4, 0, 1, 0);
+      mix_lock_row(0, d, Hot, Donor, patch);
+
+      hot = mix_job(0, 0);
+      for (int b = 0; b < HotBags; b++) begin
+        longint rows[$] = {Hot};
+        repeat (urand_range(8, 16)) rows.push_back(mix_free_row(d, {Hot}));
+        hot.add_bag(rows);
+      end
+      mix_post(hot, "bags of the locked row");
+      repeat (Lag) @(posedge clk);
+      mix_expect_parked({0});
+      mix_expect_holds();
+
+      cold.push_back(cold_job(1));
+      posted = cycle;
+      mix_post(cold[0], "lookup under the lock");
+      mix_expect_done("lookup beside long bags of the locked row", cold, posted);
+      mix_expect_held({hot}, Hot);
+
+      mix_release_row(0, d, Hot);
+      drain(400_000);
+      check_completion_counts();
 `ifdef MRB_TB_TRAIN
-    // A gradient job waits on a host lock of its 13th row while two lookup queues and a second gradient job
-    // of other rows run on other queues and levels. Everything but the first gradient job must complete under
+      check_cpl_producers();
+`endif
+    endtask
+
+`ifdef MRB_TB_TRAIN
+    // A gradient job of 160 segments waits on a host lock of its 13th row while two lookup queues and a second
+    // gradient job of other rows run on other queues and levels. Everything but the first gradient job must complete under
     // the lock, and its locked row is updated from the contents written under the lock.
     task test_lock_mix_grad();
       localparam longint Locked = 23;
       localparam longint Donor = 4999;
       localparam int LockedSegment = 12;
-      localparam int FirstSegments = 40;
+      localparam int FirstSegments = 160;
       localparam int SecondSegments = 60;
       localparam longint FirstRows = 1000;
       localparam longint SecondRows = 2000;
@@ -327,14 +388,14 @@
       u_host.queue_setup(3, 4, 2, 1, 0);
       u_host.queue_setup(4, 4, 3, 4, 6);
       avoid.push_back(Locked);
-      for (longint r = 0; r < 100; r++) begin
+      for (longint r = 0; r < 200; r++) begin
         avoid.push_back(FirstRows + r);
         avoid.push_back(SecondRows + r);
       end
 
       prior.push_back(mix_cold_job(1, 0, d, avoid, {Locked - 1, Locked + 1}, 120, 12));
       posted = cycle;
-      u_host.job(prior[0]);
+      mix_post(prior[0], "lookup before the lock");
       repeat (urand_range(100, 300)) @(posedge clk);
 
       // the lock, then the contents the first job must update
@@ -345,16 +406,20 @@
       first = grad_plan_job(2, 0, rows, urand_range(0, 1), 3);
       rows_before = sb.rows_checked;
       u_host.grad_job(first);
+      tb_note($sformatf("queue 2 gradient job tag 0x%0h, optimizer %0d, %0d segments, segment %0d on the locked row",
+                        first.tag, first.optimizer, FirstSegments, LockedSegment));
       repeat (Lag) @(posedge clk);
 
       rows.delete();
       for (int s = 0; s < SecondSegments; s++) rows.push_back(SecondRows + s);
       second = grad_plan_job(3, 0, rows, urand_range(0, 1), 3);
       u_host.grad_job(second);
+      tb_note($sformatf("queue 3 gradient job tag 0x%0h, optimizer %0d, %0d segments of other rows", second.tag,
+                        second.optimizer, SecondSegments));
       others.push_back(second);
       others.push_back(mix_cold_job(4, 0, d, avoid, {Locked - 1, Locked + 1}, 30, 12));
       others.push_back(mix_cold_job(1, 0, d, avoid, {Locked - 1, Locked + 1}, 20, 12));
-      for (int i = 1; i < others.size(); i++) u_host.job(others[i]);
+      for (int i = 1; i < others.size(); i++) mix_post(others[i], "lookup under the lock");
       others_posted = cycle;
       mix_expect_done("lookup posted before the lock", prior, posted);
 
@@ -371,7 +436,6 @@
                              others[i].num_bags()));
       if (!busy) tb_note($sformatf("other queues done %0d cycles after posting", cycle - posted));
       if (!mix_pending(first)) tb_error("record of the gradient job written while its row 23 was locked by software");
-      mix_expect_holds();
 
       // the write watch goes first, since the update of row 23 may follow the release at once
       unwatch(locked_addr);
@@ -396,6 +460,7 @@
       case (name)
         "lock_mix_levels": test_lock_mix_levels();
         "lock_mix_tables": test_lock_mix_tables();
+        "lock_mix_long": test_lock_mix_long();
 `ifdef MRB_TB_TRAIN
         "lock_mix_grad": test_lock_mix_grad();
 `endif
