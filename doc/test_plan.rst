@@ -484,6 +484,31 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        jobs on queue 1
      - 115 bags in flight when queue 1 posts, then as ``lock_slots`` for
        every queue
+   * - ``lock_mix_levels``
+     - Software locks row 17 of a BF16 table of dimension 64 or an INT8_RW
+       table of dimension 128 while lookup jobs of other rows on queues 1
+       (level 0) and 5 (level 2) run. Queues 0 (level 3, cap 24), 3 (level
+       2, cap 40) and 2 (level 1, no cap) then get 90 bags each, most of
+       them holding row 17 near their start among up to 12 other rows.
+       3,000 cycles after the first jobs end, queues 1, 4 (level 3, cap 8)
+       and 5 get five jobs of 12 bags of other rows and rows 16 and 18.
+     - the first lookup jobs and the later ones complete under the lock
+       within 3,000 cycles per job and 500 per bag, 115 bags in flight
+       once only the hot queues have work, a request counted in
+       ``COUNTER[8]``, no vector of a bag of row 17 before the release,
+       then every vector checked
+   * - ``lock_mix_tables``
+     - As ``lock_mix_levels`` with six weighted queues of one level and two
+       locks, row 17 of an INT8_RW table and row 33 of a BF16 or FP16 table,
+       placed while bags of both rows are in flight. Lookups read row 33 of
+       the first table, row 17 of the second and the rows next to the
+       locked ones.
+     - as ``lock_mix_levels``, and every bag rung before the locks sees
+       the old or the new row whole
+   * - ``lock_mix_long``
+     - As ``lock_slots``, with 200 bags on queue 0 that each hold row 17
+       first and 8 to 16 other rows after it
+     - as ``lock_slots``, within 3,000 cycles per job and 500 per bag
 
 The bound of 8,000 cycles in the ``lock_slots`` tests is wide on purpose.
 Queue 1's jobs need a descriptor, offset, index and row reads of at most 6
@@ -679,6 +704,20 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        and no read or write of row 17 come before the release. After it,
        row 17 holds the update of the contents written under the lock, and
        the other 199 rows match the model bit for bit.
+   * - ``lock_mix_grad``
+     - Software locks row 23 of an FP32 or BF16 table of dimension 32 and
+       writes new contents into it, while a lookup job of 120 bags runs on
+       queue 1. Queue 2 (level 0) then runs an SGD or Adagrad job of 160
+       segments with segment 12 on row 23, and 1,500 cycles later queue 3
+       (level 2) runs a gradient job of 60 other rows while queues 4 (level
+       3, cap 6) and 1 get lookups of other rows. Memory latency is 1 to 6
+       cycles.
+     - The second gradient job and both later lookups complete within
+       40,000 cycles of their doorbells under the lock, and the first
+       lookup within 3,000 cycles per job and 500 per bag. No record of
+       the first gradient job and no read or write of row 23 come before
+       the release. After it, all 220 rows match the model bit for bit,
+       row 23 as the update of the contents written under the lock.
    * - ``grad_long``
      - one segment of 70,000 entries between two short ones
      - one Adagrad update, bit for bit

@@ -112,6 +112,10 @@
       return 0;
     endfunction
 
+    function string kind_of(mrb_job j);
+      return j.op == 2 ? "gradient" : "lookup";
+    endfunction
+
     function int mix_bag_count(mrb_job jobs[$]);
       int n = 0;
       foreach (jobs[i]) n += jobs[i].num_bags();
@@ -133,10 +137,10 @@
       u_host.read_counter(8, held);
       foreach (jobs[i])
         if (mix_pending(jobs[i]))
-          tb_error($sformatf("%s: queue %0d job tag 0x%0h not complete %0d cycles after posting with rows locked, %0d of %0d vectors out (%0d bags in flight, %0d held requests)",
+          tb_error($sformatf("%s: queue %0d job tag 0x%0h not complete %0d cycles after posting with rows locked, %0d of %0d vectors out (%0d dispatched bags without a vector, %0d held requests)",
                              what, jobs[i].queue, jobs[i].tag, bound, jobs[i].next_bag, jobs[i].num_bags(), in_flight,
                              held));
-      if (!busy) tb_note($sformatf("%s: done %0d cycles after posting, %0d bags in flight, %0d held requests", what,
+      if (!busy) tb_note($sformatf("%s: done %0d cycles after posting, %0d dispatched bags without a vector, %0d held requests", what,
                                    cycle - posted, in_flight, held));
     endtask
 
@@ -431,9 +435,8 @@
       end
       foreach (others[i])
         if (mix_pending(others[i]))
-          tb_error($sformatf("queue %0d %s job not complete %0d cycles after posting with row 23 locked, %0d of %0d bags out",
-                             others[i].queue, others[i].op == 2 ? "gradient" : "lookup", Bound, others[i].next_bag,
-                             others[i].num_bags()));
+          tb_error($sformatf("queue %0d %s job not complete %0d cycles after posting with row 23 locked, %0d of %0d vectors out",
+                             others[i].queue, kind_of(others[i]), Bound, others[i].next_bag, others[i].num_bags()));
       if (!busy) tb_note($sformatf("other queues done %0d cycles after posting", cycle - posted));
       if (!mix_pending(first)) tb_error("record of the gradient job written while its row 23 was locked by software");
 
