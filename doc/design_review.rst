@@ -670,7 +670,8 @@ held for this change.
      - high
      - The reader counts the words in the fold and issues a word only while
        they and the FIFO's contents leave room in the 16-entry FIFO.
-       ``mrb_pool_fold_room`` and ``mrb_pool_acc_fold_credit`` check it.
+       ``mrb_pool_in_fifo_push_room`` of the drain FIFO and
+       ``mrb_pool_acc_fold_credit`` check it.
      - ``tb_mrb_pool`` (``acc_ready`` at 70% in random traffic)
    * - A deterministic bag drains through the fold with one copy, and each
        word passes its adders with -0.0 as the other operand. If that changed
@@ -939,8 +940,9 @@ Slot reservation
 The slot kept for every queue with no bag in flight was planned after the
 first case below was run at the top level. The plan was then given with the
 requirements to a reviewer who had no part in it, and the other rows are the
-faults reported. The gradient case and the reorder window case, found by
-the top-level tests, are open.
+faults reported. The gradient case and the reorder window case were found
+by the top-level tests. The gradient case is fixed in ``mrb_out``, and the
+reorder window case is open.
 
 .. list-table::
    :header-rows: 1
@@ -1013,14 +1015,23 @@ the top-level tests, are open.
        pipe's drain order in ``mrb_out``, so the lookup vectors of every
        other queue on that pipe wait until the release.
      - high
-     - Open. The slot rule does not reach it, because the blocked resource
-       is the drain order of a pipe. A fix grants a gradient bag only
-       against an optimizer credit (a ticket and the largest gradient ring
-       share, returned with ``grad_done``), or lets ``mrb_out`` drain another
-       queue's done bag past a refused header.
-     - run at the top level on ``mrb_train`` (dimensions 16 and 128, seeds 1
-       and 2): the lookups of the other queue wait until the release before
-       and after the slot rule, a known issue
+     - ``mrb_out`` selects a gradient bag only against optimizer credit: a
+       ticket and the bag's own gradient ring and row ring beats, returned
+       by ``mrb_optim`` as it frees them. A queue whose head waits for credit
+       is skipped, so the other queues' vectors leave and the gradient bags
+       wait in their slots. The credit is taken at the output select and not
+       at the scheduler's grant, so it is not held across the gradient
+       fetch and the optimizer keeps its concurrency. A header that reaches
+       the optimizer always finds its space, which also keeps the
+       ``grad_race`` case above closed.
+     - top-level ``grad_lock_dim16`` and ``grad_lock_dim128`` on
+       ``mrb_train`` (fail before the fix), ``tb_mrb_out_train`` (the
+       optimizer model holds its space, vectors must pass the waiting
+       gradient bags, and a header beyond the model's space fails),
+       ``tb_mrb_optim`` (headers sent against the returned credit, every
+       ticket and beat back at the end), formal ``mrb_out_credit``
+       (planted faults c01 and c02), ``mrb_optim_credit_room`` in every
+       run
    * - ``mrb_infer``: queues 0, 2 and 3 each post 100 bags that hold row 17
        (locked by the host) among up to three other rows, in random order
        modes, and queue 1 then posts two jobs of two-row bags. At some seeds

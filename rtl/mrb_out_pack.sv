@@ -24,7 +24,7 @@ module mrb_out_pack
     output job_done_t                  job_done,
     output logic                       stream_beat_event,
     output logic                       target_read,
-    output logic        [SlotWidth:0]  target_entry,
+    output logic        [ SlotWidth:0] target_entry,
     input  addr_t                      target_addr,
     output logic        [NumPorts-1:0] vec_run_valid,
     output write_run_t  [NumPorts-1:0] vec_run,
@@ -113,7 +113,6 @@ module mrb_out_pack
   out_beat_t                             vector_beat;
   out_beat_t                             record_beat;
   out_beat_t                             push_beat;
-  logic                                  out_ready;
   logic                                  out_valid;
   out_beat_t                             out_beat;
   logic        [OutCountWidth-1:0]       out_count;
@@ -132,9 +131,9 @@ module mrb_out_pack
 
   // vector writes
   logic                                  run_sent_q;
-  tag_index_t                            next_tag_q   [ NumPorts];
-  logic        [         Tags-1:0]       tag_busy_q   [ NumPorts];
-  tag_entry_t  [         Tags-1:0]       tag_table_q  [ NumPorts];
+  tag_index_t                            next_tag_q   [   NumPorts];
+  logic        [         Tags-1:0]       tag_busy_q   [   NumPorts];
+  tag_entry_t  [         Tags-1:0]       tag_table_q  [   NumPorts];
 
   // accept accumulator beats while the output buffer has room for them
   always_comb begin
@@ -287,7 +286,7 @@ module mrb_out_pack
       .rst_n     (rst_n),
       .push_data (push_beat),
       .push_valid(record_push || vector_push),
-      .push_ready(out_ready),
+      .push_ready(),
       .pop_data  (out_beat),
       .pop_valid (out_valid),
       .pop_ready (sink_ready),
@@ -453,8 +452,6 @@ module mrb_out_pack
   end
 
 `ifndef SYNTHESIS
-  mrb_out_pack_room :
-  assert property (@(posedge clk) disable iff (!rst_n) record_push || vector_push |-> out_ready);
   mrb_out_pack_one_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(record_push && meta_out.valid));
   mrb_out_pack_stream_stable :
@@ -476,7 +473,9 @@ module mrb_out_pack
   end
   mrb_out_pack_grad_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grad_valid && !grad_ready |=> grad_valid && $stable(grad));
+      grad_valid && !grad_ready |=> grad_valid && $stable(
+      grad
+  ));
 `endif
 
 endmodule
