@@ -112,7 +112,7 @@
       return 0;
     endfunction
 
-    function string kind_of(mrb_job j);
+    function string mix_kind(mrb_job j);
       return j.op == 2 ? "gradient" : "lookup";
     endfunction
 
@@ -434,9 +434,12 @@
         if (busy) @(posedge clk);
       end
       foreach (others[i])
-        if (mix_pending(others[i]))
-          tb_error($sformatf("queue %0d %s job not complete %0d cycles after posting with row 23 locked, %0d of %0d vectors out",
-                             others[i].queue, kind_of(others[i]), Bound, others[i].next_bag, others[i].num_bags()));
+        if (mix_pending(others[i])) begin
+          string progress = $sformatf("%0d of %0d vectors out", others[i].next_bag, others[i].num_bags());
+          if (others[i].op == 2) progress = $sformatf("no record of its %0d segments", others[i].num_bags());
+          tb_error($sformatf("queue %0d %s job not complete %0d cycles after posting with row 23 locked, %s",
+                             others[i].queue, mix_kind(others[i]), Bound, progress));
+        end
       if (!busy) tb_note($sformatf("other queues done %0d cycles after posting", cycle - posted));
       if (!mix_pending(first)) tb_error("record of the gradient job written while its row 23 was locked by software");
 

@@ -491,13 +491,12 @@ every top-level test.
   `mrb_infer` and 1 and 2 on `mrb_train`. Every vector is correct after the
   release.
 - In `mrb_train` a host lock on segment 12 of a gradient job of 160
-  segments stops the other queues until the release (`lock_mix_grad`, a
-  known failure). A second gradient job of 60 other rows and lookups on
-  two other queues output nothing within 40,000 cycles, and a lookup job
-  posted before the lock stops after 50 to 58 of its 120 vectors, at seeds
-  1 to 3. A form of the test with 40 segments passed at seeds 1 to 3 and
-  was not kept, so the stop follows the number of segments behind the
-  locked one, as in `grad_lock_dim16`.
+  segments stops a second gradient job on another queue until the release
+  (`lock_mix_grad`, a known failure). Its 60 segments of other rows get no
+  record within 40,000 cycles at seeds 1 to 3, while the lookups on two
+  other queues complete. This is the in-order retirement of optimizer
+  tickets and the gradient ring described above, seen from a queue that
+  needs no locked row, whose bags the specification lets complete.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
