@@ -470,20 +470,6 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
-- Lookups of other rows also stall under a host lock in `lock_mix_levels`,
-  `lock_mix_tables` and `lock_mix_long` (known failures). `lock_mix_long`
-  differs from `lock_slots` only in its bags, each of which holds the
-  locked row first and 8 to 16 other rows after it. With 113 of them
-  parked, queue 1's job of ten bags of two other rows dispatches one bag
-  and outputs no vector within 8,000 cycles, with 4 or 5 requests counted
-  as held, at seeds 1 to 3 on `mrb_infer` and 1 and 2 on `mrb_train`.
-  `lock_mix_levels` (hot queues at levels 3, 2 and 1, two of them capped)
-  stalls lookup queues at levels 0, 2 and 3, a job posted before the lock
-  included, at seeds 1 to 4 of 5 on `mrb_infer` and 1 to 3 on `mrb_train`.
-  `lock_mix_tables` (locks on rows of an INT8_RW and a BF16 or FP16 table,
-  weighted queues of one level) stalls at seeds 1, 2, 3 and 5 of 5 on
-  `mrb_infer` and 1 and 2 on `mrb_train`. Every vector is correct after the
-  release.
 - In `mrb_train` a host lock on segment 12 of a gradient job of 160
   segments stops a second gradient job on another queue until the release
   (`lock_mix_grad`, a known failure). Its 60 segments of other rows get no
