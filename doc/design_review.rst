@@ -47,7 +47,8 @@ Faults and fixes
      - A job records its dimension (and, for a gradient job, that its format
        is trainable) from its first bag. A later bag with a different
        snapshot stops the job with ``SHAPE_CHANGE``.
-     - ``tb_mrb_fetch`` (shape change); no top-level test yet
+     - ``tb_mrb_fetch`` (shape change); top-level ``shape_empty``,
+       ``grad_shape_empty``, ``grad_quant_empty`` and ``grad_reject``
    * - 256 reads outstanding, ``rst_n`` pulses, the memory still owes the
        beats. The first read after reset gets ID 0 and receives stale data.
      - medium

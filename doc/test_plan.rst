@@ -462,7 +462,7 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        job exactly once with its vectors and record, ``CONSUMER`` and
        ``CPL_COUNT`` at 20 jobs
    * - ``sched_wait_full``
-     - Eight level 0 queues hold every slot with deterministic bags of 48
+     - Eight level 0 queues hold every slot not kept for an idle queue, with deterministic bags of 48
        one-beat rows (memory latency 200 to 216 cycles). On level 3, queue 0
        (weight 255) has three jobs pending while the memory holds the
        offsets read of its first, so it has credit and its next bag is late.

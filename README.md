@@ -208,8 +208,8 @@ simulation speed was not measured, so it was not taken.
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-140.0 ps); hold fails in `mrb_dequant` by 2.3 ps in both (missed); hold figures from the earlier port hold budget, not measured again; see the unit table below | `make synth VARIANT=infer`, `VARIANT=train` |
-| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -416.9 ps setup, -11.5 ps hold; `mrb_train` -447.4 ps, -11.5 ps, hold with the earlier port hold budget and not measured again; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver` (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
+| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-140.0 ps, earlier run); hold fails by 30.0 ps at RAM macro pins in six units and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
+| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -247.4 ps setup, -30.0 ps hold, on the RTL before the fetch output FIFO, the larger hold pools and the optimizer credit; `mrb_train` -447.4 ps, -11.5 ps in an earlier run with the earlier port hold budget, not measured again; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver` (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
 | unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; all four with the earlier port hold budget (+125 ps minimum delays) and not repeated; `mrb_fetch_slots` with the present budget (20 ps both ways) +348.5 / +432.2 setup, +32.7 / +11.9 hold, recovery +876.3 / +1,205.1, removal +50.3 / +27.5, 8,842 cells (1,230 of them hold buffers), 1,112.3 um2, 3.3 GB peak, 4,938 s; all routed with 0 DRC. Only `mrb_fetch_slots` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
@@ -225,70 +225,78 @@ The `mrb_infer` throughput figures above, `big_bag` and `tb_mrb_fetch` were
 measured again at seed 1 after the output pool of `mrb_fetch_issue` became a
 FIFO. The `mrb_train` figures were measured before that change.
 
-Both variants were synthesized bottom up on the RTL of this release, except
-that `mrb_fetch_issue` (its output pool is now a FIFO) and `mrb_rowlock` (each
-pipe's hold pool now has 770 entries instead of 258) were changed after the
-run. Both were then synthesized again alone (`make synth UNIT=name`, with the
-present port hold budget), and their rows below give those runs. Before the
-change `mrb_rowlock` had 266,351 cells and 42,231 um2, with 181.0 ps of setup
-slack. The variant was not timed again from its glue netlist. Each unit was synthesized with its
-parameters from the variant and timed alone, with inputs arriving at 40% of the period and outputs due at 60%, so its
-input and output slacks are against that budget only. Its register-to-register
-and hold slacks stand as they are. The variant was then timed from its glue
-netlist with a Liberty timing model of each unit (`write_timing_model`), which
-judges every path that crosses units in context. The unit figures below are
-those of `mrb_infer`, and `mrb_train` differs where given.
+Each unit was synthesized with its parameters from the variant and timed
+alone, with inputs arriving at 40% of the period and outputs due at 60%, so
+its input and output slacks are against that budget only. Its
+register-to-register and hold slacks stand as they are. The variant was then
+timed from its glue netlist with a Liberty timing model of each unit
+(`write_timing_model`), which judges every path that crosses units in context. The unit figures below are
+those of `mrb_infer`, and `mrb_train` differs where given. They come from
+three runs on different RTL. The last `mrb_infer` run (`make synth
+VARIANT=infer`, with the present port budget) was made on the RTL with the
+slot reservation, the poison change and the FIFO check, but before the
+fetch output FIFO, the larger hold pools and the optimizer credit.
+`mrb_fetch_issue` and `mrb_rowlock` were then synthesized again alone with
+those changes (`make synth UNIT=name`), and their rows give those runs.
+Before the change `mrb_rowlock` had 266,351 cells and 42,231 um2, with
+181.0 ps of setup slack. The `mrb_train` rows and the `mrb_train` whole
+figures come from an earlier run with the earlier port budget, and
+`mrb_train` has not been synthesized since the slot reservation.
 
 | unit | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) |
 | --- | --- | --- | --- | --- | --- |
-| `mrb_cache` | 102.1 | 601.3 | 23.1 | 1,181,190 | 248,339 |
-| `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) | 349.0 | 1.3 | 919,148 | 162,153 |
+| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,329 | 248,347 |
+| `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) | 349.0 | -30.0 | 919,898 | 162,258 |
 | `mrb_dequant` (per port) | 279.2 | 1,257.0 | -2.3 | 283,680 | 42,550 |
 | `mrb_rowlock` | 242.9 | 242.9 | -30.0 | 361,984 | 68,032 |
-| `mrb_out` | 260.5 | 614.0 | 30.8 | 235,682 | 30,832 |
+| `mrb_out` | 246.3 | 594.0 | 10.0 | 235,768 | 30,808 |
 | `mrb_out` in `mrb_train` | -140.0 | -140.0 | 30.8 | 294,720 | 38,923 |
-| `mrb_fetch_slots` (per pipe) | 300.5 | 301.1 | 36.3 | 231,240 | 30,548 |
-| `mrb_fetch_job` | -520.4 (`job_pending` to `req`) | 587.4 | 36.2 | 129,864 | 17,756 |
-| `mrb_tblver` | -151.5 (`count_release_idx` to a register) | 662.6 | 35.6 | 114,309 | 16,527 |
-| `mrb_fetch_bags` | 419.9 | 719.0 | 36.0 | 76,618 | 14,814 |
+| `mrb_fetch_slots` (per pipe) | 300.5 | 301.1 | 13.4 | 231,240 | 30,548 |
+| `mrb_fetch_job` | -524.8 (`job_pending` to `req`) | 649.2 | 9.0 | 130,136 | 17,771 |
+| `mrb_tblver` | -151.5 (`count_release_idx` to a register) | 662.6 | -30.0 | 114,309 | 16,527 |
+| `mrb_fetch_bags` | 431.3 | 742.8 | -30.0 | 76,853 | 14,835 |
 | `mrb_dedup` | -182.3 (`fill_done` to an output) | 1,434.7 | 3.3 | 66,403 | 12,006 |
-| `mrb_axim` (per port) | 260.0 | 1,315.4 | 1.7 | 47,835 | 8,147 |
+| `mrb_axim` (per port) | 260.0 | 1,315.4 | -30.0 | 47,835 | 8,147 |
 | `mrb_fetch_issue` (per pipe) | 289.1 (`issue_ready` to `output_free`) | 1,160.2 | -30.0 | 37,718 | 10,535 |
-| `mrb_regs` | 283.6 | 1,675.2 | 37.6 | 28,379 | 3,816 |
-| `mrb_qsched` | 201.0 | 1,170.8 | 36.9 | 17,582 | 2,120 |
+| `mrb_regs` | 283.6 | 1,675.2 | 9.2 | 28,379 | 3,816 |
+| `mrb_qsched` | 170.5 | 1,117.7 | 2.8 | 17,010 | 2,041 |
 | `mrb_optim` in `mrb_train` | 281.0 | 504.4 | 2.1 | 641,631 | 114,593 |
-| `mrb_infer` whole, from the unit models | -416.9 | -416.9 | -11.5 | 5,158,323 | 896,590 |
+| `mrb_infer` whole, from the unit models | -247.4 | -247.4 | -30.0 | 5,158,617 | 896,694 |
 | `mrb_train` whole, from the unit models | -447.4 | -447.4 | -11.5 | 5,991,150 | 1,039,835 |
 
-The glue analysis took 234 s and 1.0 GB for `mrb_infer` and 347 s and 1.1 GB
-for `mrb_train`. Its worst setup paths start at `grant` of `mrb_qsched`, pass
-the snapshot table select of `mrb_fetch_job` (1,078 ps) and end in
-`mrb_tblver` at a register 1,557 ps behind its `snap_table` input. Its worst
-hold slacks (-11.5 ps, before the clock tree) are at `pick_valid` of
-`mrb_fetch_issue` and `stage_valid` of `mrb_tblver`. The `mrb_infer` run also
-reports two unconstrained endpoints, bit 272 of the `init` input of each
-`mrb_fetch_issue`, which that unit does not use, and fails on them as on the
-slack.
+The last glue analysis of `mrb_infer` took 246 s and 1.0 GB (347 s and
+1.1 GB for `mrb_train` in the earlier run). Its worst setup paths still
+start at `grant` of `mrb_qsched`, pass the snapshot table select of
+`mrb_fetch_job` and end in `mrb_tblver` behind its `snap_table` input, now
+at -247.4 ps (-416.9 ps in the earlier run). Its worst hold slack, -30.0 ps,
+is at the `axi_rsp` input of `mrb_axim`, where the unit model carries the
+50 ps hold need of a RAM macro pin. The run also reports two unconstrained
+endpoints, bit 272 of the `init` input of each `mrb_fetch_issue`, which that
+unit does not use, and fails on them as on the slack.
 
-The hold column above and both whole-variant hold figures were measured with
-the earlier port budget of +125 ps minimum delays, under which no output hold
-check could fail. The ports now have a hold budget of 20 ps both ways
-(interface specification, Ports). The units below were synthesized
-again alone with that budget (`make synth UNIT=name`, on the RTL before the
-slot reservation, the poison and the FIFO check changes), and every other
-hold figure was not measured again.
+The ports have a hold budget of 20 ps both ways (interface specification,
+Ports). The hold figures of the unit table are all from runs with that
+budget, except the `mrb_train` rows of `mrb_out` and `mrb_optim`, which are
+from the earlier budget of +125 ps minimum delays, under which no output
+hold check could fail. The table below compares the two budgets for the units
+that were run with both.
 
 | unit | hold, earlier budget (ps) | hold, present budget (ps) | worst path now |
 | --- | --- | --- | --- |
-| `mrb_qsched` | 36.2 | 2.8 | input to output |
+| `mrb_qsched` | 36.9 | 2.8 | input to output |
 | `mrb_regs` | 37.6 | 9.2 | input to output |
 | `mrb_dedup` | 3.3 | 3.3 | register to register |
-| `mrb_fetch_job` | 36.3 | 7.4 | input to output |
-| `mrb_fetch_slots` | 36.7 | 14.2 | input to output |
+| `mrb_fetch_job` | 36.2 | 9.0 | input to output |
+| `mrb_fetch_slots` | 36.3 | 13.4 | input to output |
+| `mrb_cache` | 23.1 | 10.0 | input to a register |
+| `mrb_out` | 30.8 | 10.0 | input to a register |
+| `mrb_dequant` | -2.3 | -2.3 | register to a RAM macro pin |
 | `mrb_fetch_issue` | 30.8 | -30.0 | input to a RAM macro pin |
 | `mrb_axim` | 1.7 | -30.0 | input to a RAM macro pin |
 | `mrb_fetch_bags` | 36.0 | -30.0 | input to a RAM macro pin |
 | `mrb_tblver` | 35.6 | -30.0 | input to a RAM macro pin |
+| `mrb_pool` | 1.3 | -30.0 | input to a RAM macro pin |
+| `mrb_rowlock` | 19.4 | -30.0 | input to a RAM macro pin |
 
 Deterministic order rose from 65% to 86% between two full runs, with no
 change aimed at the reorder window. The changes in between were the
@@ -387,21 +395,40 @@ every top-level test.
   response, which also holds the fetch unit's single `job_end` register for
   other queues meanwhile (about 25% of cycles with two lookup queues beside
   the optimizer in `optim_rate`), so one queue completes about one lookup
-  job per 1,200 cycles there. It slows jobs and does not stop them. One
-  output buffer serves both ports, so a stalled port stalls the other
-  port's vectors.
+  job per 1,200 cycles there. Read from the documents and not run: while a
+  lock holds a bag of a queue whose job end is already in `mrb_out`, and
+  that queue has a second job, the held register would stop the records and
+  the next jobs of every other queue until the release. No test has two jobs
+  on the waiting queue. One output buffer serves both ports, so a stalled
+  port stalls the other port's vectors.
+- A review of the optimizer credit and of the fetch output FIFO, made from
+  the documents alone, left these cases undecided. The credit counts free
+  ring beats, and whether the optimizer's ring can hold a row across its end
+  was not checked, so a header that passes the credit could still wait in
+  the optimizer's intake. The need that `mrb_out` takes and the space that
+  `mrb_optim` returns are computed in two places, and a difference (the
+  Adagrad state beat, a segment poisoned by a shape change, a row whose read
+  failed) would leak credit with no check that the credit is full when the
+  block is idle. At `MrbLayoutCfg` an FP32 segment of dimension 512 never
+  fits its row ring. Up to 768 held reads re-enter after a release ahead of
+  new reads of that port, so new reads can wait up to 768 cycles, and
+  parked slots can fill a pipe's reorder window, which slows the
+  deterministic bags of other queues on that pipe for the whole lock. The
+  eleven-read bound after a park is derived from the pipeline stages in the
+  microarchitecture and checked by `mrb_rowlock_slot_bound` in simulation,
+  where the top-level tests reach at most 5.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
 - Whole-variant timing is not met. Timed from the glue netlist with a
-  Liberty timing model of each unit (`make synth VARIANT=infer` and
-  `VARIANT=train`), `mrb_infer` misses setup by 416.9 ps and `mrb_train` by
-  447.4 ps, on a path from `grant` of `mrb_qsched` through the snapshot table
-  select of `mrb_fetch_job` (1,078 ps) into `mrb_tblver`, where a register
-  lies 1,557 ps behind `snap_table`. The bottom-up analysis of the feed-through
-  paths had judged the unit ends of this path separately and missed it.
-  Registering the snapshot request between `mrb_fetch_job` and `mrb_tblver`
-  is the expected fix and was not made. Hold misses by 11.5 ps in the glue
+  Liberty timing model of each unit (`make synth VARIANT=infer`), `mrb_infer`
+  misses setup by 247.4 ps (416.9 ps in the run before, and `mrb_train` by
+  447.4 ps there), on a path from `grant` of `mrb_qsched` through the
+  snapshot table select of `mrb_fetch_job` into `mrb_tblver` behind
+  `snap_table`. The bottom-up analysis of the feed-through paths had judged
+  the unit ends of this path separately and missed it. Registering the
+  snapshot request between `mrb_fetch_job` and `mrb_tblver` is the expected
+  fix and was not made. Hold misses by 30.0 ps at RAM macro pins (next item)
   and by 2.3 ps in `mrb_dequant`, before the clock tree. The unit models judge
   a unit input at the ideal input slew of the constraints, so a setup slack
   across units can be optimistic by the slew of a weak glue driver, 12 to
@@ -410,7 +437,7 @@ every top-level test.
 - The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
   20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
   and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags`,
-  `mrb_tblver` and `mrb_rowlock`, where an input reaches a macro pin through
+  `mrb_tblver`, `mrb_pool` and `mrb_rowlock`, where an input reaches a macro pin through
   little logic. Synthesis does no hold repair, and only the layout flow inserts buffers.
   The budget gives no credit for a unit's own clock tree (83 ps at BC in
   `mrb_qsched`), so hold repair after the clock tree inserted 1,230 buffers
