@@ -1068,6 +1068,27 @@ reorder window case is open.
        finishes before the unpark, which fails on the RTL before the fix),
        ``tb_mrb_rowlock_share`` (64 slots of one pipe at twelve held reads,
        then a read of another row passes on each pipe)
+   * - ``mrb_train``: the host locks row 23, and a gradient job of 160
+       segments on queue 2 has segment 12 on row 23. Queue 3 then runs a
+       gradient job of 60 other rows. Tickets and the gradient ring retire
+       in order, so once they run out behind segment 12, the segments of
+       queue 3 get no credit and its job waits until the release, although
+       it needs no locked row.
+     - high
+     - Open. Retiring tickets and ring space out of order, or keeping a
+       share of them for each gradient queue, would reach it.
+     - top-level ``lock_mix_grad`` on ``mrb_train`` (fails at seeds 1 to 3,
+       a known failure)
+   * - ``mrb_train``: a lock holds a bag of queue 2, whose job end has
+       reached ``mrb_out``, and queue 2 has a second job. ``mrb_out`` holds
+       that job end until the record is written, which waits for the
+       parked bag, and the fetch unit's single job end register is held
+       with it, so the records and next jobs of the other queues would wait
+       until the release.
+     - high
+     - Open, found from the documents and not run. ``mrb_out`` would need
+       to take job ends into storage of its own per queue.
+     - none yet
 
 Drain guarantee
 ---------------
