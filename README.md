@@ -203,8 +203,8 @@ simulation speed was not measured, so it was not taken.
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
-| top-level tests of `mrb_infer` | pass | 61 of 63 pass, 1 known failure (`lock_slots_shared`) and 1 failure (`sched_priority`, now listed as known), in the last full run (missed) | `make test` |
-| top-level tests of `mrb_train` | pass | 82 of 88 pass, 4 known failures (`optim_rate`, `grad_lock_dim16`, `grad_lock_dim128`, `lock_slots_shared`) and 2 failures (`sched_priority`, now listed as known, and `reset_mid`, a testbench fault now mended), in the last full run (missed) | `make test VARIANT=train` |
+| top-level tests of `mrb_infer` | pass | 67 of 67 pass, in the last full run | `make test` |
+| top-level tests of `mrb_train` | pass | 90 of 92 pass, 2 known failures (`optim_rate`, `lock_mix_grad`), in the last full run (missed) | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
@@ -214,7 +214,7 @@ simulation speed was not measured, so it was not taken.
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
-| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), wall time not recorded in the last run | `make formal` |
+| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 558 s with the planted faults in the last full run | `make formal` |
 | planted faults of the proofs | each fails its proof on its named assertion | 33 of 33 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 2 of `mrb_out_credit`) | `make formal` |
 | `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 55.5 minutes / 208.1 CPU minutes (11,917 s user, 568 s system) in the last full run, at `JOBS=6` while two synthesis runs used the other cores (missed); 37.7 minutes in the run before, alone | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
