@@ -205,7 +205,7 @@ simulation speed was not measured, so it was not taken.
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 67 of 67 pass, in the last full run | `make test` |
 | top-level tests of `mrb_train` | pass | 90 of 92 pass, 2 known failures (`optim_rate`, `lock_mix_grad`), in the last full run (missed) | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
+| planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived: 36 in the last full run, and m32, m35 and m36, whose lines had moved in that run, killed alone after their rows were moved | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-140.0 ps, earlier run); hold fails by 30.0 ps at RAM macro pins in six units and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
@@ -216,7 +216,7 @@ simulation speed was not measured, so it was not taken.
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 558 s with the planted faults in the last full run | `make formal` |
 | planted faults of the proofs | each fails its proof on its named assertion | 33 of 33 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 2 of `mrb_out_credit`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 55.5 minutes / 208.1 CPU minutes (11,917 s user, 568 s system) in the last full run, at `JOBS=6` while two synthesis runs used the other cores (missed); 37.7 minutes in the run before, alone | `bash .ci/run` under `/usr/bin/time -v` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 42.6 minutes / 216.8 CPU minutes (12,469 s user, 541 s system) in the last full run, alone (missed) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
