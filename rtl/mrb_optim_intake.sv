@@ -99,10 +99,12 @@ module mrb_optim_intake
   group_idx_t beat_group_q;
   logic [9:0] beat_left;
   logic lane_taken;
+  opt_need_t need;
 
   assign intake_skip = slot_ctx.skip || header_error_q;
-  assign need_grad = beat_count_t'(groups_of(slot_ctx.dim));
-  assign need_row = row_data_beats(slot_ctx.fmt, slot_ctx.dim);
+  assign need = opt_need_of(slot_ctx.fmt, slot_ctx.dim);
+  assign need_grad = need.grad;
+  assign need_row = need.row;
   assign lane_room = slot_ctx.optimizer != OptAdagrad || free_lanes > lanes_promised_q;
   assign skip_queue_room = 32'(skip_count) + 32'(skips_promised_q) < SkipQueueDepth;
   assign room = space_room && lane_room && beat_queue_room;

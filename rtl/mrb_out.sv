@@ -454,7 +454,9 @@ module mrb_out
     logic [Queues-1:0] head_pipe;
 
     always_ff @(posedge clk) begin
-      if (bag_valid) entry_need_q[bag_entry] <= opt_need_of(bag.out_fmt, bag.dim);
+      if (bag_valid) begin
+        entry_need_q[bag_entry] <= opt_need_of(row_fmt_of_grad(bag.out_fmt), bag.dim);
+      end
     end
 
     always_comb begin

@@ -890,10 +890,10 @@ package mrb_pkg;
     beat_count_t row;
   } opt_need_t;
 
-  function automatic opt_need_t opt_need_of(input out_fmt_e out_fmt, input dim_t dim);
+  function automatic opt_need_t opt_need_of(input row_fmt_e fmt, input dim_t dim);
     opt_need_t need;
     need.grad = beat_count_t'((dim + dim_t'(15)) >> 4);
-    need.row  = row_data_beats(row_fmt_of_grad(out_fmt), dim);
+    need.row  = row_data_beats(fmt, dim);
     return need;
   endfunction
 
