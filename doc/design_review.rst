@@ -1090,6 +1090,205 @@ reorder window case is open.
        to take job ends into storage of its own per queue.
      - none yet
 
+Shared resources under a lock wait
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every shared resource on the path of a bag, a row read, a gradient header
+and a job, from the doorbell to the record, was worked through against a bag
+or an optimizer update that waits for a locked row. The reading used the
+interface specification, the microarchitecture, the test plan, the layout
+sizes of the implementation notes and the README, and no RTL. It took
+``MrbDefaultCfg``, ``MrbTrainCfg`` and ``MrbLayoutCfg`` (4 queues, 2 slots
+per pipe, a window of 16 rows and 64 beats, 8 index chunks, 34 lock entries,
+52 hold entries, 2 optimizer tickets and 64 optimizer beats) in turn, with
+caps from 1 to the default.
+
+No fault was found in the descriptor read-ahead, the offsets lines of the bag
+former, the count entries of ``mrb_tblver``, the fetch output FIFO and its
+credits, the hold pools, the lock check and its epochs, the dedup window, the
+cache lookups, MSHRs, fills and pins, the read and write IDs, the
+accumulators and their drain, the drain order and the stream of ``mrb_out``,
+the write port, the intake stage and lanes of ``mrb_optim``, the host share,
+the order queue, the lock engine and the release pick. Each of them is held
+per queue or per slot, or is freed by an event that never waits for a lock.
+A queue whose bags wait keeps its credit and can hold its level's refill for
+64 cycles in each round, as the specification allows for a queue that is not
+allowed a slot. The drain guarantee below still holds for read data. Every
+granted optimizer lock is released without waiting for a lock of another
+row, and every held read re-enters once its lock is released, provided
+software releases its own locks. Item 7 of the guarantee claims more than the present
+design gives, as the last row says.
+
+None of the cases below has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``mrb_train``, FP32 table of dimension 16. Software locks rows 0 to
+       31. Queues 2, 4, 5 and 6 each run an SGD job of 30 segments on rows 0
+       to 29, and once their 120 headers have reached the optimizer, queue 3
+       runs an SGD job of 20 segments on rows 1000 to 1019. The 120 headers
+       take 120 of the 128 tickets and a small part of each ring. The first
+       96 of their locks fill the optimizer's share of the lock table behind
+       the host locks, and the 97th waits at the head of the in-order
+       optimizer intake of ``mrb_rowlock``. The locks of queue 3's first
+       eight segments wait behind it, and its later segments find no
+       ticket, so queue 3's job waits for the releases although it needs no
+       locked row. Neither the tickets nor the rings have run out, so
+       retiring them out of order does not reach this case.
+     - high
+     - Open, found from the documents and not run. Give the optimizer at
+       least ``Cfg.optim_rows`` lock entries (a table of 160 entries at full
+       size, where the 34 of ``MrbLayoutCfg`` already give it 2), with an
+       elaboration check and the new figure in the specification's limits,
+       so that every
+       ticket's lock is placed at once and only the tickets and rings can
+       hold later segments. Placing a lock of a free row past a lock that
+       waits for the share would also reach it, but it must keep the order
+       of the locks of one row.
+     - Not covered. Top-level ``lock_share_grad`` on ``mrb_train`` with
+       the stimulus above and a memory latency of 1 to 6 cycles. It fails
+       when queue 3's record has not arrived within 20,000 cycles of its
+       doorbell while the locks are held, and checks all 140 rows bit for
+       bit after the releases. It passes only once the open ticket case is
+       fixed as well.
+   * - The fix proposed for the open job end case takes job ends into
+       storage of ``mrb_out`` per queue. Queue 2's job N has a bag parked on
+       a host lock, and its job N+1 of four bags of other rows dispatches
+       and ends. If the queue's storage takes job N+1's job end beside job
+       N's, ``mrb_fetch`` loads job N+2 two cycles later, and its bags carry
+       the ``job[0]`` of job N, whose counter is still open, so job N's
+       record also counts job N+2's bags. If it has no room, job N+1's job
+       end waits in the shared register as it does now.
+     - high
+     - Open, found from the documents and not run. Keep two job ends per
+       queue in ``mrb_out``, always take the shared register within a
+       cycle, and hold the load of a queue's next job in ``mrb_fetch`` per
+       queue until the record of the job two back has its B response
+       (``mrb_train``) or has left (``mrb_infer``). An assertion that a bag
+       is never counted into an open counter of another job would catch
+       the alias.
+     - Not covered. Top-level ``lock_two_jobs`` on both variants. Software
+       locks row 17, queue 2 posts job N of 20 bags with row 17 in bag 3
+       and then jobs N+1 and N+2 of four bags of other rows, and queues 0
+       and 1 post five jobs each of other rows. It fails when a job of
+       queue 0 or 1 takes more than 3,000 cycles under the lock or a record
+       of queue 2 arrives before the release, and checks every vector and
+       record after it.
+   * - Software locks row 17 of an FP32 table of dimension 16, with a
+       memory latency of 400 to 416 cycles. Queue 0 posts one bag of 20,000
+       distinct int64 rows with row 17 at position 2,000. Running alone,
+       its index reads run up to 64 chunks ahead, and it parks on row 17
+       holding them. Queue 1 then posts four bags of 16,384 distinct int64
+       rows, at least one of which takes a slot on the parked bag's pipe. A
+       slot that holds a chunk takes another only while the pool has two
+       more free chunks than empty slots, which never holds while the
+       parked slot keeps 64 of the 128. Every other bag of that pipe then
+       reads one chunk of eight indices at a time, about 8 rows per 410
+       cycles instead of one row per cycle, for the whole lock. Gradient
+       segments use the same pools and slow the same way. At
+       ``MrbLayoutCfg`` the parked slot keeps two of the four chunks and
+       the other slot gets one.
+     - medium (no stop)
+     - Open, found from the documents and not run. Issue no index or
+       weight read for a parked slot, and give back the chunks behind its
+       head chunk that no pick has reached, to be read again after the
+       unpark. Keeping a floor of read-ahead chunks for slots without a
+       held read would also reach it. The specification should then give
+       the rate left to bags of other queues while a lock is held.
+     - Not covered. Top-level ``lock_index_pool`` with the stimulus above,
+       which fails when queue 1's bag on the parked pipe issues fewer than
+       0.5 rows per cycle while the lock is held (``lone_bag`` measures
+       0.99 without it).
+   * - Software locks row 17 of an FP32 table of dimension 512, with a
+       memory latency of 400 to 416 cycles. Queue 0 posts deterministic
+       bags of 12 rows with row 17 first. The head of a parked bag is the
+       held read, and its next rows reserve window space, return and wait
+       for the head, so eight rows of 32 beats fill the 256 beats of the
+       pipe's window for the whole lock. Queue 1 then posts deterministic
+       SUM bags of 32 distinct rows of another table of the same shape.
+       Only the head row of a bag may issue without window space, so each
+       of its bags on that pipe takes 32 memory latencies, about 13,000
+       cycles instead of about 500. Gradient segments are deterministic
+       WSUM bags in the window accounting and get one entry per memory
+       latency. At ``MrbLayoutCfg`` two reserved rows fill the 64 beats.
+       The lock tests use a memory of 1 to 6 cycles, where head-only issue
+       costs little.
+     - medium (no stop)
+     - Open, found from the documents and not run. Keep a floor of window
+       rows and beats for slots without a held read, as the index chunk
+       pools keep a chunk for each empty slot, or limit the window space of
+       one slot so that parked slots cannot take all of it. The
+       specification should then give the rate left to deterministic bags
+       of other queues while a lock is held.
+     - Not covered. Top-level ``lock_window`` on both variants with the
+       stimulus above, and on ``mrb_train`` a gradient job of 32-entry
+       segments on queue 3 beside it. It fails when queue 1's bags or queue
+       3's segments take more than four times as long as in the same run
+       without the lock.
+   * - ``MrbLayoutCfg`` has 2 optimizer tickets and 16 row ring beats per
+       port for 4 queues. An FP32 Adagrad segment of dimension 128 whose row
+       the host holds keeps a ticket and 9 of the 16 row beats of its port,
+       so no other such row fits that port, and a second segment on a held
+       row takes the last ticket and stops the gradient jobs of every
+       queue. A fix of the open ticket case that keeps tickets or ring space
+       for each gradient queue cannot give 4 queues a share of 2 tickets.
+       The elaboration checks accept the configuration.
+     - low (layout configuration only)
+     - Open, found from the documents and not run. Whatever fixes the
+       ticket case should carry an elaboration check of the sizes it
+       needs, or the implementation notes should say that
+       ``MrbLayoutCfg`` keeps no lock promise for gradient jobs.
+     - Not covered. ``tb_mrb_optim`` and ``tb_mrb_out_train`` built at the
+       sizes of ``MrbLayoutCfg``, with the lock model holding one row's
+       lock for 4,000 cycles while headers of three other queues must be
+       decided.
+   * - Item 7 of the drain guarantee says that parked bags never stop the
+       dispatch of another queue. In ``mrb_train`` the open job end case
+       stops it: another queue loads its next job only after its job end
+       is taken, which waits in the shared register behind the parked
+       queue's job end.
+     - low (document)
+     - Open. Item 7 should claim no more than each queue's kept slot until
+       the job end case is fixed, and then name the storage that keeps
+       the next jobs moving.
+     - ``lock_two_jobs`` above
+
+The questions below could not be settled from the documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Question
+     - Answer
+   * - In ``mrb_infer``, does ``mrb_out`` take the job end of a queue's
+       second job while the first job's record waits for a parked bag?
+     - Open. The microarchitecture gives the hold for ``mrb_train`` only,
+       and no lock test of ``mrb_infer`` has a second job on a waiting
+       queue. ``lock_two_jobs`` would decide it.
+   * - Does the index read arbiter leave out a parked slot?
+     - Open. The index chunk case above holds either way, through the
+       reads taken before the park.
+   * - Does the record round robin of ``mrb_train`` offer a due queue
+       whose counter is not zero, so that a gradient record waiting for a
+       held row would hold the record client?
+     - Not stated. ``lock_slots_optim`` writes queue 1's record while queue
+       2's due gradient record waits for its held row read, and it passes,
+       which suggests that the pick tests the counter.
+   * - Does ``mrb_optim_report`` give ``grad_done`` of a skipped segment
+       while an older ticket waits for its lock, or in ticket order?
+     - Open. A skipped segment takes no ticket, and the documents give its
+       completion queue only as four entries of the count pool. A gradient
+       job on queue 3 whose every segment is out of range under the skip
+       policy, beside a segment of queue 2 on a row that the host holds,
+       would decide it.
+
 Drain guarantee
 ---------------
 
