@@ -1116,8 +1116,8 @@ A queue whose bags wait keeps its credit and can hold its level's refill for
 allowed a slot. The drain guarantee below still holds for read data. Every
 granted optimizer lock is released without waiting for a lock of another
 row, and every held read re-enters once its lock is released, provided
-software releases its own locks. Item 7 of the guarantee claims more than the present
-design gives, as the last row says.
+software releases its own locks. Item 7 of the guarantee claims more than
+the present design gives, as the last row says.
 
 None of the cases below has been run.
 
