@@ -9,14 +9,16 @@ module mrb_out_credit_formal
     input queue_t take_queue,
     input logic arrive,
     input logic arrive_skip,
-    input logic free
+    input logic free_ticket,
+    input logic free_grad,
+    input logic [1:0] free_row
 );
 
   localparam mrb_cfg_t Cfg = MrbLayoutCfg;
   localparam int unsigned Queues = 4;
   localparam int unsigned NumTickets = Cfg.optim_rows;
-  localparam int unsigned GradRingBeats = Cfg.optim_beats / 2;
-  localparam int unsigned RowRingBeats = Cfg.optim_beats / 4;
+  localparam int unsigned GradBlocks = opt_grad_ring_blocks(Cfg.optim_beats);
+  localparam int unsigned RowBlocks = opt_row_ring_blocks(Cfg.optim_beats);
   localparam int unsigned Depth = NumTickets + 1;
   localparam int unsigned IndexWidth = $clog2(Depth);
 
@@ -52,11 +54,9 @@ module mrb_out_credit_formal
       .fit         (fit)
   );
 
-  // headers sent and not yet decided, then rows holding space, both in order
+  // headers sent and not yet decided, in order
   header_t sent_q[Depth];
   logic [IndexWidth:0] sent_count_q;
-  header_t held_q[Depth];
-  logic [IndexWidth:0] held_count_q;
 
   // optimizer space in use, as mrb_optim counts it
   int unsigned used_tickets_q;
@@ -72,15 +72,19 @@ module mrb_out_credit_formal
   header_t taken_q;
   logic taken_valid_q;
   header_t decided;
-  header_t freed;
   logic decide;
-  logic release_space;
+  logic ticket_back;
+  logic grad_back;
+  logic [NumPorts-1:0] row_back;
 
   assign taken = '{need: head_need[take_queue], pipe: head_pipe[take_queue]};
   assign decided = sent_q[0];
-  assign freed = held_q[0];
   assign decide = arrive && sent_count_q != '0;
-  assign release_space = free && held_count_q != '0;
+  assign ticket_back = free_ticket && used_tickets_q != 0;
+  assign grad_back = free_grad && used_grad_q != 0;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_row_back
+    assign row_back[p] = free_row[p] && used_row_q[p] != 0;
+  end
 
   // mrb_out: the head of a queue is stable until it moves, and the select takes only a fitting
   // head of a queue within the configuration, which moves it
@@ -88,7 +92,7 @@ module mrb_out_credit_formal
     assume (32'(take_queue) < Queues);
     if (take_valid) assume (fit[take_queue] && head_moved[take_queue]);
     for (int q = 0; q < Queues; q++) begin
-      assume (32'(head_need[q].grad) <= GradRingBeats && 32'(head_need[q].row) <= RowRingBeats);
+      assume (32'(head_need[q].grad) <= GradBlocks && 32'(head_need[q].row) <= RowBlocks);
     end
   end
 
@@ -112,7 +116,8 @@ module mrb_out_credit_formal
     end
   end
 
-  // mrb_optim: a skipped header gives its space back at once, a decided one when it is freed
+  // mrb_optim: a skipped header gives its space back at once, a decided one a ticket and a
+  // block of each ring at a time, in any order
   always_comb begin
     back_tickets = 0;
     back_grad = 0;
@@ -129,45 +134,36 @@ module mrb_out_credit_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_count_q <= '0;
-      held_count_q <= '0;
       used_tickets_q <= 0;
       used_grad_q <= 0;
       used_row_q[0] <= 0;
       used_row_q[1] <= 0;
       credit_valid <= 1'b0;
       credit <= '0;
-      for (int i = 0; i < Depth; i++) begin
-        sent_q[i] <= '0;
-        held_q[i] <= '0;
-      end
+      for (int i = 0; i < Depth; i++) sent_q[i] <= '0;
     end else begin
       for (int i = 0; i < Depth; i++) begin
         if (decide) sent_q[i] <= i + 1 < Depth ? sent_q[i+1] : '0;
-        if (release_space) held_q[i] <= i + 1 < Depth ? held_q[i+1] : '0;
       end
       if (taken_valid_q) sent_q[32'(sent_count_q)-32'(decide)] <= taken_q;
-      if (decide && !arrive_skip) held_q[32'(held_count_q)-32'(release_space)] <= decided;
       sent_count_q <= sent_count_q + (IndexWidth + 1)'(taken_valid_q) - (IndexWidth + 1)'(decide);
-      held_count_q <= held_count_q + (IndexWidth + 1)'(decide && !arrive_skip) -
-          (IndexWidth + 1)'(release_space);
 
-      used_tickets_q <= used_tickets_q + 32'(decide && !arrive_skip) - 32'(release_space);
+      used_tickets_q <= used_tickets_q + 32'(decide && !arrive_skip) - 32'(ticket_back);
       used_grad_q <= used_grad_q + (decide && !arrive_skip ? 32'(decided.need.grad) : 0) -
-          (release_space ? 32'(freed.need.grad) : 0);
+          32'(grad_back);
       for (int p = 0; p < NumPorts; p++) begin
         used_row_q[p] <= used_row_q[p] +
             (decide && !arrive_skip && decided.pipe == 1'(p) ? 32'(decided.need.row) : 0) -
-            (release_space && freed.pipe == 1'(p) ? 32'(freed.need.row) : 0);
+            32'(row_back[p]);
       end
 
-      credit_valid <= (decide && arrive_skip) || release_space;
-      credit.tickets <= 2'(decide && arrive_skip) + 2'(release_space);
-      credit.grad <= (decide && arrive_skip ? credit_beats_t'(decided.need.grad) : '0) +
-          (release_space ? credit_beats_t'(freed.need.grad) : '0);
+      credit_valid <= (decide && arrive_skip) || ticket_back || grad_back || row_back != '0;
+      credit.tickets <= 2'(decide && arrive_skip) + 2'(ticket_back);
+      credit.grad <= (decide && arrive_skip ? credit_blocks_t'(decided.need.grad) : '0) +
+          credit_blocks_t'(grad_back);
       for (int p = 0; p < NumPorts; p++) begin
         credit.row[p] <= (decide && arrive_skip && decided.pipe == 1'(p) ?
-            credit_beats_t'(decided.need.row) : '0) +
-            (release_space && freed.pipe == 1'(p) ? credit_beats_t'(freed.need.row) : '0);
+            credit_blocks_t'(decided.need.row) : '0) + credit_blocks_t'(row_back[p]);
       end
     end
   end
@@ -176,16 +172,14 @@ module mrb_out_credit_formal
   logic room;
 
   assign room = used_tickets_q < NumTickets &&
-      used_grad_q + 32'(decided.need.grad) <= GradRingBeats &&
-      used_row_q[decided.pipe] + 32'(decided.need.row) <= RowRingBeats;
+      used_grad_q + 32'(decided.need.grad) <= GradBlocks &&
+      used_row_q[decided.pipe] + 32'(decided.need.row) <= RowBlocks;
 
-  // Tickets and beats are each in exactly one place: free in the unit, sent, in use in the
+  // Tickets and blocks are each in exactly one place: free in the unit, sent, in use in the
   // optimizer or on their way back. A take is still counted free while it sits in the take register.
   int unsigned sent_tickets;
   int unsigned sent_grad;
   int unsigned sent_row[NumPorts];
-  int unsigned held_grad;
-  int unsigned held_row[NumPorts];
 
   always_comb begin
     sent_tickets = 32'(sent_count_q);
@@ -198,15 +192,6 @@ module mrb_out_credit_formal
         sent_row[sent_q[i].pipe] = sent_row[sent_q[i].pipe] + 32'(sent_q[i].need.row);
       end
     end
-    held_grad = 0;
-    held_row[0] = 0;
-    held_row[1] = 0;
-    for (int i = 0; i < Depth; i++) begin
-      if (32'(i) < 32'(held_count_q)) begin
-        held_grad = held_grad + 32'(held_q[i].need.grad);
-        held_row[held_q[i].pipe] = held_row[held_q[i].pipe] + 32'(held_q[i].need.row);
-      end
-    end
   end
 
   tickets_kept :
@@ -214,14 +199,14 @@ module mrb_out_credit_formal
     32'(u_dut.tickets_q) + sent_tickets + used_tickets_q + back_tickets == NumTickets);
   grad_kept :
   assert property (@(posedge clk) !rst_n ||
-    32'(u_dut.grad_q) + sent_grad + used_grad_q + back_grad == GradRingBeats);
+    32'(u_dut.grad_q) + sent_grad + used_grad_q + back_grad == GradBlocks);
   row_kept :
   assert property (@(posedge clk) !rst_n ||
-    32'(u_dut.row_q[0]) + sent_row[0] + used_row_q[0] + back_row[0] == RowRingBeats &&
-    32'(u_dut.row_q[1]) + sent_row[1] + used_row_q[1] + back_row[1] == RowRingBeats);
-  used_match :
-  assert property (@(posedge clk) !rst_n || used_tickets_q == 32'(held_count_q) &&
-    used_grad_q == held_grad && used_row_q[0] == held_row[0] && used_row_q[1] == held_row[1]);
+    32'(u_dut.row_q[0]) + sent_row[0] + used_row_q[0] + back_row[0] == RowBlocks &&
+    32'(u_dut.row_q[1]) + sent_row[1] + used_row_q[1] + back_row[1] == RowBlocks);
+  used_bound :
+  assert property (@(posedge clk) !rst_n || used_tickets_q <= NumTickets &&
+    used_grad_q <= GradBlocks && used_row_q[0] <= RowBlocks && used_row_q[1] <= RowBlocks);
   back_range :
   assert property (@(posedge clk) !rst_n || credit_valid || credit == '0);
 
@@ -235,7 +220,7 @@ module mrb_out_credit_formal
   take_match :
   assert property (@(posedge clk) !rst_n || u_dut.take_q == taken_valid_q);
   sent_bound :
-  assert property (@(posedge clk) !rst_n || 32'(sent_count_q) + 32'(held_count_q) <= NumTickets);
+  assert property (@(posedge clk) !rst_n || 32'(sent_count_q) + used_tickets_q <= NumTickets);
 
   // property
   credit_room :

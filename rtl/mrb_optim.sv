@@ -50,22 +50,24 @@ module mrb_optim
 );
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
-  localparam int unsigned TicketWidth = $clog2(NumTickets);
-  localparam int unsigned GradRingBeats = Cfg.optim_beats / 2;
-  localparam int unsigned GradPtrWidth = $clog2(GradRingBeats);
-  localparam int unsigned RowRingBeats = Cfg.optim_beats / 4;
-  localparam int unsigned RowPtrWidth = $clog2(RowRingBeats);
+  localparam int unsigned TicketCountWidth = $clog2(NumTickets + 1);
+  localparam int unsigned GradBlocks = opt_grad_ring_blocks(Cfg.optim_beats);
+  localparam int unsigned GradBlockWidth = $clog2(GradBlocks);
+  localparam int unsigned GradCountWidth = $clog2(GradBlocks + 1);
+  localparam int unsigned RowBlocks = opt_row_ring_blocks(Cfg.optim_beats);
+  localparam int unsigned RowCountWidth = $clog2(RowBlocks + 1);
+  localparam int unsigned TableSlotWidth = $clog2(OptMaxRowBlocks);
+  localparam int unsigned OffsetWidth = $clog2(OptBlockBeats);
   localparam int unsigned OutCountWidth = $clog2(2 * MaxRowBeats + 1);
   localparam int unsigned SkipQueueDepth = 4;
   localparam int unsigned ScaleBanks = 2;
   localparam int unsigned LaneCountWidth = $clog2(ScaleBanks * FpAddStages + 1);
 
-  typedef logic [TicketWidth:0] ticket_count_t;
+  typedef logic [TicketCountWidth-1:0] ticket_count_t;
   typedef logic [NumTickets-1:0] ticket_mask_t;
-  typedef logic [GradPtrWidth-1:0] grad_ptr_t;
-  typedef logic [GradPtrWidth:0] grad_count_t;
-  typedef logic [RowPtrWidth-1:0] row_ptr_t;
-  typedef logic [RowPtrWidth:0] row_count_t;
+  typedef logic [GradBlockWidth-1:0] grad_block_t;
+  typedef logic [GradCountWidth-1:0] grad_count_t;
+  typedef logic [RowCountWidth-1:0] row_count_t;
   typedef logic [$clog2(SkipQueueDepth+1)-1:0] skip_count_t;
   typedef logic [LaneCountWidth-1:0] lane_count_t;
 
@@ -74,22 +76,28 @@ module mrb_optim
     fp32_t epsilon;
   } rates_t;
 
-  // tickets are taken in order and retired in order; their ring space is
-  // freed earlier, in the same order, once the engine has read it
-  ticket_count_t alloc_q;
-  ticket_count_t retire_q;
-  ticket_count_t free_q;
+  // Tickets come from a free list and go back as each row finishes, in any order. Ring
+  // space is reserved in blocks when a header is taken, and the blocks themselves are taken
+  // as the gradient beats arrive and as the port reads the row, and freed as the engine
+  // reads them.
   opt_ticket_t alloc_ticket;
-  opt_ticket_t retire_ticket;
-  opt_ticket_t free_ticket;
-  logic retire;
-  logic free_space;
-  grad_ptr_t grad_alloc_q;
+  ticket_count_t free_tickets;
+  logic ticket_return;
+  opt_ticket_t return_ticket;
   grad_count_t grad_used_q;
-  row_ptr_t [NumPorts-1:0] row_alloc_q;
+  grad_count_t grad_pending_q;
+  grad_count_t grad_free_count;
   row_count_t [NumPorts-1:0] row_used_q;
-  beat_count_t grad_size_q[NumTickets];
-  beat_count_t row_size_q[NumTickets];
+  row_count_t [NumPorts-1:0] row_pending_q;
+  row_count_t [NumPorts-1:0] row_free_count;
+  logic grad_block_take;
+  grad_block_t grad_take_block;
+  grad_block_t grad_block_q;
+  grad_block_t beat_block;
+  logic grad_free_valid;
+  grad_block_t grad_free_block;
+  logic [NumPorts-1:0] row_take_valid;
+  logic [NumPorts-1:0] row_free_valid;
 
   ticket_mask_t busy_q;
   ticket_mask_t pipe_q;
@@ -110,18 +118,14 @@ module mrb_optim
   fp32_t state_word_q[NumTickets];
   fp32_t mean_q[NumTickets];
 
-  assign alloc_ticket  = opt_ticket_t'(alloc_q);
-  assign retire_ticket = opt_ticket_t'(retire_q);
-  assign free_ticket   = opt_ticket_t'(free_q);
-
   // intake: headers with their slot context, then their gradient beats
   // verilator lint_off UNUSEDSIGNAL
   // the skip flag is decided in the intake
   optim_ctx_t slot_ctx;
   // verilator lint_on UNUSEDSIGNAL
   logic header_pipe_q;
-  beat_count_t need_grad;
-  beat_count_t need_row;
+  opt_need_t need;
+  beat_count_t row_beats;
   logic ring_room;
   logic space_room;
   logic intake_alloc;
@@ -136,17 +140,16 @@ module mrb_optim
   opt_ticket_t beat_ticket;
   logic beat_adagrad;
   dim_t beat_dim;
-  grad_ptr_t beat_base;
   group_idx_t beat_group_q;
   lane_mask_t beat_lanes;
 
-  assign ring_room = ticket_count_t'(alloc_q - retire_q) < ticket_count_t'(NumTickets) &&
-      grad_used_q + grad_count_t'(need_grad) <= grad_count_t'(GradRingBeats) &&
-      row_used_q[header_pipe_q] + row_count_t'(need_row) <= row_count_t'(RowRingBeats);
+  assign row_beats = row_data_beats(slot_ctx.fmt, slot_ctx.dim);
+  assign ring_room = free_tickets != '0 &&
+      grad_used_q + grad_count_t'(need.grad) <= grad_count_t'(GradBlocks) &&
+      row_used_q[header_pipe_q] + row_count_t'(need.row) <= row_count_t'(RowBlocks);
   assign space_room = ring_room && lock_queue_room;
 
   mrb_optim_intake #(
-      .Cfg           (Cfg),
       .SkipQueueDepth(SkipQueueDepth)
   ) u_intake (
       .clk            (clk),
@@ -158,13 +161,11 @@ module mrb_optim
       .grad_ready     (grad_ready),
       .slot_ctx       (slot_ctx),
       .header_pipe    (header_pipe_q),
-      .need_grad      (need_grad),
-      .need_row       (need_row),
+      .need           (need),
       .space_room     (space_room),
       .free_lanes     (free_lanes),
       .skip_count     (skip_count),
       .alloc_ticket   (alloc_ticket),
-      .alloc_grad_base(grad_alloc_q),
       .alloc_valid    (intake_alloc),
       .header_claim   (header_claim),
       .skip_take      (skip_take),
@@ -177,26 +178,68 @@ module mrb_optim
       .beat_ticket    (beat_ticket),
       .beat_adagrad   (beat_adagrad),
       .beat_dim       (beat_dim),
-      .beat_base      (beat_base),
       .beat_group     (beat_group_q),
       .beat_lanes     (beat_lanes)
   );
 
-  // gradient buffer
+  mrb_optim_free #(
+      .Count(NumTickets)
+  ) u_tickets (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (intake_alloc),
+      .take_index(alloc_ticket),
+      .give      (ticket_return),
+      .give_index(return_ticket),
+      .free      (free_tickets)
+  );
+
+  // gradient buffer, a block taken at the first beat of every four
+  logic grad_table_read;
+  logic [$clog2(NumTickets)+TableSlotWidth-1:0] grad_table_addr;
+  grad_block_t grad_table_rdata;
   logic grad_read_enable;
-  grad_ptr_t grad_read_addr;
+  logic [GradBlockWidth+OffsetWidth-1:0] grad_read_addr;
   data_t grad_rdata;
+
+  assign grad_block_take = grad_beat_take && !beat_skip && beat_group_q[OffsetWidth-1:0] == '0;
+  assign beat_block = grad_block_take ? grad_take_block : grad_block_q;
+
+  mrb_optim_free #(
+      .Count(GradBlocks)
+  ) u_grad_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (grad_block_take),
+      .take_index(grad_take_block),
+      .give      (grad_free_valid),
+      .give_index(grad_free_block),
+      .free      (grad_free_count)
+  );
+
+  mrb_ram_1r1w #(
+      .Width(GradBlockWidth),
+      .Depth(NumTickets * OptMaxRowBlocks)
+  ) u_grad_table (
+      .clk         (clk),
+      .read_enable (grad_table_read),
+      .read_addr   (grad_table_addr),
+      .rdata       (grad_table_rdata),
+      .write_enable(grad_block_take),
+      .write_addr  ({beat_ticket, beat_group_q[GroupIdxWidth-1:OffsetWidth]}),
+      .wdata       (grad_take_block)
+  );
 
   mrb_ram_1r1w #(
       .Width(DataWidth),
-      .Depth(GradRingBeats)
+      .Depth(GradBlocks * OptBlockBeats)
   ) u_grads (
       .clk         (clk),
       .read_enable (grad_read_enable),
       .read_addr   (grad_read_addr),
       .rdata       (grad_rdata),
       .write_enable(grad_beat_take && !beat_skip),
-      .write_addr  (beat_base + grad_ptr_t'(beat_group_q)),
+      .write_addr  ({beat_block, beat_group_q[OffsetWidth-1:0]}),
       .wdata       (grad_beat.data)
   );
 
@@ -271,7 +314,9 @@ module mrb_optim
   fp32_t [NumPorts-1:0] state_in_word;
   logic [NumPorts-1:0] state_in_error;
   logic [NumPorts-1:0] row_read_enable;
-  row_ptr_t [NumPorts-1:0] row_read_addr;
+  opt_ticket_t row_read_ticket;
+  beat_idx_t row_read_beat;
+  logic row_read_free;
   data_t [NumPorts-1:0] row_rdata;
   logic [NumPorts-1:0][OutCountWidth-1:0] out_room;
   logic [NumPorts-1:0] out_reserve_valid;
@@ -298,8 +343,7 @@ module mrb_optim
         .alloc_ticket     (alloc_ticket),
         .alloc_row_addr   (slot_ctx.row_addr),
         .alloc_state_addr (slot_ctx.state_addr),
-        .alloc_row_base   (row_alloc_q[p]),
-        .alloc_row_beats  (need_row),
+        .alloc_row_beats  (row_beats),
         .alloc_adagrad    (slot_ctx.optimizer == OptAdagrad),
         .read_push        (read_push[p]),
         .read_ticket      (lock_ack.ticket),
@@ -315,8 +359,13 @@ module mrb_optim
         .state_in_ticket  (state_in_ticket[p]),
         .state_in_word    (state_in_word[p]),
         .state_in_error   (state_in_error[p]),
+        .block_take       (row_take_valid[p]),
+        .block_free       (row_free_valid[p]),
+        .free_blocks      (row_free_count[p]),
         .row_read_enable  (row_read_enable[p]),
-        .row_read_addr    (row_read_addr[p]),
+        .row_read_ticket  (row_read_ticket),
+        .row_read_beat    (row_read_beat),
+        .row_read_free    (row_read_free),
         .row_rdata        (row_rdata[p]),
         .out_room         (out_room[p]),
         .out_reserve_valid(out_reserve_valid[p]),
@@ -341,6 +390,7 @@ module mrb_optim
     );
   end
 
+  // rows with a read error go through the engine unwritten, to free their blocks
   mrb_optim_engine #(
       .Cfg(Cfg)
   ) u_engine (
@@ -351,19 +401,25 @@ module mrb_optim
       .alloc_pipe       (header_pipe_q),
       .alloc_fmt        (slot_ctx.fmt),
       .alloc_dim        (slot_ctx.dim),
-      .alloc_grad_base  (grad_alloc_q),
-      .alloc_row_base   (row_alloc_q[header_pipe_q]),
       .alloc_seed       (slot_ctx.seed),
       .alloc_row        (slot_ctx.row),
+      .discard          (read_error_q),
       .factor_valid     (factor_valid),
       .factor_ticket    (factor_ticket),
       .factor           (factor),
       .new_state        (new_state),
+      .grad_table_read  (grad_table_read),
+      .grad_table_addr  (grad_table_addr),
+      .grad_table_rdata (grad_table_rdata),
       .grad_read_enable (grad_read_enable),
       .grad_read_addr   (grad_read_addr),
       .grad_rdata       (grad_rdata),
+      .grad_free_valid  (grad_free_valid),
+      .grad_free_block  (grad_free_block),
       .row_read_enable  (row_read_enable),
-      .row_read_addr    (row_read_addr),
+      .row_read_ticket  (row_read_ticket),
+      .row_read_beat    (row_read_beat),
+      .row_read_free    (row_read_free),
       .row_rdata        (row_rdata),
       .out_room         (out_room),
       .out_reserve_valid(out_reserve_valid),
@@ -385,17 +441,20 @@ module mrb_optim
       ~picked_q;
   assign pick_fire = compute_ready != '0;
 
-  mrb_prio_enc #(
+  // tickets are not in age order, so the pick goes round robin to starve no row
+  mrb_rr_arb #(
       .Width(NumTickets)
   ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .request    (compute_ready),
+      .advance    (1'b1),
       .grant      (),
       .grant_index(pick_ticket),
-      .grant_valid(),
-      .above      ()
+      .grant_valid()
   );
 
-  // locks in ticket order, releases once both writes are done
+  // locks in allocation order, releases once both writes are done
   opt_report_t alloc_report;
   logic finished_valid;
   opt_ticket_t finished_ticket;
@@ -450,20 +509,32 @@ module mrb_optim
       .count_release_idx  (count_release_idx)
   );
 
-  assign retire = busy_q[retire_ticket] && finished_q[retire_ticket] && free_q != retire_q;
-  assign free_space = free_q != alloc_q && consumed_q[free_ticket];
+  // a ticket goes back once its row has reported and the engine has read its blocks
+  ticket_mask_t return_ready;
+
+  assign return_ready = busy_q & finished_q & consumed_q;
+
+  mrb_rr_arb #(
+      .Width(NumTickets)
+  ) u_return (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (return_ready),
+      .advance    (1'b1),
+      .grant      (),
+      .grant_index(return_ticket),
+      .grant_valid(ticket_return)
+  );
 
   // ticket state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_q         <= '0;
-      retire_q        <= '0;
-      free_q          <= '0;
       consumed_q      <= '0;
-      grad_alloc_q    <= '0;
       grad_used_q     <= '0;
-      row_alloc_q     <= '0;
+      grad_pending_q  <= '0;
+      grad_block_q    <= '0;
       row_used_q      <= '0;
+      row_pending_q   <= '0;
       busy_q          <= '0;
       pipe_q          <= '0;
       adagrad_q       <= '0;
@@ -485,19 +556,12 @@ module mrb_optim
       step_state_q    <= '0;
       step_mean_q     <= '0;
       for (int t = 0; t < NumTickets; t++) begin
-        grad_size_q[t]  <= '0;
-        row_size_q[t]   <= '0;
         state_word_q[t] <= '0;
         mean_q[t]       <= '0;
       end
     end else begin
       // allocation
       if (intake_alloc) begin
-        alloc_q                       <= alloc_q + 1'b1;
-        grad_alloc_q                  <= grad_alloc_q + grad_ptr_t'(need_grad);
-        row_alloc_q[header_pipe_q]    <= row_alloc_q[header_pipe_q] + row_ptr_t'(need_row);
-        grad_size_q[alloc_ticket]     <= need_grad;
-        row_size_q[alloc_ticket]      <= need_row;
         busy_q[alloc_ticket]          <= 1'b1;
         pipe_q[alloc_ticket]          <= header_pipe_q;
         adagrad_q[alloc_ticket]       <= slot_ctx.optimizer == OptAdagrad;
@@ -515,12 +579,18 @@ module mrb_optim
         finished_q[alloc_ticket]      <= 1'b0;
         consumed_q[alloc_ticket]      <= 1'b0;
       end
-      grad_used_q <= grad_used_q + (intake_alloc ? grad_count_t'(need_grad) : '0) -
-          (free_space ? grad_count_t'(grad_size_q[free_ticket]) : '0);
+
+      // ring blocks reserved, then taken, then freed
+      if (grad_block_take) grad_block_q <= grad_take_block;
+      grad_used_q <= grad_used_q + (intake_alloc ? grad_count_t'(need.grad) : '0) -
+          grad_count_t'(grad_free_valid);
+      grad_pending_q <= grad_pending_q + (intake_alloc ? grad_count_t'(need.grad) : '0) -
+          grad_count_t'(grad_block_take);
       for (int p = 0; p < NumPorts; p++) begin
         row_used_q[p] <= row_used_q[p] +
-            (intake_alloc && header_pipe_q == 1'(p) ? row_count_t'(need_row) : '0) -
-            (free_space && pipe_q[free_ticket] == 1'(p) ? row_count_t'(row_size_q[free_ticket]) : '0);
+            (port_alloc[p] ? row_count_t'(need.row) : '0) - row_count_t'(row_free_valid[p]);
+        row_pending_q[p] <= row_pending_q[p] +
+            (port_alloc[p] ? row_count_t'(need.row) : '0) - row_count_t'(row_take_valid[p]);
       end
 
       // progress of each row
@@ -552,71 +622,82 @@ module mrb_optim
         end
       end
 
-      // compute, or on a read error skip straight to the release
-      step_valid_q <= 1'b0;
+      // compute, or on a read error go straight to the release while the engine drops the row
+      step_valid_q <= pick_fire;
       if (pick_fire) begin
         picked_q[pick_ticket] <= 1'b1;
+        step_ticket_q  <= pick_ticket;
+        step_adagrad_q <= adagrad_q[pick_ticket];
+        step_state_q   <= state_word_q[pick_ticket];
+        step_mean_q    <= mean_q[pick_ticket];
         if (read_error_q[pick_ticket]) begin
-          consumed_q[pick_ticket]      <= 1'b1;
           row_written_q[pick_ticket]   <= 1'b1;
           state_written_q[pick_ticket] <= 1'b1;
-        end else begin
-          step_valid_q   <= 1'b1;
-          step_ticket_q  <= pick_ticket;
-          step_adagrad_q <= adagrad_q[pick_ticket];
-          step_state_q   <= state_word_q[pick_ticket];
-          step_mean_q    <= mean_q[pick_ticket];
-          if (!adagrad_q[pick_ticket]) state_written_q[pick_ticket] <= 1'b1;
+        end else if (!adagrad_q[pick_ticket]) begin
+          state_written_q[pick_ticket] <= 1'b1;
         end
       end
 
-      // release and retirement
+      // release and return
       if (consumed_valid) consumed_q[consumed_ticket] <= 1'b1;
-      if (free_space) free_q <= free_q + 1'b1;
       if (release_pick) release_sent_q[release_ticket] <= 1'b1;
       if (finished_valid) finished_q[finished_ticket] <= 1'b1;
-      if (retire) begin
-        retire_q              <= retire_q + 1'b1;
-        busy_q[retire_ticket] <= 1'b0;
-      end
+      if (ticket_return) busy_q[return_ticket] <= 1'b0;
     end
   end
 
-  // Space goes back to mrb_out as it is freed here: a skipped header's at once, a row's ring
-  // beats when the engine has read them, and its ticket at retirement. mrb_out sends a header
-  // only against this credit, so a header is never refused for space held behind a lock.
+  // Space goes back to mrb_out as it is freed here: a skipped header's at once, a block when
+  // the engine has read it, and a ticket at its return. mrb_out sends a header only against
+  // this credit, so a header is never refused for space held behind a lock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_valid <= 1'b0;
       credit       <= '0;
     end else begin
-      credit_valid   <= skip_take || free_space || retire;
-      credit.tickets <= 2'(skip_take) + 2'(retire);
-      credit.grad    <= (skip_take ? credit_beats_t'(need_grad) : '0) +
-          (free_space ? credit_beats_t'(grad_size_q[free_ticket]) : '0);
+      credit_valid   <= skip_take || grad_free_valid || row_free_valid != '0 || ticket_return;
+      credit.tickets <= 2'(skip_take) + 2'(ticket_return);
+      credit.grad    <= (skip_take ? credit_blocks_t'(need.grad) : '0) +
+          credit_blocks_t'(grad_free_valid);
       for (int p = 0; p < NumPorts; p++) begin
-        credit.row[p] <= (skip_take && header_pipe_q == 1'(p) ? credit_beats_t'(need_row) : '0) +
-            (free_space && pipe_q[free_ticket] == 1'(p) ? credit_beats_t'(row_size_q[free_ticket]) : '0);
+        credit.row[p] <= (skip_take && header_pipe_q == 1'(p) ? credit_blocks_t'(need.row) : '0) +
+            credit_blocks_t'(row_free_valid[p]);
       end
     end
   end
 
 `ifndef SYNTHESIS
   initial begin
-    assert (NumTickets == 1 << TicketWidth && NumTickets <= MaxOptimRows)
+    assert (NumTickets == 1 << $clog2(NumTickets) && NumTickets <= MaxOptimRows)
     else $fatal(1, "mrb_optim: ticket count");
+    assert (GradBlocks == 1 << GradBlockWidth && RowBlocks == 1 << $clog2(RowBlocks))
+    else $fatal(1, "mrb_optim: ring blocks must be powers of two");
   end
 
+  // reserved blocks are either taken or still in the free lists
   mrb_optim_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grad_used_q <= grad_count_t'(GradRingBeats) &&
-      row_used_q[0] <= row_count_t'(RowRingBeats) && row_used_q[1] <= row_count_t'(RowRingBeats));
+      grad_used_q <= grad_count_t'(GradBlocks) &&
+      row_used_q[0] <= row_count_t'(RowBlocks) && row_used_q[1] <= row_count_t'(RowBlocks));
+  mrb_optim_grad_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grad_pending_q <= grad_free_count &&
+      32'(grad_used_q) == 32'(grad_pending_q) + GradBlocks - 32'(grad_free_count));
+  for (genvar p = 0; p < NumPorts; p++) begin : g_row_blocks
+    mrb_optim_row_blocks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_pending_q[p] <= row_free_count[p] &&
+        32'(row_used_q[p]) == 32'(row_pending_q[p]) + RowBlocks - 32'(row_free_count[p]));
+  end
   mrb_optim_credit_room :
   assert property (@(posedge clk) disable iff (!rst_n) header_claim |-> ring_room);
   mrb_optim_ack_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       lock_ack_valid |-> busy_q[lock_ack.ticket] &&
       (lock_ack.op == LockOpLock ? !locked_q[lock_ack.ticket] : release_sent_q[lock_ack.ticket]));
+  mrb_optim_consumed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      consumed_valid |-> busy_q[consumed_ticket] && picked_q[consumed_ticket] &&
+      !consumed_q[consumed_ticket]);
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
     mrb_optim_done_known :
     assert property (@(posedge clk) disable iff (!rst_n)

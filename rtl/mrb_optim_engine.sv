@@ -4,50 +4,52 @@ module mrb_optim_engine
   import mrb_optim_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbTrainCfg,
-    localparam int unsigned GradRingBeats = Cfg.optim_beats / 2,
-    localparam int unsigned GradPtrWidth = $clog2(GradRingBeats),
-    localparam int unsigned RowRingBeats = Cfg.optim_beats / 4,
-    localparam int unsigned RowPtrWidth = $clog2(RowRingBeats),
+    localparam int unsigned GradBlockWidth = $clog2(opt_grad_ring_blocks(Cfg.optim_beats)),
+    localparam int unsigned TableAddrWidth = $clog2(Cfg.optim_rows * OptMaxRowBlocks),
+    localparam int unsigned OffsetWidth = $clog2(OptBlockBeats),
     localparam int unsigned OutCountWidth = $clog2(2 * MaxRowBeats + 1)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         alloc_valid,
-    input  opt_ticket_t                                  alloc_ticket,
-    input  logic                                         alloc_pipe,
-    input  row_fmt_e                                     alloc_fmt,
-    input  dim_t                                         alloc_dim,
-    input  logic        [GradPtrWidth-1:0]               alloc_grad_base,
-    input  logic        [ RowPtrWidth-1:0]               alloc_row_base,
-    input  logic        [              31:0]             alloc_seed,
-    input  row_t                                         alloc_row,
-    input  logic                                         factor_valid,
-    input  opt_ticket_t                                  factor_ticket,
-    input  fp32_t                                        factor,
-    input  fp32_t                                        new_state,
-    output logic                                         grad_read_enable,
-    output logic        [GradPtrWidth-1:0]               grad_read_addr,
-    input  data_t                                        grad_rdata,
-    output logic        [    NumPorts-1:0]               row_read_enable,
-    output logic        [    NumPorts-1:0][RowPtrWidth-1:0] row_read_addr,
-    input  data_t       [    NumPorts-1:0]               row_rdata,
-    input  logic        [    NumPorts-1:0][OutCountWidth-1:0] out_room,
-    output logic        [    NumPorts-1:0]               out_reserve_valid,
-    output beat_count_t                                  out_reserve_beats,
-    output logic        [    NumPorts-1:0]               out_push_valid,
-    output write_beat_t                                  out_push,
-    output logic        [    NumPorts-1:0]               job_push_valid,
-    output opt_ticket_t                                  job_ticket,
-    output fp32_t                                        job_state,
-    output logic                                         consumed_valid,
-    output opt_ticket_t                                  consumed_ticket
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            alloc_valid,
+    input  opt_ticket_t                                                     alloc_ticket,
+    input  logic                                                            alloc_pipe,
+    input  row_fmt_e                                                        alloc_fmt,
+    input  dim_t                                                            alloc_dim,
+    input  logic        [                          31:0]                    alloc_seed,
+    input  row_t                                                            alloc_row,
+    input  logic        [            Cfg.optim_rows-1:0]                    discard,
+    input  logic                                                            factor_valid,
+    input  opt_ticket_t                                                     factor_ticket,
+    input  fp32_t                                                           factor,
+    input  fp32_t                                                           new_state,
+    output logic                                                            grad_table_read,
+    output logic        [            TableAddrWidth-1:0]                    grad_table_addr,
+    input  logic        [            GradBlockWidth-1:0]                    grad_table_rdata,
+    output logic                                                            grad_read_enable,
+    output logic        [GradBlockWidth+OffsetWidth-1:0]                    grad_read_addr,
+    input  data_t                                                           grad_rdata,
+    output logic                                                            grad_free_valid,
+    output logic        [            GradBlockWidth-1:0]                    grad_free_block,
+    output logic        [                  NumPorts-1:0]                    row_read_enable,
+    output opt_ticket_t                                                     row_read_ticket,
+    output beat_idx_t                                                       row_read_beat,
+    output logic                                                            row_read_free,
+    input  data_t       [                  NumPorts-1:0]                    row_rdata,
+    input  logic        [                  NumPorts-1:0][OutCountWidth-1:0] out_room,
+    output logic        [                  NumPorts-1:0]                    out_reserve_valid,
+    output beat_count_t                                                     out_reserve_beats,
+    output logic        [                  NumPorts-1:0]                    out_push_valid,
+    output write_beat_t                                                     out_push,
+    output logic        [                  NumPorts-1:0]                    job_push_valid,
+    output opt_ticket_t                                                     job_ticket,
+    output fp32_t                                                           job_state,
+    output logic                                                            consumed_valid,
+    output opt_ticket_t                                                     consumed_ticket
 );
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
   localparam int unsigned HalfBits = DataWidth / 2;
-
-  typedef logic [GradPtrWidth-1:0] grad_ptr_t;
-  typedef logic [RowPtrWidth-1:0] row_ptr_t;
 
   typedef struct packed {
     logic [31:0] seed;
@@ -61,6 +63,7 @@ module mrb_optim_engine
     group_idx_t  group;
     logic        last;
     lane_mask_t  lanes;
+    logic        discard;
   } elem_tag_t;
 
   // a row between its pop and its first group
@@ -71,14 +74,13 @@ module mrb_optim_engine
     dim_t         dim;
     fp32_t        factor;
     group_count_t groups;
+    logic         discard;
   } run_t;
 
   // per ticket
   logic [NumTickets-1:0] pipe_q;
   row_fmt_e fmt_q[NumTickets];
   dim_t dim_q[NumTickets];
-  grad_ptr_t grad_base_q[NumTickets];
-  row_ptr_t row_base_q[NumTickets];
   fp32_t factor_q[NumTickets];
   fp32_t state_q[NumTickets];
   seed_t seed_rdata;
@@ -89,8 +91,6 @@ module mrb_optim_engine
       for (int t = 0; t < NumTickets; t++) begin
         fmt_q[t]       <= FmtFp32;
         dim_q[t]       <= '0;
-        grad_base_q[t] <= '0;
-        row_base_q[t]  <= '0;
         factor_q[t]    <= '0;
         state_q[t]     <= '0;
       end
@@ -99,8 +99,6 @@ module mrb_optim_engine
         pipe_q[alloc_ticket]      <= alloc_pipe;
         fmt_q[alloc_ticket]       <= alloc_fmt;
         dim_q[alloc_ticket]       <= alloc_dim;
-        grad_base_q[alloc_ticket] <= alloc_grad_base;
-        row_base_q[alloc_ticket]  <= alloc_row_base;
       end
       if (factor_valid) begin
         factor_q[factor_ticket] <= factor;
@@ -170,40 +168,89 @@ module mrb_optim_engine
   logic [31:0] row_hash_q;
   group_count_t groups_q;
   group_idx_t group_q;
+  logic discard_q;
 
-  // a row starts once its output beats are reserved on its port
+  // a row starts once its output beats are reserved on its port, and a dropped row at once
   assign row_beats = row_data_beats(fmt_q[queue_head], dim_q[queue_head]);
   assign queue_pop = queue_valid && !setup_valid_q && !hash_valid_q && !next_valid_q &&
-      out_room[pipe_q[queue_head]] >= OutCountWidth'(row_beats);
+      (discard[queue_head] || out_room[pipe_q[queue_head]] >= OutCountWidth'(row_beats));
   assign out_reserve_beats = row_beats;
   always_comb begin
     out_reserve_valid = '0;
-    out_reserve_valid[pipe_q[queue_head]] = queue_pop;
+    out_reserve_valid[pipe_q[queue_head]] = queue_pop && !discard[queue_head];
   end
 
-  // group reads
+  // group reads: the block tables, then the rings, then the operands
   logic group_issue;
   logic group_last;
   lane_mask_t group_lanes;
   logic [9:0] group_left;
+  beat_idx_t group_row_beat;
+  logic grad_block_done;
+  logic row_block_done;
 
   assign group_issue = run_valid_q;
   assign group_last = group_count_t'(group_q) == groups_q - 1'b1;
   assign group_left = engine_dim_q - {group_q, 4'h0};
   assign group_lanes = group_left >= 10'd16 ? '1 : lane_mask_t'(16'h00ff);
-  assign grad_read_enable = group_issue;
   assign consumed_valid = group_issue && group_last;
   assign consumed_ticket = ticket_q;
-  assign grad_read_addr = grad_base_q[ticket_q] + grad_ptr_t'(group_q);
   assign run_load = next_valid_q && (!run_valid_q || group_last);
 
+  // a 16-bit row beat holds two groups and is read for both
+  assign group_row_beat = engine_fmt_q == FmtFp32 ? beat_idx_t'(group_q) :
+      beat_idx_t'(group_q[GroupIdxWidth-1:1]);
+  assign grad_block_done = group_last || group_q[OffsetWidth-1:0] == '1;
+  assign row_block_done = group_last ||
+      ((engine_fmt_q == FmtFp32 || group_q[0]) && group_row_beat[OffsetWidth-1:0] == '1);
+
+  assign grad_table_read = group_issue;
+  assign grad_table_addr = {ticket_q, group_q[GroupIdxWidth-1:OffsetWidth]};
+  assign row_read_ticket = ticket_q;
+  assign row_read_beat = group_row_beat;
+  assign row_read_free = row_block_done;
   always_comb begin
     row_read_enable = '0;
     row_read_enable[pipe_sel_q] = group_issue;
-    for (int p = 0; p < NumPorts; p++) begin
-      row_read_addr[p] = row_base_q[ticket_q] +
-          (engine_fmt_q == FmtFp32 ? row_ptr_t'(group_q) : row_ptr_t'(group_q[GroupIdxWidth-1:1]));
+  end
+
+  logic issue_valid_q;
+  elem_tag_t issue_tag_q;
+  fp32_t issue_factor_q;
+  logic [31:0] issue_seed_q;
+  logic [31:0] issue_hash_q;
+  logic [OffsetWidth-1:0] issue_offset_q;
+  logic issue_free_q;
+
+  assign grad_read_enable = issue_valid_q;
+  assign grad_read_addr = {grad_table_rdata, issue_offset_q};
+  assign grad_free_valid = issue_valid_q && issue_free_q;
+  assign grad_free_block = grad_table_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+      issue_free_q  <= 1'b0;
+    end else begin
+      issue_valid_q <= group_issue;
+      issue_free_q  <= group_issue && grad_block_done;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_tag_q <= '{
+        ticket: ticket_q,
+        pipe: pipe_sel_q,
+        fmt: engine_fmt_q,
+        group: group_q,
+        last: group_last,
+        lanes: group_lanes,
+        discard: discard_q
+    };
+    issue_factor_q <= engine_factor_q;
+    issue_seed_q <= seed_q;
+    issue_hash_q <= row_hash_q;
+    issue_offset_q <= group_q[OffsetWidth-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -229,6 +276,7 @@ module mrb_optim_engine
       row_hash_q      <= '0;
       groups_q        <= '0;
       group_q         <= '0;
+      discard_q       <= 1'b0;
     end else begin
       // setup
       setup_valid_q <= queue_pop;
@@ -239,7 +287,8 @@ module mrb_optim_engine
             fmt: fmt_q[queue_head],
             dim: dim_q[queue_head],
             factor: factor_q[queue_head],
-            groups: groups_of(dim_q[queue_head])
+            groups: groups_of(dim_q[queue_head]),
+            discard: discard[queue_head]
         };
       end
 
@@ -272,6 +321,7 @@ module mrb_optim_engine
         seed_q          <= next_seed_q;
         row_hash_q      <= next_hash_q;
         group_q         <= '0;
+        discard_q       <= next_q.discard;
       end else if (group_issue) begin
         group_q <= group_q + 1'b1;
         if (group_last) run_valid_q <= 1'b0;
@@ -292,22 +342,15 @@ module mrb_optim_engine
     if (!rst_n) begin
       in_valid_q <= 1'b0;
     end else begin
-      in_valid_q <= group_issue;
+      in_valid_q <= issue_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    in_tag_q <= '{
-        ticket: ticket_q,
-        pipe: pipe_sel_q,
-        fmt: engine_fmt_q,
-        group: group_q,
-        last: group_last,
-        lanes: group_lanes
-    };
-    in_factor_q <= engine_factor_q;
-    in_seed_q <= seed_q;
-    in_hash_q <= row_hash_q;
+    in_tag_q <= issue_tag_q;
+    in_factor_q <= issue_factor_q;
+    in_seed_q <= issue_seed_q;
+    in_hash_q <= issue_hash_q;
   end
 
   assign row_word = row_rdata[in_tag_q.pipe];
@@ -375,9 +418,9 @@ module mrb_optim_engine
       out_push.strb = {{(DataBytes / 2) {1'b0}}, half_strb};
     end
     out_push_valid = '0;
-    out_push_valid[out_tag.pipe] = push;
+    out_push_valid[out_tag.pipe] = push && !out_tag.discard;
     job_push_valid = '0;
-    job_push_valid[out_tag.pipe] = push && out_tag.last;
+    job_push_valid[out_tag.pipe] = push && !out_tag.discard && out_tag.last;
   end
 
   assign job_ticket = out_tag.ticket;
@@ -391,14 +434,9 @@ module mrb_optim_engine
   end
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (GradRingBeats == 1 << GradPtrWidth && RowRingBeats == 1 << RowPtrWidth)
-    else $fatal(1, "mrb_optim_engine: rings must be powers of two");
-  end
-
   mrb_optim_engine_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_pop |-> out_room[pipe_q[queue_head]] >= OutCountWidth'(row_beats));
+      queue_pop && !discard[queue_head] |-> out_room[pipe_q[queue_head]] >= OutCountWidth'(row_beats));
 `endif
 
 endmodule

@@ -2,9 +2,7 @@ module mrb_optim_intake
   import mrb_pkg::*;
   import mrb_optim_pkg::*;
 #(
-    parameter mrb_cfg_t Cfg = MrbTrainCfg,
     parameter int unsigned SkipQueueDepth = 4,
-    localparam int unsigned GradPtrWidth = $clog2(Cfg.optim_beats / 2),
     localparam int unsigned ScaleBanks = 2,
     localparam int unsigned LaneCountWidth = $clog2(ScaleBanks * FpAddStages + 1),
     localparam int unsigned SkipCountWidth = $clog2(SkipQueueDepth + 1)
@@ -22,13 +20,11 @@ module mrb_optim_intake
     // decision
     output optim_ctx_t slot_ctx,
     output logic header_pipe,
-    output beat_count_t need_grad,
-    output beat_count_t need_row,
+    output opt_need_t need,
     input logic space_room,
     input logic [LaneCountWidth-1:0] free_lanes,
     input logic [SkipCountWidth-1:0] skip_count,
     input opt_ticket_t alloc_ticket,
-    input logic [GradPtrWidth-1:0] alloc_grad_base,
     output logic alloc_valid,
     output logic header_claim,
     output logic skip_take,
@@ -43,7 +39,6 @@ module mrb_optim_intake
     output opt_ticket_t beat_ticket,
     output logic beat_adagrad,
     output dim_t beat_dim,
-    output logic [GradPtrWidth-1:0] beat_base,
     output group_idx_t beat_group,
     output lane_mask_t beat_lanes
 );
@@ -56,12 +51,11 @@ module mrb_optim_intake
 
   // a decided header whose beats are expected
   typedef struct packed {
-    logic                    skip;
-    opt_skip_t               skip_info;
-    opt_ticket_t             ticket;
-    logic                    adagrad;
-    dim_t                    dim;
-    logic [GradPtrWidth-1:0] base;
+    logic        skip;
+    opt_skip_t   skip_info;
+    opt_ticket_t ticket;
+    logic        adagrad;
+    dim_t        dim;
   } intake_t;
 
   // gradient context of every slot, written at dispatch
@@ -99,12 +93,9 @@ module mrb_optim_intake
   group_idx_t beat_group_q;
   logic [9:0] beat_left;
   logic lane_taken;
-  opt_need_t need;
 
   assign intake_skip = slot_ctx.skip || header_error_q;
   assign need = opt_need_of(slot_ctx.fmt, slot_ctx.dim);
-  assign need_grad = need.grad;
-  assign need_row = need.row;
   assign lane_room = slot_ctx.optimizer != OptAdagrad || free_lanes > lanes_promised_q;
   assign skip_queue_room = 32'(skip_count) + 32'(skips_promised_q) < SkipQueueDepth;
   assign room = space_room && lane_room && beat_queue_room;
@@ -129,8 +120,7 @@ module mrb_optim_intake
           skip_info: intake_skip_info,
           ticket: alloc_ticket,
           adagrad: slot_ctx.optimizer == OptAdagrad,
-          dim: slot_ctx.dim,
-          base: alloc_grad_base
+          dim: slot_ctx.dim
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,7 +173,6 @@ module mrb_optim_intake
   assign beat_ticket = beat_head.ticket;
   assign beat_adagrad = beat_head.adagrad;
   assign beat_dim = beat_head.dim;
-  assign beat_base = beat_head.base;
   assign beat_group = beat_group_q;
 
 `ifndef SYNTHESIS

@@ -68,17 +68,20 @@ module mrb_optim_lock
       .count     (lock_count)
   );
 
-  // a release waits a cycle for its key and then goes ahead of the locks
+  // a release waits a cycle for its key and then goes ahead of the locks, picked round robin
+  // since tickets are in no age order
   assign release_pick = !release_stage_q && release_ready != '0;
 
-  mrb_prio_enc #(
+  mrb_rr_arb #(
       .Width(NumTickets)
   ) u_release_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .request    (release_ready),
+      .advance    (release_pick),
       .grant      (),
       .grant_index(release_ticket),
-      .grant_valid(),
-      .above      ()
+      .grant_valid()
   );
 
   assign lock_load = !lock_valid || lock_ready;

@@ -3,64 +3,73 @@ module mrb_optim_port
   import mrb_optim_pkg::*;
 #(
     parameter mrb_cfg_t Cfg = MrbTrainCfg,
-    localparam int unsigned RowRingBeats = Cfg.optim_beats / 4,
-    localparam int unsigned RowPtrWidth = $clog2(RowRingBeats),
+    localparam int unsigned RowBlocks = opt_row_ring_blocks(Cfg.optim_beats),
+    localparam int unsigned RowCountWidth = $clog2(RowBlocks + 1),
     localparam int unsigned OutDepth = 2 * MaxRowBeats,
     localparam int unsigned OutCountWidth = $clog2(OutDepth + 1)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             alloc_valid,
-    input  opt_ticket_t                      alloc_ticket,
-    input  addr_t                            alloc_row_addr,
-    input  addr_t                            alloc_state_addr,
-    input  logic        [   RowPtrWidth-1:0] alloc_row_base,
-    input  beat_count_t                      alloc_row_beats,
-    input  logic                             alloc_adagrad,
-    input  logic                             read_push,
-    input  opt_ticket_t                      read_ticket,
-    output logic                             read_valid,
-    output opt_read_t                        read,
-    input  logic                             read_ready,
-    input  logic                             beat_valid,
-    input  opt_beat_t                        beat,
-    output logic                             row_in_valid,
-    output opt_ticket_t                      row_in_ticket,
-    output logic                             row_in_error,
-    output logic                             state_in_valid,
-    output opt_ticket_t                      state_in_ticket,
-    output fp32_t                            state_in_word,
-    output logic                             state_in_error,
-    input  logic                             row_read_enable,
-    input  logic        [   RowPtrWidth-1:0] row_read_addr,
-    output data_t                            row_rdata,
-    output logic        [OutCountWidth-1:0]  out_room,
-    input  logic                             out_reserve_valid,
-    input  beat_count_t                      out_reserve_beats,
-    input  logic                             out_push_valid,
-    input  write_beat_t                      out_push,
-    input  logic                             job_push_valid,
-    input  opt_ticket_t                      job_ticket,
-    input  fp32_t                            job_state,
-    output logic                             row_run_valid,
-    output write_run_t                       row_run,
-    input  logic                             row_run_ready,
-    output logic                             row_beat_valid,
-    output write_beat_t                      row_beat,
-    input  logic                             row_beat_ready,
-    output logic                             state_run_valid,
-    output write_run_t                       state_run,
-    input  logic                             state_run_ready,
-    output logic                             state_beat_valid,
-    output write_beat_t                      state_beat,
-    input  logic                             state_beat_ready
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            alloc_valid,
+    input  opt_ticket_t                     alloc_ticket,
+    input  addr_t                           alloc_row_addr,
+    input  addr_t                           alloc_state_addr,
+    input  beat_count_t                     alloc_row_beats,
+    input  logic                            alloc_adagrad,
+    input  logic                            read_push,
+    input  opt_ticket_t                     read_ticket,
+    output logic                            read_valid,
+    output opt_read_t                       read,
+    input  logic                            read_ready,
+    input  logic                            beat_valid,
+    input  opt_beat_t                       beat,
+    output logic                            row_in_valid,
+    output opt_ticket_t                     row_in_ticket,
+    output logic                            row_in_error,
+    output logic                            state_in_valid,
+    output opt_ticket_t                     state_in_ticket,
+    output fp32_t                           state_in_word,
+    output logic                            state_in_error,
+    output logic                            block_take,
+    output logic                            block_free,
+    output logic        [RowCountWidth-1:0] free_blocks,
+    input  logic                            row_read_enable,
+    input  opt_ticket_t                     row_read_ticket,
+    input  beat_idx_t                       row_read_beat,
+    input  logic                            row_read_free,
+    output data_t                           row_rdata,
+    output logic        [OutCountWidth-1:0] out_room,
+    input  logic                            out_reserve_valid,
+    input  beat_count_t                     out_reserve_beats,
+    input  logic                            out_push_valid,
+    input  write_beat_t                     out_push,
+    input  logic                            job_push_valid,
+    input  opt_ticket_t                     job_ticket,
+    input  fp32_t                           job_state,
+    output logic                            row_run_valid,
+    output write_run_t                      row_run,
+    input  logic                            row_run_ready,
+    output logic                            row_beat_valid,
+    output write_beat_t                     row_beat,
+    input  logic                            row_beat_ready,
+    output logic                            state_run_valid,
+    output write_run_t                      state_run,
+    input  logic                            state_run_ready,
+    output logic                            state_beat_valid,
+    output write_beat_t                     state_beat,
+    input  logic                            state_beat_ready
 );
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
   localparam int unsigned OutPtrWidth = $clog2(OutDepth);
   localparam int unsigned StateJobs = 8;
 
-  typedef logic [RowPtrWidth-1:0] row_ptr_t;
+  localparam int unsigned BlockWidth = $clog2(RowBlocks);
+  localparam int unsigned TableSlotWidth = $clog2(OptMaxRowBlocks);
+  localparam int unsigned OffsetWidth = $clog2(OptBlockBeats);
+
+  typedef logic [BlockWidth-1:0] block_t;
+  typedef logic [TableSlotWidth-1:0] slot_idx_t;
   typedef logic [OutPtrWidth-1:0] out_ptr_t;
   typedef logic [OutCountWidth-1:0] out_count_t;
 
@@ -83,7 +92,7 @@ module mrb_optim_port
 
   typedef enum logic [1:0] {
     ReadIdle,
-    ReadFetch,
+    ReadTake,
     ReadRow,
     ReadState
   } read_state_e;
@@ -95,7 +104,6 @@ module mrb_optim_port
   } write_state_e;
 
   // per ticket of this port
-  row_ptr_t row_base_q[NumTickets];
   beat_count_t row_beats_q[NumTickets];
   logic [NumTickets-1:0] adagrad_q;
   logic [NumTickets-1:0] row_error_q;
@@ -149,7 +157,6 @@ module mrb_optim_port
       adagrad_q   <= '0;
       row_error_q <= '0;
       for (int t = 0; t < NumTickets; t++) begin
-        row_base_q[t]   <= '0;
         row_beats_q[t]  <= '0;
         state_word_q[t] <= '0;
       end
@@ -158,7 +165,6 @@ module mrb_optim_port
         row_error_q[opt_ticket_t'(beat.tag)] <= 1'b1;
       end
       if (alloc_valid) begin
-        row_base_q[alloc_ticket]   <= alloc_row_base;
         row_beats_q[alloc_ticket]  <= alloc_row_beats;
         adagrad_q[alloc_ticket]    <= alloc_adagrad;
         state_word_q[alloc_ticket] <= alloc_state_addr[5:2];
@@ -200,19 +206,32 @@ module mrb_optim_port
     end
   end
 
+  // the row's blocks are taken one a cycle before its read is sent
+  slot_idx_t take_slot_q;
+  slot_idx_t take_last;
+  block_t take_block;
+
+  assign take_last = slot_idx_t'((row_beats_q[read_ticket_q] - 1'b1) >> OffsetWidth);
+  assign block_take = read_state_q == ReadTake;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_state_q  <= ReadIdle;
       read_ticket_q <= '0;
+      take_slot_q   <= '0;
     end else begin
       case (read_state_q)
         ReadIdle: begin
           if (read_queue_valid) begin
-            read_state_q  <= ReadFetch;
+            read_state_q  <= ReadTake;
             read_ticket_q <= read_queue_head;
+            take_slot_q   <= '0;
           end
         end
-        ReadFetch: read_state_q <= ReadRow;
+        ReadTake: begin
+          take_slot_q <= take_slot_q + 1'b1;
+          if (take_slot_q == take_last) read_state_q <= ReadRow;
+        end
         ReadRow: begin
           if (read_ready) read_state_q <= adagrad_q[read_ticket_q] ? ReadState : ReadIdle;
         end
@@ -223,22 +242,104 @@ module mrb_optim_port
     end
   end
 
-  // returned beats
+  // row ring: a free list, and the block table of each ticket in one copy per reader
+  logic issue_valid_q;
+  logic [OffsetWidth-1:0] issue_offset_q;
+  logic issue_free_q;
+  block_t read_block;
+  block_t write_block;
+
+  assign block_free = issue_valid_q && issue_free_q;
+
+  mrb_optim_free #(
+      .Count(RowBlocks)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (block_take),
+      .take_index(take_block),
+      .give      (block_free),
+      .give_index(read_block),
+      .free      (free_blocks)
+  );
+
+  mrb_ram_1r1w #(
+      .Width(BlockWidth),
+      .Depth(NumTickets * OptMaxRowBlocks)
+  ) u_write_table (
+      .clk         (clk),
+      .read_enable (beat_valid && !beat.tag[OptTagWidth-1]),
+      .read_addr   ({opt_ticket_t'(beat.tag), beat.beat[OffsetWidth+:TableSlotWidth]}),
+      .rdata       (write_block),
+      .write_enable(block_take),
+      .write_addr  ({read_ticket_q, take_slot_q}),
+      .wdata       (take_block)
+  );
+
+  mrb_ram_1r1w #(
+      .Width(BlockWidth),
+      .Depth(NumTickets * OptMaxRowBlocks)
+  ) u_read_table (
+      .clk         (clk),
+      .read_enable (row_read_enable),
+      .read_addr   ({row_read_ticket, row_read_beat[OffsetWidth+:TableSlotWidth]}),
+      .rdata       (read_block),
+      .write_enable(block_take),
+      .write_addr  ({read_ticket_q, take_slot_q}),
+      .wdata       (take_block)
+  );
+
+  // returned beats are written a cycle later, once their block is read
   opt_ticket_t beat_ticket;
+  logic beat_row;
+  logic write_valid_q;
+  logic [OffsetWidth-1:0] write_offset_q;
+  data_t write_data_q;
+  logic row_last_q;
+  opt_ticket_t row_ticket_q;
+  logic row_error_seen_q;
+
   assign beat_ticket = opt_ticket_t'(beat.tag);
+  assign beat_row = beat_valid && !beat.tag[OptTagWidth-1];
 
   mrb_ram_1r1w #(
       .Width(DataWidth),
-      .Depth(RowRingBeats)
+      .Depth(RowBlocks * OptBlockBeats)
   ) u_rows (
       .clk         (clk),
-      .read_enable (row_read_enable),
-      .read_addr   (row_read_addr),
+      .read_enable (issue_valid_q),
+      .read_addr   ({read_block, issue_offset_q}),
       .rdata       (row_rdata),
-      .write_enable(beat_valid && !beat.tag[OptTagWidth-1]),
-      .write_addr  (row_base_q[beat_ticket] + row_ptr_t'(beat.beat)),
-      .wdata       (beat.data)
+      .write_enable(write_valid_q),
+      .write_addr  ({write_block, write_offset_q}),
+      .wdata       (write_data_q)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_q    <= 1'b0;
+      issue_free_q     <= 1'b0;
+      write_valid_q    <= 1'b0;
+      row_last_q       <= 1'b0;
+      row_ticket_q     <= '0;
+      row_error_seen_q <= 1'b0;
+    end else begin
+      issue_valid_q    <= row_read_enable;
+      issue_free_q     <= row_read_enable && row_read_free;
+      write_valid_q    <= beat_row;
+      row_last_q       <= beat_row && beat.last;
+      row_ticket_q     <= beat_ticket;
+      row_error_seen_q <= row_error_q[beat_ticket] || beat.error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_read_enable) issue_offset_q <= row_read_beat[OffsetWidth-1:0];
+    if (beat_row) begin
+      write_offset_q <= beat.beat[OffsetWidth-1:0];
+      write_data_q   <= beat.data;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,9 +351,9 @@ module mrb_optim_port
       state_in_word   <= '0;
       state_in_error  <= 1'b0;
     end else begin
-      row_in_valid    <= beat_valid && !beat.tag[OptTagWidth-1] && beat.last;
-      row_in_ticket   <= beat_ticket;
-      row_in_error    <= row_error_q[beat_ticket] || beat.error;
+      row_in_valid    <= row_last_q;
+      row_in_ticket   <= row_ticket_q;
+      row_in_error    <= row_error_seen_q;
       state_in_valid  <= beat_valid && beat.tag[OptTagWidth-1];
       state_in_ticket <= beat_ticket;
       state_in_word   <= beat.data[32*state_word_q[beat_ticket]+:32];
@@ -436,11 +537,6 @@ module mrb_optim_port
   end
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (RowRingBeats == 1 << RowPtrWidth)
-    else $fatal(1, "mrb_optim_port: row ring must be a power of two");
-  end
-
   mrb_optim_port_out_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_reserved_q <= out_count_t'(OutDepth) && out_stored_q <= out_reserved_q);
@@ -457,6 +553,8 @@ module mrb_optim_port
       read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
+  mrb_optim_port_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) block_take |-> free_blocks != '0);
 `endif
 
 endmodule

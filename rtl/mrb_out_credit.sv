@@ -17,11 +17,11 @@ module mrb_out_credit
 );
 
   localparam int unsigned NumTickets = Cfg.optim_rows;
-  localparam int unsigned GradRingBeats = Cfg.optim_beats / 2;
-  localparam int unsigned RowRingBeats = Cfg.optim_beats / 4;
+  localparam int unsigned GradBlocks = opt_grad_ring_blocks(Cfg.optim_beats);
+  localparam int unsigned RowBlocks = opt_row_ring_blocks(Cfg.optim_beats);
   localparam int unsigned TicketCountWidth = $clog2(NumTickets + 1);
-  localparam int unsigned GradCountWidth = $clog2(GradRingBeats + 1);
-  localparam int unsigned RowCountWidth = $clog2(RowRingBeats + 1);
+  localparam int unsigned GradCountWidth = $clog2(GradBlocks + 1);
+  localparam int unsigned RowCountWidth = $clog2(RowBlocks + 1);
 
   typedef logic [TicketCountWidth-1:0] ticket_count_t;
   typedef logic [GradCountWidth-1:0] grad_count_t;
@@ -65,8 +65,8 @@ module mrb_out_credit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tickets_q <= ticket_count_t'(NumTickets);
-      grad_q    <= grad_count_t'(GradRingBeats);
-      row_q     <= {NumPorts{row_count_t'(RowRingBeats)}};
+      grad_q    <= grad_count_t'(GradBlocks);
+      row_q     <= {NumPorts{row_count_t'(RowBlocks)}};
     end else begin
       tickets_q <= tickets_q - ticket_count_t'(take_q) +
           (credit_valid ? ticket_count_t'(credit.tickets) : '0);
@@ -88,8 +88,8 @@ module mrb_out_credit
       row_q[take_pipe_q] >= row_count_t'(take_need_q.row));
   mrb_out_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(tickets_q) <= NumTickets && 32'(grad_q) <= GradRingBeats &&
-      32'(row_q[0]) <= RowRingBeats && 32'(row_q[1]) <= RowRingBeats);
+      32'(tickets_q) <= NumTickets && 32'(grad_q) <= GradBlocks &&
+      32'(row_q[0]) <= RowBlocks && 32'(row_q[1]) <= RowBlocks);
 `endif
 
 endmodule

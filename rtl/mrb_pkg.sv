@@ -884,26 +884,46 @@ package mrb_pkg;
     opt_ticket_t ticket;
   } opt_lock_ack_t;
 
-  // optimizer space of one gradient row, in beats of the gradient ring and of its port's row ring
+  // optimizer ring space, taken and freed in blocks of four beats; the gradient ring holds half
+  // of the configured beats and each port's row ring a quarter
+  localparam int unsigned OptBlockBeats = 4;
+  localparam int unsigned OptMaxRowBlocks = MaxRowBeats / OptBlockBeats;
+
+  typedef logic [$clog2(OptMaxRowBlocks+1)-1:0] opt_blocks_t;
+
+  function automatic int unsigned opt_grad_ring_blocks(input int unsigned optim_beats);
+    return optim_beats / 2 / OptBlockBeats;
+  endfunction
+
+  function automatic int unsigned opt_row_ring_blocks(input int unsigned optim_beats);
+    return optim_beats / 4 / OptBlockBeats;
+  endfunction
+
+  // optimizer space of one gradient row, in blocks of the gradient ring and of its port's row ring
   typedef struct packed {
-    beat_count_t grad;
-    beat_count_t row;
+    opt_blocks_t grad;
+    opt_blocks_t row;
   } opt_need_t;
 
   function automatic opt_need_t opt_need_of(input row_fmt_e fmt, input dim_t dim);
-    opt_need_t need;
-    need.grad = beat_count_t'((dim + dim_t'(15)) >> 4);
-    need.row  = row_data_beats(fmt, dim);
+    beat_count_t grad_beats;
+    beat_count_t row_beats;
+    opt_need_t   need;
+    grad_beats = beat_count_t'((dim + dim_t'(15)) >> 4);
+    row_beats  = row_data_beats(fmt, dim);
+    need.grad  = opt_blocks_t'((grad_beats + beat_count_t'(OptBlockBeats - 1)) >> $clog2(OptBlockBeats));
+    need.row   = opt_blocks_t'((row_beats + beat_count_t'(OptBlockBeats - 1)) >> $clog2(OptBlockBeats));
     return need;
   endfunction
 
-  // optim to out: tickets and ring beats given back in one cycle
-  typedef logic [$clog2(2 * MaxRowBeats + 1)-1:0] credit_beats_t;
+  // optim to out: tickets and ring blocks given back in one cycle, a skipped header's need
+  // and one block a ring
+  typedef logic [$clog2(OptMaxRowBlocks+2)-1:0] credit_blocks_t;
 
   typedef struct packed {
-    logic [1:0]                   tickets;
-    credit_beats_t                grad;
-    credit_beats_t [NumPorts-1:0] row;
+    logic [1:0]                    tickets;
+    credit_blocks_t                grad;
+    credit_blocks_t [NumPorts-1:0] row;
   } opt_credit_t;
 
   // out to optim: header of a gradient accumulator, whose beats follow on acc_beat_t

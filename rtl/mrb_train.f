@@ -65,6 +65,7 @@ rtl/mrb_optim_elem.sv
 rtl/mrb_optim_engine.sv
 rtl/mrb_optim_port.sv
 rtl/mrb_optim_lock.sv
+rtl/mrb_optim_free.sv
 rtl/mrb_optim_report.sv
 rtl/mrb_optim_intake.sv
 rtl/mrb_optim.sv

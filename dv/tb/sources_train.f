@@ -8,6 +8,7 @@ formal/mrb_qsched_props.sv
 formal/mrb_tblver_props.sv
 formal/mrb_dedup_props.sv
 formal/mrb_rowlock_props.sv
+dv/tb/mrb_optim_credit_check.sv
 dv/tb/mrb_binds.sv
 dv/tb/tb_mrb_train.sv
 +define+MRB_TB_TOP=tb_mrb_train

@@ -195,6 +195,14 @@ module tb_mrb_optim;
   int rate_done;
   longint held_sum;
 
+  // one row whose lock acknowledge is held until other rows have completed
+  int force_row;
+  longint hold_key;
+  int hold_ticket;
+  int hold_after;
+  int hold_done;
+  int hold_last_cycle;
+
   task automatic fail(string reason);
     $display("FAIL tb_mrb_optim: %s (cycle %0d)", reason, cycle);
     $fatal(1);
@@ -251,6 +259,7 @@ module tb_mrb_optim;
     int slot;
     int table_id;
     int row;
+    logic forced;
     pipe = $urandom_range(1);
     slot = -1;
     for (int s = 0; s < MaxSlotsPerPipe; s++) if (slot < 0 && slot_owner[pipe][s] < 0) slot = s;
@@ -260,6 +269,12 @@ module tb_mrb_optim;
     end
     table_id = $urandom_range(NumTables - 1);
     row = $urandom_range(row_pool - 1);
+    forced = force_row >= 0;
+    if (forced) begin
+      table_id = 0;
+      row = force_row;
+      force_row = -1;
+    end
     entry.ctx = '0;
     entry.ctx.queue_id = queue_t'($urandom());
     entry.ctx.pipe = 1'(pipe);
@@ -286,6 +301,11 @@ module tb_mrb_optim;
     entry.ctx.epsilon = {1'b0, 8'($urandom_range(110, 100)), 23'($urandom)};
     entry.ctx.seed = $urandom();
     entry.vector_error = $urandom_range(99) < p_skip;
+    if (forced) begin
+      entry.ctx.grad_skip = 1'b0;
+      entry.ctx.poisoned = 1'b0;
+      entry.vector_error = 1'b0;
+    end
     for (int i = 0; i < MaxDim; i++) entry.values[i] = i < int'(entry.ctx.dim) ? random_value() : 0;
     entry.expect_error = entry.vector_error;
     entry.done = 1'b0;
@@ -303,10 +323,12 @@ module tb_mrb_optim;
     next_bag++;
   endtask
 
-  // mrb_out's credit: tickets and ring beats free in the optimizer less the headers sent
+  // mrb_out's credit: tickets and ring blocks of four beats free in the optimizer less the
+  // headers sent, the gradient ring half of the optimizer beats and each row ring a quarter
+  localparam int BlockBeats = 4;
   localparam int CreditTickets = Cfg.optim_rows;
-  localparam int CreditGrad = Cfg.optim_beats / 2;
-  localparam int CreditRow = Cfg.optim_beats / 4;
+  localparam int CreditGrad = Cfg.optim_beats / 2 / BlockBeats;
+  localparam int CreditRow = Cfg.optim_beats / 4 / BlockBeats;
   int credit_tickets;
   int credit_grad;
   int credit_row[NumPorts];
@@ -329,7 +351,7 @@ module tb_mrb_optim;
       foreach (credit_row[p]) credit_row[p] += int'(credit.row[p]);
       if (credit_tickets > CreditTickets || credit_grad > CreditGrad || credit_row[0] > CreditRow ||
           credit_row[1] > CreditRow)
-        fail($sformatf("credit returned beyond the optimizer's space: %0d tickets, %0d gradient beats, %0d and %0d row beats",
+        fail($sformatf("credit returned beyond the optimizer's space: %0d tickets, %0d gradient blocks, %0d and %0d row blocks",
                        credit_tickets, credit_grad, credit_row[0], credit_row[1]));
     end
   end
@@ -354,8 +376,8 @@ module tb_mrb_optim;
     int pipe;
     id = pending.pop_front();
     header_active = 1'b1;
-    need_grad = (int'(bags[id].ctx.dim) + 15) / 16;
-    need_row = (int'(row_data_bytes(bags[id].fmt, bags[id].ctx.dim)) + 63) / 64;
+    need_grad = ((int'(bags[id].ctx.dim) + 15) / 16 + BlockBeats - 1) / BlockBeats;
+    need_row = ((int'(row_data_bytes(bags[id].fmt, bags[id].ctx.dim)) + 63) / 64 + BlockBeats - 1) / BlockBeats;
     pipe = int'(bags[id].ctx.pipe);
     while (credit_tickets == 0 || credit_grad < need_grad || credit_row[pipe] < need_row) @(negedge clk);
     credit_tickets--;
@@ -434,7 +456,12 @@ module tb_mrb_optim;
           bags[id].ticket = int'(lock.ticket);
           ticket_locked[int'(lock.ticket)] = 1'b0;
           if (!key_holder.exists(key)) key_holder[key] = -1;
-          if (key_holder[key] == -1) begin
+          if (key_holder[key] == -1 && key == hold_key && hold_ticket < 0) begin
+            key_holder[key] = int'(lock.ticket);
+            hold_ticket = int'(lock.ticket);
+            hold_done = 0;
+            hold_last_cycle = cycle;
+          end else if (key_holder[key] == -1) begin
             key_holder[key] = int'(lock.ticket);
             ack_queue.push_back('{op: LockOpLock, ticket: lock.ticket});
             ack_due.push_back(cycle + lock_delay);
@@ -454,6 +481,20 @@ module tb_mrb_optim;
           ack_queue.push_back('{op: LockOpRelease, ticket: lock.ticket});
           ack_due.push_back(cycle + 1 + $urandom_range(10));
         end
+      end
+    end
+  end
+
+  // the held acknowledge goes out once enough other rows have completed behind it
+  always @(negedge clk) begin
+    if (rst_n && hold_ticket >= 0) begin
+      if (hold_done >= hold_after) begin
+        ack_queue.push_back('{op: LockOpLock, ticket: opt_ticket_t'(hold_ticket)});
+        ack_due.push_back(cycle);
+        hold_ticket = -1;
+        hold_key = -1;
+      end else if (cycle - hold_last_cycle > 20000) begin
+        fail($sformatf("other rows stopped behind a held lock after %0d completions", hold_done));
       end
     end
   end
@@ -675,6 +716,10 @@ module tb_mrb_optim;
         end
         bags[id].done = 1'b1;
         bags_done++;
+        if (hold_ticket >= 0) begin
+          hold_done++;
+          hold_last_cycle = cycle;
+        end
         errors_seen += grad_done.error;
         rows_checked += !grad_done.error && !bags[id].ctx.grad_skip && !bags[id].ctx.poisoned;
         last_done_cycle = cycle;
@@ -726,15 +771,23 @@ module tb_mrb_optim;
       if (guard > 200000) fail($sformatf("%0d bags never completed", open_bags()));
     end
 
-    // every ticket and ring beat comes back once the rows have retired
+    // every ticket and ring block comes back once the rows have retired
     guard = 0;
     while (!credit_full()) begin
       @(negedge clk);
       guard++;
       if (guard > 1000)
-        fail($sformatf("credit not returned: %0d tickets, %0d gradient beats, %0d and %0d row beats free",
+        fail($sformatf("credit not returned: %0d tickets, %0d gradient blocks, %0d and %0d row blocks free",
                        credit_tickets, credit_grad, credit_row[0], credit_row[1]));
     end
+
+    // and the optimizer holds nothing at idle
+    if (int'(dut.free_tickets) != CreditTickets || int'(dut.grad_free_count) != CreditGrad ||
+        int'(dut.row_free_count[0]) != CreditRow || int'(dut.row_free_count[1]) != CreditRow ||
+        dut.busy_q != '0)
+      fail($sformatf("optimizer not idle: %0d tickets, %0d gradient blocks, %0d and %0d row blocks free, busy %h",
+                     dut.free_tickets, dut.grad_free_count, dut.row_free_count[0], dut.row_free_count[1],
+                     dut.busy_q));
   endtask
 
   // reset in the middle of traffic: every model forgets its work, memory keeps its bytes
@@ -761,6 +814,9 @@ module tb_mrb_optim;
     lock_waiters.delete();
     ack_due.delete();
     ack_queue.delete();
+    hold_ticket = -1;
+    hold_key = -1;
+    force_row = -1;
     for (int p = 0; p < NumPorts; p++) begin
       reads[p].delete();
       row_writes[p].delete();
@@ -801,6 +857,11 @@ module tb_mrb_optim;
     p_skip = 5;
     lock_delay = 20;
     row_pool = 8;
+    force_row = -1;
+    hold_key = -1;
+    hold_ticket = -1;
+    hold_after = 0;
+    hold_done = 0;
     new_tables();
     credit_reset();
     repeat (3) @(negedge clk);
@@ -820,6 +881,19 @@ module tb_mrb_optim;
     table_dim[0] = 10'd176;
     run_bags(60, 8);
     new_tables();
+
+    // a row held locked while more rows than there are tickets complete behind it
+    for (int round = 0; round < 2; round++) begin
+      row_pool = 1 << 20;
+      force_row = row_pool;
+      hold_key = key_of(table_t'(0), row_t'(force_row));
+      hold_after = 3 * CreditTickets;
+      run_bags(3 * CreditTickets + 40, 8);
+      if (hold_key != -1) fail("the held lock was never taken");
+      $display("held lock: %0d rows completed while one row waited for its lock", hold_after);
+      row_pool = 8;
+      new_tables();
+    end
 
     // resets in mid-traffic, each followed by a bag in the first cycle after it
     for (int round = 0; round < 3; round++) begin

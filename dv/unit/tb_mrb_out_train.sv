@@ -216,14 +216,15 @@ module tb_mrb_out_train;
 
   // optimizer model, whose space is given back with each done pulse
   localparam int unsigned OptTickets = Cfg.optim_rows;
-  localparam int unsigned OptGradBeats = Cfg.optim_beats / 2;
-  localparam int unsigned OptRowBeats = Cfg.optim_beats / 4;
+  // the rings hold half and a quarter of the optimizer beats, in blocks of four beats
+  localparam int unsigned OptGradBlocks = Cfg.optim_beats / 2 / 4;
+  localparam int unsigned OptRowBlocks = Cfg.optim_beats / 4 / 4;
   bag_item grad_item;
   int grad_beat_count;
   grad_item_t grad_dones[$];
   int opt_tickets;
-  int opt_grad_beats;
-  int opt_row_beats[NumPorts];
+  int opt_grad_blocks;
+  int opt_row_blocks[NumPorts];
   bit hold_dones;
   int held_phases;
   int vectors_past_waiting;
@@ -249,13 +250,13 @@ module tb_mrb_out_train;
     $fatal(1);
   endfunction
 
-  // gradient ring and row ring beats of a gradient bag, the row in the table's format
-  function automatic int grad_beats_of(input bag_item item);
-    return (item.dim + 15) / 16;
+  // gradient ring and row ring blocks of a gradient bag, the row in the table's format
+  function automatic int grad_blocks_of(input bag_item item);
+    return ((item.dim + 15) / 16 + 3) / 4;
   endfunction
 
-  function automatic int row_beats_of(input bag_item item);
-    return (item.dim * (item.out_fmt == OutFp32 ? 4 : 2) + 63) / 64;
+  function automatic int row_blocks_of(input bag_item item);
+    return ((item.dim * (item.out_fmt == OutFp32 ? 4 : 2) + 63) / 64 + 3) / 4;
   endfunction
 
   // a finished gradient bag that the optimizer has no room for
@@ -264,8 +265,8 @@ module tb_mrb_out_train;
       bag_item item;
       item = slots[p][s];
       if (item != null && item.grad && item.done_sent && !item.headed &&
-          (opt_tickets == OptTickets || opt_grad_beats + grad_beats_of(item) > OptGradBeats ||
-           opt_row_beats[item.pipe] + row_beats_of(item) > OptRowBeats))
+          (opt_tickets == OptTickets || opt_grad_blocks + grad_blocks_of(item) > OptGradBlocks ||
+           opt_row_blocks[item.pipe] + row_blocks_of(item) > OptRowBlocks))
         return 1'b1;
     end
     return 1'b0;
@@ -374,8 +375,8 @@ module tb_mrb_out_train;
     grad_item = null;
     grad_dones.delete();
     opt_tickets = 0;
-    opt_grad_beats = 0;
-    foreach (opt_row_beats[p]) opt_row_beats[p] = 0;
+    opt_grad_blocks = 0;
+    foreach (opt_row_blocks[p]) opt_row_blocks[p] = 0;
     end_queue.delete();
     ends_pending = 0;
   endfunction
@@ -573,13 +574,13 @@ module tb_mrb_out_train;
         grad_item = slots[grad.pipe][grad.slot];
         if (grad_item == null || !grad_item.grad) fail("gradient header of a lookup bag");
         if (grad.error !== grad_item.error) fail("gradient header error");
-        if (opt_tickets == OptTickets || opt_grad_beats + grad_beats_of(grad_item) > OptGradBeats ||
-            opt_row_beats[grad_item.pipe] + row_beats_of(grad_item) > OptRowBeats)
+        if (opt_tickets == OptTickets || opt_grad_blocks + grad_blocks_of(grad_item) > OptGradBlocks ||
+            opt_row_blocks[grad_item.pipe] + row_blocks_of(grad_item) > OptRowBlocks)
           fail($sformatf("gradient header beyond the optimizer's space: %0d tickets, %0d gradient beats, %0d row beats on port %0d in use",
-                         opt_tickets, opt_grad_beats, opt_row_beats[grad_item.pipe], grad_item.pipe));
+                         opt_tickets, opt_grad_blocks, opt_row_blocks[grad_item.pipe], grad_item.pipe));
         opt_tickets++;
-        opt_grad_beats += grad_beats_of(grad_item);
-        opt_row_beats[grad_item.pipe] += row_beats_of(grad_item);
+        opt_grad_blocks += grad_blocks_of(grad_item);
+        opt_row_blocks[grad_item.pipe] += row_blocks_of(grad_item);
         grad_item.headed = 1'b1;
         grad_beat_count = 0;
       end
@@ -618,13 +619,13 @@ module tb_mrb_out_train;
           job = grad_dones[pick].job;
           item = grad_dones[pick].item;
           opt_tickets--;
-          opt_grad_beats -= grad_beats_of(item);
-          opt_row_beats[item.pipe] -= row_beats_of(item);
+          opt_grad_blocks -= grad_blocks_of(item);
+          opt_row_blocks[item.pipe] -= row_blocks_of(item);
           credit_valid <= 1'b1;
           credit <= '0;
           credit.tickets <= 2'd1;
-          credit.grad <= credit_beats_t'(grad_beats_of(item));
-          credit.row[item.pipe] <= credit_beats_t'(row_beats_of(item));
+          credit.grad <= credit_blocks_t'(grad_blocks_of(item));
+          credit.row[item.pipe] <= credit_blocks_t'(row_blocks_of(item));
           grad_done_valid <= 1'b1;
           grad_done.queue_id <= job.queue_id;
           grad_done.job <= job_id_t'(job.number);
@@ -853,7 +854,7 @@ module tb_mrb_out_train;
       hold_dones = 1'b1;
       repeat (4000) @(posedge clk);
       $display("hold %0d: %0d tickets, %0d gradient beats, %0d and %0d row beats in use, waiting %0d, vectors %0d, jobs %0d",
-               phase, opt_tickets, opt_grad_beats, opt_row_beats[0], opt_row_beats[1], grad_waiting(),
+               phase, opt_tickets, opt_grad_blocks, opt_row_blocks[0], opt_row_blocks[1], grad_waiting(),
                vectors, jobs_started);
       hold_dones = 1'b0;
       held_phases++;
@@ -867,7 +868,7 @@ module tb_mrb_out_train;
     generate_on = 1'b0;
     repeat (50) @(posedge clk);
     foreach (slots[p, s]) if (slots[p][s] != null) fail("slot never freed");
-    if (opt_tickets != 0 || opt_grad_beats != 0) fail("optimizer space still in use at the end");
+    if (opt_tickets != 0 || opt_grad_blocks != 0) fail("optimizer space still in use at the end");
     if (vectors_past_waiting == 0) fail("no vector left while a gradient bag waited for optimizer space");
     if (write_errors == 0 || record_errors == 0) fail("no write errors were exercised");
     $display("jobs %0d, vectors %0d, gradients %0d, write errors %0d, record errors %0d, vectors past a gradient bag waiting for space %0d",
