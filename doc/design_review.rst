@@ -1075,10 +1075,22 @@ reorder window case is open.
        queue 3 get no credit and its job waits until the release, although
        it needs no locked row.
      - high
-     - Open. Retiring tickets and ring space out of order, or keeping a
-       share of them for each gradient queue, would reach it.
-     - top-level ``lock_mix_grad`` on ``mrb_train`` (fails at seeds 1 to 3,
-       a known failure)
+     - Fixed in ``mrb_optim``. Tickets come from a free list and go back as
+       each row finishes, and both rings are taken and freed in blocks of
+       four beats through a block table per ticket, so a row behind a lock
+       holds only its own ticket and blocks. The credit counts blocks, from
+       the one ``opt_need_of``. The engine and the release pick go round
+       robin, since ticket numbers carry no age, and a row with a read error
+       passes through the engine to free its blocks.
+     - top-level ``lock_mix_grad`` on ``mrb_train`` (seeds 1 to 3, failed
+       before the fix), ``tb_mrb_optim`` (one row's lock acknowledge held
+       while 384 other rows complete, twice, and every ticket and block free
+       in the unit at the end of each phase), assertions
+       ``mrb_optim_grad_blocks``, ``mrb_optim_row_blocks`` and the free list
+       checks in every run, and ``mrb_optim_credit_full`` (bound into
+       ``mrb_core`` in the ``mrb_train`` testbench: the credit is full
+       whenever the optimizer is idle and no header or credit is in
+       flight)
    * - ``mrb_train``: a lock holds a bag of queue 2, whose job end has
        reached ``mrb_out``, and queue 2 has a second job. ``mrb_out`` holds
        that job end until the record is written, which waits for the

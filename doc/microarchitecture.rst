@@ -608,9 +608,9 @@ and it completes with ``grad_done`` and ``count_release``. A bag whose
 context has ``poisoned`` set is skipped even if its header arrives without
 the error flag, so no segment poisoned at dispatch is ever written.
 
-Every other row takes the next ticket, in order, and contiguous space in two
-rings sized from ``Cfg.optim_beats``: half for gradients, and a quarter per
-port for rows. The gradient beats are written to the gradient ring and, for
+Every other row takes a ticket and space in two rings sized from
+``Cfg.optim_beats``: half for gradients, and a quarter per port for rows. The
+gradient beats are written to the gradient ring and, for
 Adagrad, go through the sum of squares (sixteen multipliers, a balanced tree
 of adders and a serial sum per row). The serial sum has two banks, each with
 one adder shared by five lanes, and each lane adds once per pass of its
@@ -620,32 +620,56 @@ than there are decided Adagrad rows still waiting for their first beat. The
 mean square ``S * R`` is kept per ticket, with R taken from a constant table
 of 1/dim.
 
-Locks are requested in ticket order. On the lock acknowledge the row and,
-for Adagrad, the state word are read on the bag's port into the row ring.
-A row is ready once it is locked and its row, state and gradient are in. The
-ready row with the lowest ticket enters the factor pipeline (``G + m``,
-square root, ``+ eps``, divide), one row per cycle. SGD rows pass through it
-and keep the learning rate as their factor. The elementwise engine then
-updates sixteen elements per cycle and writes the new row to the port's
-output buffer, whose space it reserves before it starts the row. The next
-row is set up (seed read and row hash) while the current one issues its
-groups, so rows follow each other without a gap. The port
-writes the row on client ``WriteOptRow`` and the state word on
-``WriteOptState``. When both ``wr_done`` have arrived (or the read failed)
-the lock is released, and its acknowledge produces ``grad_done`` and
-``count_release``. Tickets and ring space are retired in ticket order.
-Headers and their slot contexts are taken by ``mrb_optim_intake``, lock and
-release commands are issued by ``mrb_optim_lock`` and the completions by
-``mrb_optim_report``.
+Locks are requested in the order the headers are decided, which
+``mrb_rowlock`` keeps for two updates of one row. On the lock acknowledge the
+row and, for Adagrad, the state word are read on the bag's port into the row
+ring. A row is ready once it is locked and its row, state and gradient are
+in. Ready rows enter the factor pipeline (``G + m``, square root, ``+ eps``,
+divide) one per cycle, picked round robin over the tickets by ``mrb_rr_arb``
+because ticket numbers carry no age. SGD rows pass through it and keep the
+learning rate as their factor. The elementwise engine then updates sixteen
+elements per cycle and writes the new row to the port's output buffer, whose
+space it reserves before it starts the row. The next row is set up (seed read
+and row hash) while the current one issues its groups, so rows follow each
+other without a gap. The port writes the row on client ``WriteOptRow`` and the
+state word on ``WriteOptState``. When both ``wr_done`` have arrived (or the
+read failed) the lock is released, and its acknowledge produces ``grad_done``
+and ``count_release``. Releases are also picked round robin. Headers and their
+slot contexts are taken by ``mrb_optim_intake``, lock and release commands are
+issued by ``mrb_optim_lock`` and the completions by ``mrb_optim_report``.
 
-Ring space is allocated contiguously and freed in ticket order once the
-engine has read it. A row that waits for its lock therefore holds its own
-space and that of every later row, and a row held by a long host lock stops
-new updates once the gradient ring or the tickets run out. Freeing tickets
-out of order would not remove that stall while the rings free in order.
-``mrb_out`` sends a header only against the credit that ``mrb_optim``
-returns (see Output writes), so a header is never refused for tickets or
-ring space, and the stall holds only the gradient bags, in their slots
+Tickets and ring space are held by each row alone and go back as the row
+finishes, in any order, so a row that waits for a long host lock holds only
+its own ticket and blocks while other rows complete around it. Tickets come
+from a free list (``mrb_optim_free``), a queue of returned numbers behind a
+counter that hands out the numbers not used since reset. A ticket goes back
+once its row has reported and the engine has read all of its blocks.
+
+Each ring is divided into blocks of ``OptBlockBeats`` (4) beats, with a free
+list per ring and a block table per ticket that maps the row's beat ``b`` to
+``table[b / 4] * 4 + b mod 4``. A table has up to eight entries, for the 32
+beats of the widest row, and is a RAM of ``Cfg.optim_rows * 8`` entries. Fixed
+blocks leave no fragments, so a row whose blocks are counted free always finds
+them. The gradient ring takes a block at every fourth gradient beat of a row
+and writes its table entry. A port takes a row's blocks one per cycle before
+it sends the row's read, writing both copies of its table, one for the
+returned beats and one for the engine. A returned beat reads its block in one
+cycle and is written in the next. The engine reads the gradient and row
+tables a cycle before each ring read and frees each block with the last read
+of its beats, on the port's ``block_free`` or the engine's
+``grad_free_valid``. A row with a read error still passes through the engine,
+which reads its blocks and frees them without writing anything. Blocks cost
+padding for narrow rows: a row of dimension 16 takes a whole block in each
+ring, so each port's row ring then holds 64 rows instead of 256.
+
+Space is reserved in blocks when a header is decided and counted in
+``grad_used_q`` and ``row_used_q``, while the blocks themselves are taken
+later. Assertions ``mrb_optim_grad_blocks`` and ``mrb_optim_row_blocks``
+check that the blocks reserved and not yet taken are always in the free
+list, and ``mrb_optim_free_take`` and ``mrb_optim_free_give`` check that no
+block or ticket is taken while held or given back twice. ``mrb_out`` sends a
+header only against the credit that ``mrb_optim`` returns (see Output writes),
+so a header is never refused for tickets or ring space
 (``mrb_optim_credit_room``). A header can still wait a few cycles for an
 Adagrad lane, the two-entry beat queue or the lock command queue, all of
 which drain without a lock.
@@ -684,19 +708,19 @@ unless noted, and are counted between the first and the last completion of
    * - FP32
      - SGD
      - 400
-     - 0.092
+     - 0.096
    * - FP32
      - Adagrad
      - 400
-     - 0.087
+     - 0.091
    * - BF16
      - SGD
      - 400
-     - 0.102
+     - 0.107
    * - BF16
      - Adagrad
      - 400
-     - 0.102
+     - 0.105
    * - BF16, each header after the last beat
      - Adagrad
      - 400
@@ -713,7 +737,7 @@ unless noted, and are counted between the first and the last completion of
 At the top level ring space is held for longer, because the span from the
 decision until the engine has read the row also covers the wait for the lock,
 about one and a half memory latencies (see Row locks). At dimension 128 the
-gradient ring holds 64 rows of eight beats, and each FP32 row ring holds 32
+gradient ring holds 64 rows of two blocks, and each FP32 row ring holds 32
 rows. With a 400-cycle memory the rings therefore bound the top-level rate
 near 0.06 rows per cycle, below the bound of the tickets. ``tb_mrb_optim``
 grants each lock 50 cycles after its request and does not meet this bound.
@@ -1046,16 +1070,17 @@ vector frees a slot in the same cycle.
 A gradient bag is selected only against optimizer credit, because its header
 would otherwise head the drain order while the optimizer holds its space
 behind a locked row, and the vectors of every queue would wait behind it.
-``mrb_out_credit`` counts the optimizer's free tickets, gradient ring beats
-and row ring beats of each port, less those of the headers already selected.
-The need of each bag is taken from its dimension and format at dispatch
-(``opt_need_of``: ``ceil(dim / 16)`` gradient beats and the row's data beats
-in the table's format). A queue whose head is a gradient bag is offered to
-the arbiter only while a ticket and the bag's ring beats on its pipe's port
+``mrb_out_credit`` counts the optimizer's free tickets, gradient ring blocks
+and row ring blocks of each port, less those of the headers already selected.
+The need of each bag is taken from its dimension and format at dispatch by
+``opt_need_of``, the one definition that both units use: ``ceil(dim / 16)``
+gradient beats and the row's data beats in the table's format, each rounded
+up to blocks of four beats. A queue whose head is a gradient bag is offered to
+the arbiter only while a ticket and the bag's ring blocks on its pipe's port
 are free, so it is skipped and the other queues are served while it waits.
 The select takes the credit. ``mrb_optim`` gives it back on ``credit`` as it
-frees its own space: a skipped header's at its decision, a row's ring beats
-once the engine has read them, and its ticket at retirement. Each queue's
+frees its own space: a skipped header's at its decision, each block once the
+engine has read it, and a ticket at its return. Each queue's
 fit is registered to keep the compare out of the select path. The take lands
 a cycle after the select, so every fit is held low for two cycles after a
 take, and a queue's fit for one cycle after its head moves.

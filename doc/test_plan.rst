@@ -119,15 +119,17 @@ Unit tests
        rows of dimension 8 to 512 against a C reference, shared rows, read
        and write errors, skipped bags, bags poisoned at dispatch whose
        header has no error flag, resets in mid-traffic, update rate, headers
-       sent only against the returned credit, every ticket and ring beat
-       returned once the rows have retired
+       sent only against the returned credit, one row's lock acknowledge
+       held while 384 other rows complete, every ticket and ring block
+       returned and free in the unit once the rows have finished
    * - ``tb_mrb_bfm``
      - testbench models
      - memory and stream sink protocol checks flag bad traffic
 
 The optimizer model of ``tb_mrb_out_train`` keeps the space of every
 gradient header it takes (a ticket, ``ceil(dim / 16)`` gradient beats and
-the row's beats in the bag's format on its port, from the sizes of
+the row's beats in the bag's format on its port, each rounded up to blocks of
+four beats, from the sizes of
 ``MrbTrainCfg``) and fails on a header beyond it. It gives the space back
 with each ``grad_done`` on ``credit``. Twice in a run it holds every
 ``grad_done`` for 4,000 cycles, as a row behind a host lock would, and the
@@ -1114,14 +1116,15 @@ assume these contract terms from the checker instance.
      - ``mrb_rr_arb_onehot``, ``mrb_rr_arb_grant_requested``
    * - ``credit_room``
      - A gradient header that the optimizer decides without skipping finds
-       a ticket and its ring beats free. The harness keeps the optimizer's
-       space in use, frees it in order and gives it back on ``credit`` as
-       ``mrb_optim`` does. The invariants ``tickets_kept``, ``grad_kept``
-       and ``row_kept`` hold each ticket and beat in exactly one place (free
-       in ``mrb_out_credit``, sent, in use or on its way back), and
+       a ticket and its ring blocks free. The harness counts the optimizer's
+       space in use and frees any ticket and one block of each ring per
+       cycle, in any order, giving them back on ``credit`` as ``mrb_optim``
+       does. The invariants ``tickets_kept``, ``grad_kept`` and ``row_kept``
+       hold each ticket and block in exactly one place (free in
+       ``mrb_out_credit``, sent, in use or on its way back), and
        ``fit_true`` holds a registered fit to the counters.
      - ``mrb_out_credit``, 4 queues, sizes of ``MrbLayoutCfg`` (2 tickets,
-       32 gradient beats, 16 row beats per port)
+       8 gradient blocks, 4 row blocks per port)
      - k-induction, depth 4, proved
      - ``mrb_optim_credit_room``, ``mrb_out_credit_take_fit``,
        ``mrb_out_credit_bound``

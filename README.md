@@ -198,7 +198,7 @@ simulation speed was not measured, so it was not taken.
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,596 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
-| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.092 / 0.087 / 0.102 / 0.102 (missed) | `make test TEST=tb_mrb_optim` |
+| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.096 / 0.091 / 0.107 / 0.105 (missed) | `make test TEST=tb_mrb_optim` |
 | the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
@@ -336,8 +336,8 @@ every top-level test.
   had bags to dispatch, in a stretch where the level 3 offsets for bags 221
   to 236 returned at cycle 33,866. Strict priority is checked decision by
   decision only in `tb_mrb_qsched`.
-- The optimizer misses its rate after two attempts: 0.092 / 0.087 / 0.102 /
-  0.102 rows per cycle (FP32 SGD, FP32 Adagrad, BF16 SGD, BF16 Adagrad) at
+- The optimizer misses its rate after two attempts: 0.096 / 0.091 / 0.107 /
+  0.105 rows per cycle (FP32 SGD, FP32 Adagrad, BF16 SGD, BF16 Adagrad) at
   dimension 128 with 400-cycle memory in `tb_mrb_optim`, against about 0.25
   (FP32) and 0.5 (BF16) that two ports carry. The gradient channel and the
   engine take 16 elements per cycle (0.125 rows per cycle at dimension 128),
@@ -379,11 +379,10 @@ every top-level test.
   lowest-first pick, and no check counts the invalidations ahead of a
   release. The grant pick is still lowest entry first, with no stated or
   tested bound.
-- Optimizer tickets and the gradient ring retire in order, so a row held by a
-  long host lock stalls new updates once the ring or the 128 tickets run out.
-  The gradient bags then wait in their slots, up to 113 of them for a queue
-  running alone, and the lookups of other queues complete with the slots
-  left (`grad_lock_dim16` and `grad_lock_dim128`).
+- Optimizer ring space is taken in blocks of four beats, so a narrow row
+  fills a whole block. At dimension 16 each port's row ring holds 64 rows
+  instead of 256 and the gradient ring 128 instead of 512, which binds below
+  the 128 tickets only when most rows use one port.
 - A gradient bag leaves `mrb_out` only once its whole optimizer need is
   free, and the output arbiter skips it meanwhile. Gradient bags of other
   queues with smaller needs can take the credit first each time it returns,
@@ -402,15 +401,8 @@ every top-level test.
   on the waiting queue. One output buffer serves both ports, so a stalled
   port stalls the other port's vectors.
 - A review of the optimizer credit and of the fetch output FIFO, made from
-  the documents alone, left these cases undecided. The credit counts free
-  ring beats, and whether the optimizer's ring can hold a row across its end
-  was not checked, so a header that passes the credit could still wait in
-  the optimizer's intake. The need that `mrb_out` takes and the space that
-  `mrb_optim` returns are computed in two places, and a difference (the
-  Adagrad state beat, a segment poisoned by a shape change, a row whose read
-  failed) would leak credit with no check that the credit is full when the
-  block is idle. At `MrbLayoutCfg` an FP32 segment of dimension 512 never
-  fits its row ring. Up to 768 held reads re-enter after a release ahead of
+  the documents alone, left these cases undecided. At `MrbLayoutCfg` an FP32
+  segment of dimension 512 never fits its row ring. Up to 768 held reads re-enter after a release ahead of
   new reads of that port, so new reads can wait up to 768 cycles, and
   parked slots can fill a pipe's reorder window, which slows the
   deterministic bags of other queues on that pipe for the whole lock. The
@@ -497,13 +489,6 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
-- In `mrb_train` a host lock on segment 12 of a gradient job of 160
-  segments stops a second gradient job on another queue until the release
-  (`lock_mix_grad`, a known failure). Its 60 segments of other rows get no
-  record within 40,000 cycles at seeds 1 to 3, while the lookups on two
-  other queues complete. This is the in-order retirement of optimizer
-  tickets and the gradient ring described above, seen from a queue that
-  needs no locked row, whose bags the specification lets complete.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
@@ -519,7 +504,9 @@ every top-level test.
   induction, with reset in the first cycle only. The `mrb_out_credit` harness
   keeps the optimizer's space in a model of its own, so the proof does not
   reach the RTL of `mrb_optim`. There the same rule is checked in simulation
-  only (`mrb_optim_credit_room`). `mrb_dedup` (each request leaves once, intact, within a
+  only (`mrb_optim_credit_room`, `mrb_optim_grad_blocks`,
+  `mrb_optim_row_blocks`, and `mrb_optim_credit_full` in the `mrb_train`
+  testbench). `mrb_dedup` (each request leaves once, intact, within a
   bound) is bounded at depth 13 in `make formal`, and its depth-14 run of
   `make formal-deep` has not been run to the end (a depth-15 trial passed
   steps 0 to 13 in 5.5 minutes). Its induction fails from an unreachable
