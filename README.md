@@ -199,7 +199,7 @@ simulation speed was not measured, so it was not taken.
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,596 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.096 / 0.091 / 0.107 / 0.105 (missed) | `make test TEST=tb_mrb_optim` |
-| the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.047 / 0.030 / 0.044 / 0.032 (missed) | `make test TEST=optim_rate VARIANT=train` |
+| the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.042 / 0.031 / 0.036 / 0.030 on average over seeds 1 to 4, whose offset and index widths the test draws (missed) | `make test TEST=optim_rate VARIANT=train` |
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
@@ -349,8 +349,10 @@ every top-level test.
   to 0.034 (FP32 SGD and Adagrad, BF16 SGD) with 64-bit ones and lookup jobs
   always pending, against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
   figures less 10%), and is a known failure. The test draws the offset and
-  index widths of each case from its seed, and its run at seed 1 measured
-  0.045 / 0.027 / 0.046 / 0.046. Measured on an instrumented run:
+  index widths of each case from its seed. With tickets and ring blocks
+  freed out of order, seeds 1 to 4 measured between 0.026 and 0.047 in every
+  case, 0.042 / 0.031 / 0.036 / 0.030 on average, and 0.047 / 0.033 / 0.033 /
+  0.026 at seed 1. Measured on an instrumented run:
   a lock is acknowledged 640 to 770 cycles after its header, because it waits for
   every read checked before it to deliver at 400-cycle latency, against
   about 50 cycles in the unit bench. The 64-row gradient ring and the 32-row
