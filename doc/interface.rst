@@ -1197,12 +1197,12 @@ whole. A gather that overlaps an update sees the old row or the new one, never
 a mix. The version of a gradient job does not retire while one of its rows is
 between lock and write.
 
-The optimizer frees its buffer space in the order it took the segments, so
-a segment whose row waits for a lock holds the space of every later segment.
-Later segments are still taken until 128 rows are in progress or the
-optimizer's gradient or row buffers are full. From then on the gradient
-segments of every queue wait for the release in their slots, and lookups of
-rows that are not locked are dispatched and complete.
+The optimizer frees the buffer space of each segment once that segment is
+done, in any order, so a segment whose row waits for a lock holds only its
+own space, and segments of rows that are not locked complete while the lock
+is held. At most 128 rows are in progress at once. A segment that finds the
+optimizer's rows or its gradient or row buffers full waits in its slot until
+space is freed, and lookups are dispatched and complete meanwhile.
 
 .. list-table:: Errors in row updates
    :header-rows: 1

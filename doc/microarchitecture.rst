@@ -684,7 +684,7 @@ which drain without a lock.
    * - factor (``G + m`` to ``lr / e``)
      - 56
    * - elementwise, per group
-     - 9
+     - 9, after 2 for the block table and ring reads
    * - ``mrb_fp_sqrt``
      - 27
 
