@@ -110,6 +110,7 @@ module tb_mrb_train;
 `include "mrb_tests_bad.svh"
 `include "mrb_tests_lockslots.svh"
 `include "mrb_tests_lockmix.svh"
+`include "mrb_tests_gradhot.svh"
   endclass
 
   mrb_suite suite;
@@ -129,6 +130,7 @@ module tb_mrb_train;
     begin
       bit known;
       suite.run_train_test(test_name, known);
+      if (!known) suite.run_gradhot_test(test_name, known);
       if (!known) suite.run_test(test_name);
     end
     finish();
