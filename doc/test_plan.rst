@@ -737,6 +737,43 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        the first gradient job and no read or write of row 23 come before
        the release. After it, all 220 rows match the model bit for bit,
        row 23 as the update of the contents written under the lock.
+   * - ``lock_grad_hot``
+     - Software locks row 23 of an FP32 table of 5,000 rows of dimension 32
+       and writes new contents into it. Queue 2 then runs an SGD job of 200
+       segments, 20 to 150 of them (drawn from the seed) on row 23 at random
+       places and the others on rows 1,000 and up. 1,500 cycles later queue
+       3 runs an SGD or Adagrad job of 60 rows from 2,000 on table 0 or on a
+       second table (BF16 or FP32, dimension 8 to 128), and queues 0 and 1
+       get lookups of rows that no gradient job updates. Memory latency is 1
+       to 6 cycles.
+     - Queue 3's record and both lookup jobs arrive within 40,000 cycles of
+       their doorbells under the lock, bit for bit. No record of queue 2 and
+       no read or write of row 23 come before the release. After it, every
+       row of both tables, padding included, and every state word match the
+       model, row 23 as the updates of the contents written under the lock.
+   * - ``lock_grad_widths``
+     - As ``lock_mix_grad`` with three tables: row 23 locked and rewritten on
+       an FP32 table of dimension 512 or 256, needed by segment 12 of 160 on
+       queue 2. Queue 3 runs two jobs of 40 segments on a BF16 table of
+       dimension 16 and queue 4 (level 3, cap 6) two on an FP32 table of
+       dimension 128, the second job of each repeating half the rows of the
+       first, beside lookups of the wide table and of the dimension 128
+       table.
+     - Both jobs of queues 3 and 4 and the lookups complete within 40,000
+       cycles of their doorbells under the lock, and queue 2 only after the
+       release. Then every row of the three tables and every state word
+       match the model.
+   * - ``grad_release_drain``
+     - Four gradient queues post three jobs each of 20 to 40 segments, SGD or
+       Adagrad per job, 60% of the segments on eight hot rows of an FP32 or
+       BF16 table (dimension 32 or 64) and the rest on rows of their own.
+       Meanwhile software runs eight rounds in which it locks one to three
+       hot rows, holds them 50 to 3,000 cycles without writing and releases
+       them.
+     - Every record is correct, every job completes within 200,000 cycles
+       of the last release, no read or write of a hot row falls between its
+       lock and release acknowledges, and every row and state word ends as
+       the model gives it.
    * - ``grad_long``
      - one segment of 70,000 entries between two short ones
      - one Adagrad update, bit for bit
@@ -807,6 +844,16 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
      - queue 1's job complete within 8,000 cycles of its doorbell, no vector
        or record of queue 0, no gradient record and no other read of row 17
        while the read is held, then every job completes
+
+Updates of one row by two queues may be applied in either order, so
+``grad_release_drain`` does not take the hot rows from the model's doorbell
+order. The testbench records each hot row whenever its memory changes, and
+matches the values in the order seen against the next update of each queue,
+computed by the model from the value before it. Every update must be found
+once, and a value that matches none counts only as a row written by more than
+one burst. Its state words come from the model directly, because each job
+has its own state array. The bound of 200,000 cycles covers about 50 updates
+of every hot row one after another at 1 to 6 cycles of memory latency.
 
 The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
 16 bits, one rounding of x to BF16 has mean x and an error of less than one

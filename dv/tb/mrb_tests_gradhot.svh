@@ -223,6 +223,7 @@
       longint avoid_middle[$];
       longint none[$];
       longint rows[$];
+      longint unsigned prior_posted;
       longint unsigned posted;
       int rows_before;
       int expected_rows;
@@ -244,7 +245,7 @@
       for (longint r = 0; r < FirstSegments; r++) avoid.push_back(FirstRows + r);
 
       prior.push_back(mix_cold_job(1, 0, wide, avoid, {Locked - 1, Locked + 1}, 40, 8));
-      posted = cycle;
+      prior_posted = cycle;
       mix_post(prior[0], "lookup before the lock");
       repeat (urand_range(100, 300)) @(posedge clk);
 
@@ -282,7 +283,7 @@
           hot_post_grad(others[i], "rows clear of the lock");
           all.push_back(others[i]);
         end else mix_post(others[i], "lookup under the lock");
-      mix_expect_done("lookup posted before the lock", prior, posted);
+      mix_expect_done("lookup posted before the lock", prior, prior_posted);
       hot_expect_done("jobs beside the locked row", others, posted, Bound);
       if (!mix_pending(first)) tb_error("record of the queue 2 gradient job written while row 23 was locked by software");
 
