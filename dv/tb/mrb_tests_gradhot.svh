@@ -333,64 +333,148 @@
       end
     endtask
 
-    // next update of watched row i by queue q at or after entry from, or -1
-    function int hot_next_update(int i, int q, int from);
-      for (int k = from; k < hot_update_row.size(); k++) if (hot_update_row[k] == i && hot_update_queue[k] == q) return k;
-      return -1;
+    // the row that update k gives from old_row
+    function void hot_step(int k, mrb_tbl_desc d, longint row, bit [7:0] old_row[], output bit [7:0] new_row[]);
+      mrb_job j = hot_update_job[k];
+      int s = hot_update_segment[k];
+      bit [31:0] g[];
+      bit grad_error;
+      bit [31:0] new_state;
+      model.grad_of(j, s, d.dim, g, grad_error);
+      model.optim_step(j, d, row, old_row, g, j.plan.old_state[s], new_row, new_state);
     endfunction
 
-    // The updates of each hot row are matched, in the order memory showed them, to the next update of one of
-    // the queues, computed by the model from the row before it. Between queues the order is free, within one
-    // queue it is segment and posting order. hot_final holds each row's value before the test on entry.
+    // The values each hot row showed in memory, in order, must be explained by applying every update of the row
+    // once, each queue's updates in its own order and the queues interleaved freely. A value seen must be the
+    // next update of some queue applied to the value before it. An update that leaves the row as it was
+    // shows nothing (BF16 stochastic rounding can do that), and a value that no update gives counts as a row
+    // written by more than one burst. The interleavings are searched depth first with those three moves.
+    // hot_final holds each row's value before the test on entry, and its final value on return.
     function void hot_match_rows(mrb_tbl_desc d, longint rows[$], int queues);
+      localparam int StepLimit = 20_000;
       foreach (rows[i]) begin
-        int head[$];
-        int matched = 0;
-        int partial = 0;
-        int total = 0;
-        bit [7:0] current[] = hot_final[d.row_addr(rows[i])];
+        int updates[$];
+        int first[$];
+        int count[$];
+        int seen[$];
+        int frame_seen[$];
+        int frame_move[$];
+        int frame_heads[$];
+        bit [7:0] frame_row[$][];
+        int best = -1;
+        int best_heads[$];
+        int steps = 0;
+        bit found = 0;
+        int moves = 2 * queues + 1;
+        longint row = rows[i];
         bit [7:0] final_row[];
-        foreach (hot_update_row[k]) if (hot_update_row[k] == i) total++;
-        for (int q = 0; q < queues; q++) head.push_back(hot_next_update(i, q, 0));
-        foreach (hot_seen_row[o]) begin
-          bit found = 0;
-          if (hot_seen_row[o] != i) continue;
-          for (int q = 0; q < queues && !found; q++) begin
-            bit [31:0] g[];
-            bit grad_error;
-            bit [7:0] next_row[];
-            bit [31:0] next_state;
-            mrb_job j;
-            int s;
-            if (head[q] < 0) continue;
-            j = hot_update_job[head[q]];
-            s = hot_update_segment[head[q]];
-            model.grad_of(j, s, d.dim, g, grad_error);
-            model.optim_step(j, d, longint'(rows[i]), current, g, j.plan.old_state[s], next_row, next_state);
-            if (next_row == hot_seen_data[o]) begin
-              current = next_row;
-              head[q] = hot_next_update(i, q, head[q] + 1);
-              matched++;
-              found = 1;
+        for (int q = 0; q < queues; q++) begin
+          first.push_back(updates.size());
+          foreach (hot_update_row[k]) if (hot_update_row[k] == i && hot_update_queue[k] == q) updates.push_back(k);
+          count.push_back(updates.size() - first[q]);
+        end
+        foreach (hot_seen_row[o]) if (hot_seen_row[o] == i) seen.push_back(o);
+
+        frame_seen.push_back(0);
+        frame_move.push_back(0);
+        for (int q = 0; q < queues; q++) frame_heads.push_back(0);
+        frame_row.push_back(hot_final[d.row_addr(row)]);
+        while (frame_seen.size() != 0 && !found && steps < StepLimit) begin
+          int top = frame_seen.size() - 1;
+          int o = frame_seen[top];
+          int m = frame_move[top];
+          int applied = 0;
+          bit done = 1;
+          int q;
+          bit [7:0] current[] = frame_row[top];
+          bit [7:0] next_row[];
+          steps++;
+          for (int p = 0; p < queues; p++) begin
+            applied += frame_heads[top*queues+p];
+            if (frame_heads[top*queues+p] < count[p]) done = 0;
+          end
+          if (applied > best) begin
+            best = applied;
+            best_heads.delete();
+            for (int p = 0; p < queues; p++) best_heads.push_back(frame_heads[top*queues+p]);
+          end
+          if (done && o == seen.size()) begin
+            found = 1;
+            break;
+          end
+          if (m >= moves) begin
+            void'(frame_seen.pop_back());
+            void'(frame_move.pop_back());
+            repeat (queues) void'(frame_heads.pop_back());
+            void'(frame_row.pop_back());
+            continue;
+          end
+          frame_move[top] = m + 1;
+          q = m % queues;
+          if (m < 2 * queues) begin
+            int head = frame_heads[top*queues+q];
+            if (head >= count[q]) continue;
+            hot_step(updates[first[q]+head], d, row, current, next_row);
+            // seen value, or no change
+            if (m < queues ? (o < seen.size() && next_row == hot_seen_data[seen[o]]) : next_row == current) begin
+              frame_seen.push_back(m < queues ? o + 1 : o);
+              frame_move.push_back(0);
+              for (int p = 0; p < queues; p++) frame_heads.push_back(frame_heads[top*queues+p] + (p == q));
+              frame_row.push_back(next_row);
+            end
+          end else if (o < seen.size()) begin
+            // a partial value, only where no update gives it
+            bit explained = 0;
+            for (int p = 0; p < queues; p++) begin
+              int head = frame_heads[top*queues+p];
+              if (head >= count[p]) continue;
+              hot_step(updates[first[p]+head], d, row, current, next_row);
+              if (next_row == hot_seen_data[seen[o]]) explained = 1;
+            end
+            if (!explained) begin
+              frame_seen.push_back(o + 1);
+              frame_move.push_back(0);
+              for (int p = 0; p < queues; p++) frame_heads.push_back(frame_heads[top*queues+p]);
+              frame_row.push_back(current);
             end
           end
-          if (!found) partial++;
         end
-        for (int q = 0; q < queues; q++)
-          if (head[q] >= 0) begin
-            int left = 0;
-            for (int k = head[q]; k >= 0; k = hot_next_update(i, q, k + 1)) left++;
-            tb_error($sformatf("hot row %0d: %0d of %0d updates seen in memory, queue %0d job tag 0x%0h segment %0d and %0d more of that queue never seen, %0d values seen that are no update",
-                               rows[i], matched, total, q, hot_update_job[head[q]].tag, hot_update_segment[head[q]],
-                               left - 1, partial));
+
+        if (!found) begin
+          string heads = "";
+          for (int q = 0; q < queues; q++)
+            if (best_heads[q] < count[q]) begin
+              int k = updates[first[q]+best_heads[q]];
+              heads = {heads, $sformatf(", queue %0d stops at job tag 0x%0h segment %0d with %0d of its %0d updates", q,
+                                        hot_update_job[k].tag, hot_update_segment[k], best_heads[q], count[q])};
+            end
+          tb_error($sformatf("hot row %0d: %0d values seen in memory, no order of its %0d updates gives them, at most %0d placed%s%s",
+                             row, seen.size(), updates.size(), best, heads,
+                             steps >= StepLimit ? " (search cut at its step limit)" : ""));
+          continue;
+        end
+        begin
+          int top = frame_seen.size() - 1;
+          int partial = seen.size();
+          int unchanged = 0;
+          // one frame per move from the start, so the moves that consumed a value are told by frame_seen
+          for (int f = 1; f <= top; f++) begin
+            int placed = 0;
+            int placed_before = 0;
+            for (int p = 0; p < queues; p++) begin
+              placed += frame_heads[f*queues+p];
+              placed_before += frame_heads[(f-1)*queues+p];
+            end
+            if (placed != placed_before && frame_seen[f] != frame_seen[f-1]) partial--;
+            if (placed != placed_before && frame_seen[f] == frame_seen[f-1]) unchanged++;
           end
-        model.read_bytes(d.row_addr(rows[i]), current.size(), final_row);
-        if (final_row != current && matched == total)
-          tb_error($sformatf("hot row %0d changed after its last update", rows[i]));
-        if (matched == total)
-          tb_note($sformatf("hot row %0d: %0d updates matched in memory order, %0d partial values", rows[i], total,
-                            partial));
-        hot_final[d.row_addr(rows[i])] = current;
+          model.read_bytes(d.row_addr(row), frame_row[top].size(), final_row);
+          if (final_row != frame_row[top]) tb_error($sformatf("hot row %0d changed after its last update", row));
+          else
+            tb_note($sformatf("hot row %0d: %0d updates placed in the order memory showed them, %0d of them without a change, %0d partial values",
+                              row, updates.size(), unchanged, partial));
+          hot_final[d.row_addr(row)] = frame_row[top];
+        end
       end
     endfunction
 
