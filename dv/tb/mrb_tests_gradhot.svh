@@ -468,6 +468,37 @@
             if (placed != placed_before && frame_seen[f] != frame_seen[f-1]) partial--;
             if (placed != placed_before && frame_seen[f] == frame_seen[f-1]) unchanged++;
           end
+          // a partial value holds each 64-byte line of the row before or of the next value placed
+          for (int f = 1; f <= top; f++) begin
+            int placed = 0;
+            int placed_before = 0;
+            int after = top;
+            for (int p = 0; p < queues; p++) begin
+              placed += frame_heads[f*queues+p];
+              placed_before += frame_heads[(f-1)*queues+p];
+            end
+            if (placed != placed_before) continue;
+            for (int g = f + 1; g <= top; g++)
+              if (frame_seen[g] != frame_seen[g-1] && frame_row[g] != frame_row[g-1]) begin
+                after = g;
+                break;
+              end
+            for (int i = 0; i < frame_row[f].size(); i++) begin
+              bit [7:0] value = hot_seen_data[seen[frame_seen[f]-1]][i];
+              int line = i / 64;
+              bit before_line = 1;
+              bit after_line = 1;
+              for (int b = 64 * line; b < 64 * line + 64 && b < frame_row[f].size(); b++) begin
+                if (hot_seen_data[seen[frame_seen[f]-1]][b] != frame_row[f-1][b]) before_line = 0;
+                if (hot_seen_data[seen[frame_seen[f]-1]][b] != frame_row[after][b]) after_line = 0;
+              end
+              if (!before_line && !after_line) begin
+                tb_error($sformatf("hot row %0d: a value seen in memory is no update and its byte %0d (0x%0h) is in a line of neither the row before nor the row after",
+                                   row, i, value));
+                break;
+              end
+            end
+          end
           model.read_bytes(d.row_addr(row), frame_row[top].size(), final_row);
           if (final_row != frame_row[top]) tb_error($sformatf("hot row %0d changed after its last update", row));
           else

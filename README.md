@@ -504,6 +504,15 @@ every top-level test.
   other queues complete. This is the in-order retirement of optimizer
   tickets and the gradient ring described above, seen from a queue that
   needs no locked row, whose bags the specification lets complete.
+- The same retirement fails `lock_grad_hot` and `lock_grad_widths` (known
+  failures) at seeds 1 to 3. With row 23 locked by the host and needed by
+  20 to 150 segments of one job (`lock_grad_hot`), or by segment 12 of a
+  job on an FP32 table of dimension 512 or 256 (`lock_grad_widths`), the
+  gradient jobs of other rows on other queues get no record within 40,000
+  cycles, while the lookups complete. In `lock_grad_widths` at seed 1 the
+  jobs on the BF16 table of dimension 16 completed and those on the FP32
+  table of dimension 128 did not. After the release every job completes
+  and every row and state word matches the model.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
