@@ -847,13 +847,17 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
 
 Updates of one row by two queues may be applied in either order, so
 ``grad_release_drain`` does not take the hot rows from the model's doorbell
-order. The testbench records each hot row whenever its memory changes, and
-matches the values in the order seen against the next update of each queue,
-computed by the model from the value before it. Every update must be found
-once, and a value that matches none counts only as a row written by more than
-one burst. Its state words come from the model directly, because each job
-has its own state array. The bound of 200,000 cycles covers about 50 updates
-of every hot row one after another at 1 to 6 cycles of memory latency.
+order. The testbench records each hot row whenever its memory changes and
+searches for an order of all the row's updates, each queue's in its own
+order, that gives the values seen. Each value seen must be the model's
+update of the value before it by the next update of some queue. An update
+that leaves the row unchanged shows no value, which BF16 stochastic
+rounding can do for a small step. A value that no update gives is accepted
+only as a row written by more than one burst, so each of its 64-byte lines
+must equal the row before or the next value. The state words come from the
+model directly, because each job has its own state array. The bound of
+200,000 cycles covers about 50 updates of every hot row one after another at
+1 to 6 cycles of memory latency.
 
 The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
 16 bits, one rounding of x to BF16 has mean x and an error of less than one
