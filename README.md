@@ -513,6 +513,15 @@ every top-level test.
   jobs on the BF16 table of dimension 16 completed and those on the FP32
   table of dimension 128 did not. After the release every job completes
   and every row and state word matches the model.
+- With optimizer tickets and ring space retired out of order,
+  `lock_mix_grad`, `lock_grad_widths` and `grad_release_drain` pass at
+  seeds 1 to 3, but `lock_grad_hot` still fails whenever more than 96 of
+  its segments wait on row 23. Of seeds 1 to 15 the five with 115 to 138
+  such segments fail as above, and the ten with 28 to 94 pass, with the
+  second job done 1,550 to 6,320 cycles after its doorbell. This fits the
+  optimizer's share of 96 lock entries: the waiting segments fill it, and
+  the locks of later rows wait behind them because the optimizer places
+  its locks in order.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
