@@ -491,6 +491,15 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
+- In `mrb_train` a host lock on row 23 that more than 96 segments of one
+  gradient job need stops a gradient job of other rows on another queue
+  until the release (`lock_grad_hot`, a known failure). Of seeds 1 to 15
+  the five with 115 to 138 such segments fail, and the ten with 28 to 94
+  pass, with the second job done 1,550 to 6,320 cycles after its doorbell.
+  The waiting segments fill the optimizer's share of 96 lock entries, and
+  the locks of later rows wait behind them because the optimizer places its
+  locks in order. Tickets run out in the same way once more than 128
+  segments wait on locked rows.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
