@@ -114,6 +114,7 @@ module mrb_core
   logic job_end_valid;
   job_end_t job_end;
   logic job_end_ready;
+  logic [MaxQueues-1:0] job_end_room;
 
   // request path, one lane per pipe
   logic [NumPorts-1:0] issue_valid;
@@ -304,6 +305,7 @@ module mrb_core
       .job_end_valid       (job_end_valid),
       .job_end             (job_end),
       .job_end_ready       (job_end_ready),
+      .job_end_room        (job_end_room),
       .aux_req_valid       (aux_req_valid),
       .aux_req             (aux_req),
       .aux_req_ready       (aux_req_ready),
@@ -550,6 +552,7 @@ module mrb_core
       .job_end_valid      (job_end_valid),
       .job_end            (job_end),
       .job_end_ready      (job_end_ready),
+      .job_end_room       (job_end_room),
       .done_valid         (bag_done_valid),
       .done               (bag_done),
       .drain_valid        (drain_valid),

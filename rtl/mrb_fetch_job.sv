@@ -25,6 +25,7 @@ module mrb_fetch_job
     output logic                            job_end_valid,
     output job_end_t                        job_end,
     input  logic                            job_end_ready,
+    input  logic            [MaxQueues-1:0] job_end_room,
     output logic            [ NumPorts-1:0] req_valid,
     output aux_req_t        [ NumPorts-1:0] req,
     input  logic            [ NumPorts-1:0] req_take,
@@ -235,7 +236,7 @@ module mrb_fetch_job
     queue_idle = '0;
     for (int q = 0; q < NumQueues; q++) begin
       queue_idle[q]  = state_q[q] == JobIdle;
-      end_request[q] = state_q[q] == JobEnd;
+      end_request[q] = state_q[q] == JobEnd && job_end_room[q];
     end
   end
 
@@ -673,6 +674,9 @@ module mrb_fetch_job
       job_end_valid && !job_end_ready |=> job_end_valid && $stable(
       job_end
   ));
+  mrb_fetch_job_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end_valid |-> job_end_room[job_end_index]);
   mrb_fetch_job_grant_offered :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> offer_valid[grant_queue]);
   mrb_fetch_job_load_idle :

@@ -16,6 +16,7 @@ module mrb_out
     input logic job_end_valid,
     input job_end_t job_end,
     output logic job_end_ready,
+    output logic [MaxQueues-1:0] job_end_room,
     input logic [NumPorts-1:0] done_valid,
     input bag_done_t [NumPorts-1:0] done,
     output logic [NumPorts-1:0] drain_valid,
@@ -207,7 +208,14 @@ module mrb_out
     end
   end
 
-  assign job_end_ready = !job_end_held_q[job_end.queue_id];
+  // The fetch unit loads its one job end register only for a queue with room, because an end
+  // refused there would hold back the job ends of every other queue.
+  always_comb begin
+    job_end_room = '0;
+    job_end_room[Queues-1:0] = ~job_end_held_q;
+  end
+
+  assign job_end_ready = job_end_room[job_end.queue_id];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -294,6 +294,11 @@ module mrb_out_record
   mrb_out_record_done_due :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_done_valid[0] |-> record_due[queue_t'(rec_done[0].tag)]);
+  // bags selected while a record is due belong to the next job of its queue
+  mrb_out_record_two_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select && !select_record && record_due_q[select_queue] |->
+      select_job != job_end[select_queue].job[0]);
 `endif
 
 endmodule
