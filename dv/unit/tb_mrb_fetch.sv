@@ -155,6 +155,7 @@ module tb_mrb_fetch;
   logic job_end_valid;
   job_end_t job_end;
   logic job_end_ready;
+  logic [MaxQueues-1:0] job_end_room;
   logic [NumPorts-1:0] aux_req_valid;
   aux_req_t [NumPorts-1:0] aux_req;
   logic [NumPorts-1:0] aux_req_ready;
@@ -199,6 +200,7 @@ module tb_mrb_fetch;
       .job_end_valid       (job_end_valid),
       .job_end             (job_end),
       .job_end_ready       (job_end_ready),
+      .job_end_room        (job_end_room),
       .aux_req_valid       (aux_req_valid),
       .aux_req             (aux_req),
       .aux_req_ready       (aux_req_ready),
@@ -244,6 +246,9 @@ module tb_mrb_fetch;
   int park_budget[NumPorts][Slots];
   int parked_issues;
   int queue_ends[MaxQueues];
+  // mrb_out holds each taken job end for a while and withholds room meanwhile
+  int end_hold[MaxQueues];
+  bit end_withheld[MaxQueues];
   int grant_pipe;
   bit issue_stall[NumPorts];
   int held_park[NumPorts];
@@ -474,6 +479,8 @@ module tb_mrb_fetch;
       job.order = OrderArrival;
       job.oor = 2'(OorZero);
     end
+    // a long segment needs a table that gradient jobs can update
+    if (long_rows > 0) job.table_id = 0;
     job.tag = $urandom;
     job.shape_bag = -1;
     if (fault == FaultAbort) job.oor = 2'(OorAbort);
@@ -918,7 +925,8 @@ module tb_mrb_fetch;
       aux_beat_valid[p] = 0;
       aux_beat[p] = '0;
     end
-    job_end_ready = ($urandom % 100) >= backpressure;
+    for (int q = 0; q < MaxQueues; q++) job_end_room[q] = end_hold[q] == 0 && !end_withheld[q];
+    job_end_ready = job_end_room[job_end.queue_id];
 
     for (int q = 0; q < MaxQueues; q++) begin
       while (to_post[q].size() != 0 && producer[q] - consumer[q] < (1 << RingLog2)) begin
@@ -1107,7 +1115,9 @@ module tb_mrb_fetch;
       bags_counted++;
       last_progress = cycle;
     end
+    if (job_end_valid && !job_end_room[job_end.queue_id]) fail("job end of a queue without room");
     if (job_end_valid && job_end_ready) begin
+      end_hold[job_end.queue_id] = backpressure == 0 ? 0 : 1 + $urandom % (4 * backpressure);
       if (active[job_end.queue_id] != null && active[job_end.queue_id].bags_seen == 0)
         active[job_end.queue_id].job_id = job_end.job;
       check_end(job_end);
@@ -1143,6 +1153,7 @@ module tb_mrb_fetch;
 
   // pool model: rows arrive, heads advance, slots free
   task automatic advance_models();
+    for (int q = 0; q < MaxQueues; q++) if (end_hold[q] != 0) end_hold[q]--;
     for (int p = 0; p < NumPorts; p++) begin
       for (int s = 0; s < Slots; s++) begin
         bag_c b = slots[p][s];
@@ -1173,6 +1184,7 @@ module tb_mrb_fetch;
 
   task automatic reset_models();
     lookup_due = 0;
+    foreach (end_hold[q]) end_hold[q] = 0;
     aux_pending[0].delete();
     aux_pending[1].delete();
     for (int p = 0; p < NumPorts; p++) begin
@@ -1213,6 +1225,16 @@ module tb_mrb_fetch;
       advance_models();
       if (cycle - last_progress > Watchdog) fail("hang");
       if (cycle - start > limit) fail("phase did not finish");
+    end
+  endtask
+
+  task automatic run_cycles(int count);
+    repeat (count) begin
+      @(negedge clk);
+      drive();
+      #1;
+      sample ();
+      advance_models();
     end
   endtask
 
@@ -1283,6 +1305,8 @@ module tb_mrb_fetch;
     stream_latency = StreamLatency;
     parked_issues = 0;
     foreach (queue_ends[q]) queue_ends[q] = 0;
+    foreach (end_hold[q]) end_hold[q] = 0;
+    foreach (end_withheld[q]) end_withheld[q] = 0;
     grant_pipe = -1;
     for (int p = 0; p < NumPorts; p++) begin
       issue_stall[p] = 0;
@@ -1391,6 +1415,7 @@ module tb_mrb_fetch;
     window_release_valid = '0;
     window_release_beats = '0;
     job_end_ready = 0;
+    job_end_room = '0;
     rst_n = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1576,6 +1601,51 @@ module tb_mrb_fetch;
       held_park[0] = -1;
       grant_pipe = -1;
       run_until_idle(400000);
+      steady = 0;
+      backpressure = 30;
+    end
+
+    // Queue 2 ends a job while mrb_out has no room for its job end, and queue 5 then ends a job.
+    // The end of queue 5 must be taken while that of queue 2 waits.
+    begin
+      job_c held;
+      int held_ends;
+      int other_ends;
+      longint start;
+      steady = 1;
+      backpressure = 0;
+      end_withheld[2] = 1;
+      held_ends = queue_ends[2];
+      other_ends = queue_ends[5];
+      held = make_job(2, FaultNone, 2, 4, 0, 1);
+      queue_job(held);
+      start = cycle;
+      forever begin
+        bit busy;
+        run_cycles(1);
+        busy = 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int s = 0; s < Slots; s++) begin
+            if (slot_busy[p][s] && (slots[p][s] == null || slots[p][s].job == held)) busy = 1;
+          end
+        end
+        if (held.bags_seen == int'(held.num_bags) && !busy) break;
+        if (cycle - start > 5000) fail("held job end case: the job of queue 2 did not finish");
+      end
+      run_cycles(50);
+      queue_job(make_job(5, FaultNone, 1, 4, 0, 1));
+      start = cycle;
+      while (queue_ends[5] == other_ends) begin
+        run_cycles(1);
+        if (cycle - start > 5000)
+          fail("held job end case: queue 5 waits behind the job end of queue 2");
+      end
+      if (queue_ends[2] != held_ends) fail("held job end case: queue 2 ended without room");
+      $display("tb_mrb_fetch: held job end case, queue 5 done in %0d cycles beside the held end of queue 2",
+               cycle - start);
+      end_withheld[2] = 0;
+      run_until_idle(400000);
+      if (queue_ends[2] != held_ends + 1) fail("held job end case: queue 2 did not end after room");
       steady = 0;
       backpressure = 30;
     end
