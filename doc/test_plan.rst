@@ -528,11 +528,40 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
      - As ``lock_slots``, with 200 bags on queue 0 that each hold row 17
        first and 8 to 16 other rows after it
      - as ``lock_slots``, within 3,000 cycles per job and 500 per bag
+   * - ``lock_job_end``
+     - Software locks row 17 of an FP32 table of dimension 16 and 5,000
+       rows and writes new contents into it. Queue 2 then gets a job of six
+       bags, one of them (bag 0 to 5, drawn from the seed) holding row 17,
+       and right behind it a job of two to five bags of other rows. 3,000
+       cycles later queues 0 and 1 each get two or three jobs of four to ten
+       bags of other rows and rows 16 and 18. Bag sizes are drawn from the
+       seed, and the memory latency is 1 to 6 cycles or the default one.
+     - every job of queues 0 and 1 complete with its record and vectors
+       within 20,000 cycles of the first doorbell while the lock is held,
+       neither job of queue 2 complete and no vector of its bag of row 17
+       or a later bag out, then both jobs complete after the release with
+       the new row
+   * - ``lock_order_window``
+     - Software locks row 17 as in ``lock_job_end``. Queue 0 gets a
+       deterministic-order job of 150 bags, more than a pipe's 64 slots,
+       each holding row 17 at one of its first five positions among up to
+       six other rows. 3,000 cycles later queue 1 gets two or three jobs of
+       8 to 16 bags of other rows and rows 16 and 18, in deterministic order
+       at odd seeds and in arrival order at even ones.
+     - a request counted in ``COUNTER[8]``, queue 1's jobs complete within
+       20,000 cycles of the first doorbell while the lock is held, no vector
+       of queue 0 before the release, then every vector checked
 
 The bound of 8,000 cycles in the ``lock_slots`` tests is wide on purpose.
 Queue 1's jobs need a descriptor, offset, index and row reads of at most 6
 cycles each, and their level waits at most 64 cycles at a refill, so they
 finish in a few hundred cycles when no row is locked.
+
+The bound of 20,000 cycles in ``lock_job_end``, ``lock_order_window`` and
+``lock_opt_hot`` is counted from the first doorbell of the jobs that must
+complete. Each of their jobs needs a descriptor, offset, index and row read of
+at most 432 cycles with the default memory, and the jobs of one queue run one
+after the other, so three jobs take about 6,000 cycles at most.
 
 The bound of ``job_stream`` follows from the order of reads that a job
 needs. Its bag can be formed only once its offsets have been read, and its
@@ -737,6 +766,19 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        the first gradient job and no read or write of row 23 come before
        the release. After it, all 220 rows match the model bit for bit,
        row 23 as the update of the contents written under the lock.
+   * - ``lock_opt_hot``
+     - Queue 3 runs an SGD job of 200 segments of one or two entries, all on
+       row 5 of an FP32 table of dimension 32, with the default memory
+       latency. Queue 0 meanwhile gets three jobs of 6 to 12 bags of other
+       rows, and queue 1 three jobs of 6 to 12 bags, about half of which
+       hold row 5 once among up to six other rows. Once the gradient record
+       is written, queue 1 gets one more such job of eight bags.
+     - Queue 0's jobs complete within 20,000 cycles of the first doorbell,
+       before the gradient record. Each bag of queue 1 before the record
+       matches the model with row 5 in one of its 201 states (before the
+       first update or after any of them), and each bag of the last job
+       matches it with the final row. Queue 1's records are read from its
+       completion ring. Row 5 matches the model bit for bit after the record.
    * - ``grad_long``
      - one segment of 70,000 entries between two short ones
      - one Adagrad update, bit for bit

@@ -932,6 +932,7 @@
           if (!known) run_bad_test(name, known);
           if (!known) run_lockslots_test(name, known);
           if (!known) run_lockmix_test(name, known);
+          if (!known) run_lockend_test(name, known);
           if (!known) tb_error($sformatf("unknown test %s", name));
         end
       endcase

@@ -68,6 +68,7 @@ module tb_mrb_infer;
 `include "mrb_tests_bad.svh"
 `include "mrb_tests_lockslots.svh"
 `include "mrb_tests_lockmix.svh"
+`include "mrb_tests_lockend.svh"
   endclass
 
   mrb_suite suite;

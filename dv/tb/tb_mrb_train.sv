@@ -110,6 +110,7 @@ module tb_mrb_train;
 `include "mrb_tests_bad.svh"
 `include "mrb_tests_lockslots.svh"
 `include "mrb_tests_lockmix.svh"
+`include "mrb_tests_lockend.svh"
   endclass
 
   mrb_suite suite;

@@ -504,6 +504,13 @@ every top-level test.
   other queues complete. This is the in-order retirement of optimizer
   tickets and the gradient ring described above, seen from a queue that
   needs no locked row, whose bags the specification lets complete.
+- A host lock that holds one bag of a job on one queue, with a second job
+  queued behind it, stops the records of the other queues until the release
+  (`lock_job_end`, a known failure on both variants at seeds 1 to 3). The
+  lookups of queues 0 and 1 need no locked row and output every vector of
+  their first jobs, but get no record, and their later jobs output no
+  vector, within 20,000 cycles. The job end of the held job waits in the
+  output unit and holds the job end path of every other queue behind it.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
