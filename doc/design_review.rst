@@ -1079,16 +1079,25 @@ reorder window case is open.
        share of them for each gradient queue, would reach it.
      - top-level ``lock_mix_grad`` on ``mrb_train`` (fails at seeds 1 to 3,
        a known failure)
-   * - ``mrb_train``: a lock holds a bag of queue 2, whose job end has
+   * - Both variants: a lock holds a bag of queue 2, whose job end has
        reached ``mrb_out``, and queue 2 has a second job. ``mrb_out`` holds
-       that job end until the record is written, which waits for the
-       parked bag, and the fetch unit's single job end register is held
-       with it, so the records and next jobs of the other queues would wait
-       until the release.
+       that job end until the record is sent or written, which waits for
+       the parked bag. The second job's end then waits in the fetch unit's
+       single job end register, so the records and next jobs of the other
+       queues wait until the release.
      - high
-     - Open, found from the documents and not run. ``mrb_out`` would need
-       to take job ends into storage of its own per queue.
-     - none yet
+     - ``mrb_out`` shows on ``job_end_room`` which queues hold no job end,
+       and ``mrb_fetch`` loads its job end register only from those queues,
+       so a job end that cannot be taken waits in its own queue. The next
+       job end of a queue still waits for the record before it, so at most
+       two jobs of a queue are in ``mrb_out``, as its ``job[0]`` counters
+       require.
+     - top-level ``lock_job_end`` on both variants (seeds 1 to 3);
+       ``tb_mrb_fetch`` (a job end of queue 2 without room, and the job end
+       of queue 5 taken beside it, which fails on the RTL before the fix);
+       ``tb_mrb_out`` and ``tb_mrb_out_train``
+       (room against the job ends taken and the records out); assertions
+       ``mrb_fetch_job_end_room`` and ``mrb_out_record_two_jobs``
 
 Drain guarantee
 ---------------

@@ -241,6 +241,17 @@ of the next job of the same queue. It carries the number of bags dispatched
 and any error found by ``mrb_fetch`` with the lowest bag it concerns. A job
 rejected before dispatch sends ``job_end`` with no bags.
 
+``mrb_fetch`` has one ``job_end`` register for all queues, and ``mrb_out``
+keeps one job end per queue. ``mrb_out`` holds a job end until the job's
+record has been selected for the stream (``mrb_infer``) or written
+(``mrb_train``), and ``job_end_room[q]`` is low while it holds one of queue
+``q``. The register is loaded round robin from the queues whose job has
+ended and whose ``job_end_room`` bit is high, so ``job_end_ready`` is always
+high while ``job_end_valid`` is. A job end that must wait, for example behind
+a bag parked on a locked row, therefore waits in its own queue, and the job
+ends of the other queues pass it. The queue loads no further job until its
+``job_end`` has been taken.
+
 The per-queue job state of ``mrb_fetch_job`` is sized by ``Cfg.num_queues``.
 Its ports keep ``MaxQueues`` lanes, and a lane at or above ``Cfg.num_queues``
 never loads a job and never offers a bag.
@@ -1072,8 +1083,10 @@ is zero, one record per queue at a time, to
 due queues picks a record in one cycle and the record, with its address and
 bad bag, is built from the picked queue in the next, so the arbiter does not
 reach the address adder. The run tag is the queue.
-The job's ``job_end`` stays held until the record's ``wr_done``, so at most
-two jobs of a queue have bags in flight and ``job[0]`` tells them apart.
+The job's ``job_end`` stays held until the record's ``wr_done``, and the
+next job end of the queue waits in ``mrb_fetch`` meanwhile. At most two jobs
+of a queue therefore have bags in flight, the one whose record is due and the
+one after it, and ``job[0]`` tells them apart.
 
 .. list-table:: ``job_done`` in the training variant
    :header-rows: 1

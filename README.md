@@ -392,15 +392,11 @@ every top-level test.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
-  response, which also holds the fetch unit's single `job_end` register for
-  other queues meanwhile (about 25% of cycles with two lookup queues beside
-  the optimizer in `optim_rate`), so one queue completes about one lookup
-  job per 1,200 cycles there. Read from the documents and not run: while a
-  lock holds a bag of a queue whose job end is already in `mrb_out`, and
-  that queue has a second job, the held register would stop the records and
-  the next jobs of every other queue until the release. No test has two jobs
-  on the waiting queue. One output buffer serves both ports, so a stalled
-  port stalls the other port's vectors.
+  response, and the next job end of that queue waits in `mrb_fetch`
+  meanwhile, so the jobs of one queue complete at least one record write
+  latency apart. The job ends of other queues pass it.
+- One output buffer serves both ports, so a stalled port stalls the other
+  port's vectors.
 - A review of the optimizer credit and of the fetch output FIFO, made from
   the documents alone, left these cases undecided. The credit counts free
   ring beats, and whether the optimizer's ring can hold a row across its end
@@ -504,13 +500,6 @@ every top-level test.
   other queues complete. This is the in-order retirement of optimizer
   tickets and the gradient ring described above, seen from a queue that
   needs no locked row, whose bags the specification lets complete.
-- A host lock that holds one bag of a job on one queue, with a second job
-  queued behind it, stops the records of the other queues until the release
-  (`lock_job_end`, a known failure on both variants at seeds 1 to 3). The
-  lookups of queues 0 and 1 need no locked row and output every vector of
-  their first jobs, but get no record, and their later jobs output no
-  vector, within 20,000 cycles. The job end of the held job waits in the
-  output unit and holds the job end path of every other queue behind it.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
