@@ -548,20 +548,28 @@ error at seed 1 on ``mrb_infer`` was 6.4%, for queue 1 after the resume
        six other rows. 3,000 cycles later queue 1 gets two or three jobs of
        8 to 16 bags of other rows and rows 16 and 18, in deterministic order
        at odd seeds and in arrival order at even ones.
-     - a request counted in ``COUNTER[8]``, queue 1's jobs complete within
-       20,000 cycles of the first doorbell while the lock is held, no vector
-       of queue 0 before the release, then every vector checked
+     - a request counted in ``COUNTER[8]``, queue 1's jobs complete under
+       the lock within the bound below, no vector of queue 0 before the
+       release, then every vector checked
 
 The bound of 8,000 cycles in the ``lock_slots`` tests is wide on purpose.
 Queue 1's jobs need a descriptor, offset, index and row reads of at most 6
 cycles each, and their level waits at most 64 cycles at a refill, so they
 finish in a few hundred cycles when no row is locked.
 
-The bound of 20,000 cycles in ``lock_job_end``, ``lock_order_window`` and
-``lock_opt_hot`` is counted from the first doorbell of the jobs that must
-complete. Each of their jobs needs a descriptor, offset, index and row read of
-at most 432 cycles with the default memory, and the jobs of one queue run one
-after the other, so three jobs take about 6,000 cycles at most.
+The bound of 20,000 cycles in ``lock_job_end`` and ``lock_opt_hot`` is
+counted from the first doorbell of the jobs that must complete. Each of their
+jobs needs a descriptor, offset, index and row read of at most 432 cycles with
+the default memory, and the jobs of one queue run one after the other, so
+three jobs take about 6,000 cycles at most.
+
+In ``lock_order_window`` queue 0 holds 113 slots, so queue 1 runs one bag at
+a time by the slot rule. Where the parked bags hold the reorder window of both
+pipes, each row of a deterministic-order bag can issue only as its bag's head,
+one read after the other. The bound is therefore 3,000 cycles per job plus,
+per bag, 500 cycles and one read for its indices, plus one read per row, where
+a read is the longest memory latency (432 cycles by default, 6 cycles for the
+short memory).
 
 The bound of ``job_stream`` follows from the order of reads that a job
 needs. Its bag can be formed only once its offsets have been read, and its
@@ -771,8 +779,9 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        row 5 of an FP32 table of dimension 32, with the default memory
        latency. Queue 0 meanwhile gets three jobs of 6 to 12 bags of other
        rows, and queue 1 three jobs of 6 to 12 bags, about half of which
-       hold row 5 once among up to six other rows. Once the gradient record
-       is written, queue 1 gets one more such job of eight bags.
+       hold row 5 once among up to six other rows. Queue 1 then gets one
+       such job every 2,000 to 20,000 cycles, up to ten jobs, while the
+       gradient job runs, and one of eight bags once its record is written.
      - Queue 0's jobs complete within 20,000 cycles of the first doorbell,
        before the gradient record. Each bag of queue 1 before the record
        matches the model with row 5 in one of its 201 states (before the

@@ -3,15 +3,18 @@
     // about 6,000 cycles at most. The bound leaves a wide margin over that.
     localparam longint unsigned LockEndBound = 20_000;
 
-    // Beside a queue that holds every slot it is allowed, a queue runs one bag at a time, and each bag waits
-    // for its index and row reads. These bounds allow 3,000 cycles per job and, per bag, 500 cycles plus two
-    // reads at the longest latency of the memory.
+    // Beside a queue that holds every slot it is allowed, a queue runs one bag at a time. Its rows may issue
+    // one at a time as well, each as its bag's head, where parked deterministic bags hold the reorder window
+    // of both pipes. These bounds allow 3,000 cycles per job and, per bag, 500 cycles plus one read at the
+    // longest latency of the memory for its indices and one for each of its rows.
     localparam longint unsigned LoneJobCycles = 3000;
     localparam longint unsigned LoneBagCycles = 500;
 
     function longint unsigned lone_bound(mrb_job jobs[$]);
       longint unsigned read = longint'(mem[0].latency + mem[0].jitter);
-      return LoneJobCycles * jobs.size() + (LoneBagCycles + 2 * read) * mix_bag_count(jobs);
+      longint unsigned rows = 0;
+      foreach (jobs[i]) rows += longint'(jobs[i].indices.size());
+      return LoneJobCycles * jobs.size() + (LoneBagCycles + read) * mix_bag_count(jobs) + read * rows;
     endfunction
 
     function mrb_job end_job(int q, mrb_tbl_desc d, longint hot, int bags, int longest, int hot_bag = -1);
@@ -46,13 +49,13 @@
                              what, jobs[i].queue, jobs[i].tag, bound, jobs[i].next_bag, jobs[i].num_bags(),
                              in_flight, held));
       if (!busy) begin
-        tb_note($sformatf("%s: done %0d cycles after posting, %0d dispatched bags without a vector", what,
-                          cycle - posted, in_flight));
+        tb_note($sformatf("%s: done %0d cycles after posting (bound %0d), %0d dispatched bags without a vector", what,
+                          cycle - posted, bound, in_flight));
         return;
       end
 
       // whether the jobs are late or stopped, for the failure report
-      while (busy && cycle - posted < 5 * bound) begin
+      while (busy && cycle - posted < bound + 150_000) begin
         busy = 0;
         foreach (jobs[i]) if (mix_pending(jobs[i])) busy = 1;
         if (busy) @(posedge clk);
@@ -262,6 +265,7 @@
       localparam longint Hot = 5;
       localparam int Segments = 200;
       localparam longint unsigned HotLimit = 400_000;
+      localparam int HotJobs = 10;
       mrb_tbl_desc d;
       mrb_job grad;
       mrb_job cold[$];
@@ -300,9 +304,18 @@
       end_expect_done("queue 0 beside the updates of row 5", cold, posted);
       if (!mix_pending(grad))
         tb_error("gradient job complete before queue 0's lookups, so they did not run beside its updates");
-
       foreach (hot[i]) hot_lookup_check(hot[i], d, Hot, states, i, HotLimit, seen);
-      tb_note($sformatf("queue 1 bags matched %0d of the %0d states of row %0d", seen.size(), states.size(), Hot));
+
+      // more lookups spread over the rest of the updates
+      while (mix_pending(grad) && hot.size() < HotJobs) begin
+        repeat (urand_range(2000, 20000)) @(posedge clk);
+        if (!mix_pending(grad)) break;
+        hot.push_back(hot_lookup_job(d, Hot, urand_range(6, 12)));
+        hot_lookup_post(hot[$]);
+        hot_lookup_check(hot[$], d, Hot, states, hot.size() - 1, HotLimit, seen);
+      end
+      tb_note($sformatf("%0d jobs of queue 1 matched %0d of the %0d states of row %0d", hot.size(), seen.size(),
+                        states.size(), Hot));
       drain(HotLimit);
 
       // rung after the record, so only the last state is allowed

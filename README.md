@@ -509,8 +509,10 @@ every top-level test.
   (`lock_job_end`, a known failure on both variants at seeds 1 to 3). The
   lookups of queues 0 and 1 need no locked row and output every vector of
   their first jobs, but get no record, and their later jobs output no
-  vector, within 20,000 cycles. The job end of the held job waits in the
-  output unit and holds the job end path of every other queue behind it.
+  vector, within 20,000 cycles or by 170,000 cycles. After the release every
+  job completes with its vectors and record. This is the open case of the
+  design review in which the job end of the held job waits in `mrb_out` and
+  the job ends of the other queues wait behind it.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
