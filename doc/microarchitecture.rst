@@ -246,8 +246,11 @@ keeps one job end per queue. ``mrb_out`` holds a job end until the job's
 record has been selected for the stream (``mrb_infer``) or written
 (``mrb_train``), and ``job_end_room[q]`` is low while it holds one of queue
 ``q``. The register is loaded round robin from the queues whose job has
-ended and whose ``job_end_room`` bit is high, so ``job_end_ready`` is always
-high while ``job_end_valid`` is. A job end that must wait, for example behind
+ended and whose ``job_end_room`` bit was high in the cycle before, because
+``mrb_fetch`` registers ``job_end_room`` to keep ``mrb_out`` out of its pick
+path. A bit falls only when ``mrb_out`` takes a job end of its queue, which
+leaves that queue idle in ``mrb_fetch``, so ``job_end_ready`` is always high
+while ``job_end_valid`` is. A job end that must wait, for example behind
 a bag parked on a locked row, therefore waits in its own queue, and the job
 ends of the other queues pass it. The queue loads no further job until its
 ``job_end`` has been taken.

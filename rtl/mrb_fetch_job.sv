@@ -183,6 +183,7 @@ module mrb_fetch_job
   queue_index_t                            job_end_index;
   logic                                    end_any;
   logic                                    end_load;
+  logic            [  NumQueues-1:0]       end_room_q;
 
   queue_index_t                            check_queue;
   logic            [  NumQueues-1:0]       check_vector;
@@ -236,7 +237,7 @@ module mrb_fetch_job
     queue_idle = '0;
     for (int q = 0; q < NumQueues; q++) begin
       queue_idle[q]  = state_q[q] == JobIdle;
-      end_request[q] = state_q[q] == JobEnd && job_end_room[q];
+      end_request[q] = state_q[q] == JobEnd && end_room_q[q];
     end
   end
 
@@ -508,6 +509,7 @@ module mrb_fetch_job
       d1_state_addr_q <= '0;
       job_end_valid <= 1'b0;
       job_end <= '0;
+      end_room_q <= '0;
     end else begin
       ready_q <= 1'b1;
 
@@ -646,6 +648,10 @@ module mrb_fetch_job
           state_q[q] <= JobEnd;
         end
       end
+
+      // Room is taken a cycle late to keep mrb_out off the pick path. It falls only when a job end
+      // of its queue is taken, and that queue is idle by then.
+      end_room_q <= job_end_room[NumQueues-1:0];
 
       // completion to mrb_out
       if (job_end_valid && job_end_ready) begin
