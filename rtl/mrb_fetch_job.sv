@@ -25,6 +25,7 @@ module mrb_fetch_job
     output logic                            job_end_valid,
     output job_end_t                        job_end,
     input  logic                            job_end_ready,
+    input  logic            [MaxQueues-1:0] job_end_room,
     output logic            [ NumPorts-1:0] req_valid,
     output aux_req_t        [ NumPorts-1:0] req,
     input  logic            [ NumPorts-1:0] req_take,
@@ -182,6 +183,7 @@ module mrb_fetch_job
   queue_index_t                            job_end_index;
   logic                                    end_any;
   logic                                    end_load;
+  logic            [  NumQueues-1:0]       end_room_q;
 
   queue_index_t                            check_queue;
   logic            [  NumQueues-1:0]       check_vector;
@@ -235,7 +237,7 @@ module mrb_fetch_job
     queue_idle = '0;
     for (int q = 0; q < NumQueues; q++) begin
       queue_idle[q]  = state_q[q] == JobIdle;
-      end_request[q] = state_q[q] == JobEnd;
+      end_request[q] = state_q[q] == JobEnd && end_room_q[q];
     end
   end
 
@@ -507,6 +509,7 @@ module mrb_fetch_job
       d1_state_addr_q <= '0;
       job_end_valid <= 1'b0;
       job_end <= '0;
+      end_room_q <= '0;
     end else begin
       ready_q <= 1'b1;
 
@@ -646,6 +649,10 @@ module mrb_fetch_job
         end
       end
 
+      // Room is taken a cycle late to keep mrb_out off the pick path. It falls only when a job end
+      // of its queue is taken, and that queue is idle by then.
+      end_room_q <= job_end_room[NumQueues-1:0];
+
       // completion to mrb_out
       if (job_end_valid && job_end_ready) begin
         job_end_valid <= 1'b0;
@@ -673,6 +680,9 @@ module mrb_fetch_job
       job_end_valid && !job_end_ready |=> job_end_valid && $stable(
       job_end
   ));
+  mrb_fetch_job_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_end_valid |-> job_end_room[job_end_index]);
   mrb_fetch_job_grant_offered :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> offer_valid[grant_queue]);
   mrb_fetch_job_load_idle :

@@ -111,6 +111,7 @@ module tb_mrb_train;
 `include "mrb_tests_lockslots.svh"
 `include "mrb_tests_lockmix.svh"
 `include "mrb_tests_gradhot.svh"
+`include "mrb_tests_lockend.svh"
   endclass
 
   mrb_suite suite;

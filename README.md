@@ -393,15 +393,11 @@ every top-level test.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
-  response, which also holds the fetch unit's single `job_end` register for
-  other queues meanwhile (about 25% of cycles with two lookup queues beside
-  the optimizer in `optim_rate`), so one queue completes about one lookup
-  job per 1,200 cycles there. Read from the documents and not run: while a
-  lock holds a bag of a queue whose job end is already in `mrb_out`, and
-  that queue has a second job, the held register would stop the records and
-  the next jobs of every other queue until the release. No test has two jobs
-  on the waiting queue. One output buffer serves both ports, so a stalled
-  port stalls the other port's vectors.
+  response, and the next job end of that queue waits in `mrb_fetch`
+  meanwhile, so the jobs of one queue complete at least one record write
+  latency apart. The job ends of other queues pass it.
+- One output buffer serves both ports, so a stalled port stalls the other
+  port's vectors.
 - A review of the optimizer credit and of the fetch output FIFO, made from
   the documents alone, left these cases undecided. At `MrbLayoutCfg` an FP32
   segment of dimension 512 never fits its row ring. Up to 768 held reads re-enter after a release ahead of
