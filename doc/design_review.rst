@@ -1163,21 +1163,19 @@ None of the cases below has been run.
        locked row. Neither the tickets nor the rings have run out, so
        retiring them out of order does not reach this case.
      - high
-     - Open, found from the documents and not run. Give the optimizer at
-       least ``Cfg.optim_rows`` lock entries (a table of 160 entries at full
-       size, where the 34 of ``MrbLayoutCfg`` already give it 2), with an
-       elaboration check and the new figure in the specification's limits,
-       so that every
-       ticket's lock is placed at once and only the tickets and rings can
-       hold later segments. Placing a lock of a free row past a lock that
-       waits for the share would also reach it, but it must keep the order
-       of the locks of one row.
-     - Not covered. Top-level ``lock_share_grad`` on ``mrb_train`` with
-       the stimulus above and a memory latency of 1 to 6 cycles. It fails
-       when queue 3's record has not arrived within 20,000 cycles of its
-       doorbell while the locks are held, and checks all 140 rows bit for
-       bit after the releases. It passes only once the open ticket case is
-       fixed as well.
+     - Open. The lock table has 128 entries by requirement, so the
+       optimizer's share cannot grow to its 128 tickets. Placing a lock of
+       a free row past a lock that waits for the share would reach it, but
+       it must keep the order of the locks of one row. Waiting segments
+       would still hold tickets and reserved ring blocks, so a bound on
+       the optimizer resources held by rows behind a lock is needed as
+       well, as the slot rule bounds the accumulator slots.
+     - Top-level ``lock_grad_hot`` on ``mrb_train``, a known failure: with
+       tickets and ring blocks retired out of order it fails at every seed
+       that puts more than 96 segments on the host-locked row (115 to 138
+       of 200 at seeds 2, 5, 6, 10 and 12 of 1 to 15) and passes at 94 and
+       below. Reserved ring blocks and the 128 tickets are the next limit
+       once the share no longer is.
    * - The fix proposed for the open job end case takes job ends into
        storage of ``mrb_out`` per queue. Queue 2's job N has a bag parked on
        a host lock, and its job N+1 of four bags of other rows dispatches
@@ -1187,20 +1185,15 @@ None of the cases below has been run.
        record also counts job N+2's bags. If it has no room, job N+1's job
        end waits in the shared register as it does now.
      - high
-     - Open, found from the documents and not run. Keep two job ends per
-       queue in ``mrb_out``, always take the shared register within a
-       cycle, and hold the load of a queue's next job in ``mrb_fetch`` per
-       queue until the record of the job two back has its B response
-       (``mrb_train``) or has left (``mrb_infer``). An assertion that a bag
-       is never counted into an open counter of another job would catch
-       the alias.
-     - Not covered. Top-level ``lock_two_jobs`` on both variants. Software
-       locks row 17, queue 2 posts job N of 20 bags with row 17 in bag 3
-       and then jobs N+1 and N+2 of four bags of other rows, and queues 0
-       and 1 post five jobs each of other rows. It fails when a job of
-       queue 0 or 1 takes more than 3,000 cycles under the lock or a record
-       of queue 2 arrives before the release, and checks every vector and
-       record after it.
+     - Does not arise. The job end case was fixed without storage in
+       ``mrb_out``: ``mrb_out`` keeps one job end per queue and shows which
+       queues have room, and ``mrb_fetch`` keeps job N+1's end in that
+       queue's own state until job N's record has left. Job N+2 is loaded
+       only after that, so at most two jobs of a queue are in ``mrb_out``
+       (``mrb_out_record_two_jobs``).
+     - Top-level ``lock_job_end`` on both variants (queue 2 with a parked
+       bag in job A and a second job B, queues 0 and 1 with three jobs
+       each under the lock)
    * - Software locks row 17 of an FP32 table of dimension 16, with a
        memory latency of 400 to 416 cycles. Queue 0 posts one bag of 20,000
        distinct int64 rows with row 17 at position 2,000. Running alone,
@@ -1275,10 +1268,9 @@ None of the cases below has been run.
        is taken, which waits in the shared register behind the parked
        queue's job end.
      - low (document)
-     - Open. Item 7 should claim no more than each queue's kept slot until
-       the job end case is fixed, and then name the storage that keeps
-       the next jobs moving.
-     - ``lock_two_jobs`` above
+     - Item 7 now names the per-queue wait of a job end that ``mrb_out``
+       cannot take, with the job end case fixed.
+     - ``lock_job_end``
 
 The questions below could not be settled from the documents.
 
@@ -1290,9 +1282,9 @@ The questions below could not be settled from the documents.
      - Answer
    * - In ``mrb_infer``, does ``mrb_out`` take the job end of a queue's
        second job while the first job's record waits for a parked bag?
-     - Open. The microarchitecture gives the hold for ``mrb_train`` only,
-       and no lock test of ``mrb_infer`` has a second job on a waiting
-       queue. ``lock_two_jobs`` would decide it.
+     - No, it held the job end until the record had left, as in
+       ``mrb_train``: ``lock_job_end`` failed on both variants before the
+       job end case was fixed, and passes on both with the fix.
    * - Does the index read arbiter leave out a parked slot?
      - Open. The index chunk case above holds either way, through the
        reads taken before the park.
@@ -1340,7 +1332,9 @@ place its data will go is already reserved.
 7. Slots are freed in per-queue dispatch order, and the oldest bag of every
    queue holds its slot, so output drains and slots return. A bag parked on
    a lock keeps its slot, and one slot is kept for every queue with no bag
-   in flight, so parked bags never stop the dispatch of another queue.
+   in flight. A job end that ``mrb_out`` cannot take yet waits in its own
+   queue's state in ``mrb_fetch``, so parked bags never stop the dispatch
+   or the records of another queue.
 8. In ``mrb_train``, gradient-array reads are row reads of a bag that holds
    its slot, and the optimizer's row and state reads land in buffers that it
    reserves before it issues them. Writes never wait for a read, because a

@@ -398,15 +398,24 @@ every top-level test.
   latency apart. The job ends of other queues pass it.
 - One output buffer serves both ports, so a stalled port stalls the other
   port's vectors.
-- A review of the optimizer credit and of the fetch output FIFO, made from
-  the documents alone, left these cases undecided. At `MrbLayoutCfg` an FP32
-  segment of dimension 512 never fits its row ring. Up to 768 held reads re-enter after a release ahead of
-  new reads of that port, so new reads can wait up to 768 cycles, and
-  parked slots can fill a pipe's reorder window, which slows the
-  deterministic bags of other queues on that pipe for the whole lock. The
-  eleven-read bound after a park is derived from the pipeline stages in the
-  microarchitecture and checked by `mrb_rowlock_slot_bound` in simulation,
-  where the top-level tests reach at most 5.
+- At `MrbLayoutCfg` an FP32 segment of dimension 512 never fits its row
+  ring, and its two optimizer tickets let one or two segments behind a lock
+  stop the gradient jobs of every queue, so that configuration keeps no
+  lock promise for gradient jobs. Up to 768 held reads re-enter after a
+  release ahead of new reads of that port, so new reads can wait up to 768
+  cycles. The eleven-read bound after a park is derived from the pipeline
+  stages in the microarchitecture and checked by `mrb_rowlock_slot_bound`
+  in simulation, where the top-level tests reach at most 5.
+- Bags parked on a lock slow the bags of other queues on their pipe for the
+  whole lock, although they do not stop them. Deterministic bags beside 113
+  parked deterministic bags took 1,481 to 3,029 cycles each at 400-cycle
+  memory in `lock_order_window`, against 546 to 715 in arrival order, and
+  the documents show that parked rows of FP32 dimension 512 can hold a
+  pipe's whole reorder window, leaving other deterministic bags one row per
+  memory latency. A large parked bag also keeps the index chunks it read
+  ahead (up to 64 of a pipe's 128), leaving the other bags of its pipe one
+  chunk of eight indices at a time. The specification gives no rate for
+  bags beside a lock, and neither case has a test of its own.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
