@@ -203,9 +203,9 @@ simulation speed was not measured, so it was not taken.
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
-| top-level tests of `mrb_infer` | pass | 67 of 67 pass, in the last full run | `make test` |
-| top-level tests of `mrb_train` | pass | 90 of 92 pass, 2 known failures (`optim_rate`, `lock_mix_grad`), in the last full run (missed) | `make test VARIANT=train` |
-| planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived: 36 in the last full run, and m32, m35 and m36, whose lines had moved in that run, killed alone after their rows were moved | `make mutants` |
+| top-level tests of `mrb_infer` | pass | 73 of 73 pass, in the last full run | `make test` |
+| top-level tests of `mrb_train` | pass | 108 of 110 pass, 2 known failures (`optim_rate`, `lock_grad_hot` at seed 2), in the last full run (missed) | `make test VARIANT=train` |
+| planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-140.0 ps, earlier run); hold fails by 30.0 ps at RAM macro pins in six units and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
@@ -214,9 +214,9 @@ simulation speed was not measured, so it was not taken.
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
-| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 558 s with the planted faults in the last full run | `make formal` |
+| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 520 s with the planted faults in the last full run | `make formal` |
 | planted faults of the proofs | each fails its proof on its named assertion | 33 of 33 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 2 of `mrb_out_credit`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 42.6 minutes / 216.8 CPU minutes (12,469 s user, 541 s system) in the last full run, alone (missed) | `bash .ci/run` under `/usr/bin/time -v` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 35.9 minutes / 157.8 CPU minutes (9,228 s user, 239 s system) in the last full run, beside a synthesis of one unit at a time (wall time missed) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
@@ -320,7 +320,7 @@ every top-level test.
 
 - `sched_change` and `sched_weights` simulate about 290,000 to 390,000
   cycles of their measuring windows and are the longest runs. In the last
-  full run `sched_change` took 396 s on `mrb_train`, under the 1,800 s
+  full run `sched_change` took 519 s on `mrb_train`, under the 1,800 s
   wall-clock limit of each test.
 - One queue forms its bags at about 0.31 rows per cycle at the target
   traffic, so a lone queue cannot fill the ports. The specification promises
@@ -595,14 +595,11 @@ every top-level test.
   issues the segment at about 32 cycles per entry.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
-- The last full run of `.ci/run` took 55.5 minutes of wall time and
-  11,917 s of user and 568 s of system time (208.1 CPU minutes), over the
-  aims of 30 minutes and 180 CPU minutes. It ran at `JOBS=6` while two
-  synthesis runs held the other cores. Its steps took: lint 105 s, elab
-  148 s, proofs and their planted faults 450 s, unit tests 1,178 s,
-  `mrb_infer` tests 2,009 s, `mrb_train` tests 2,010 s, mutants 2,149 s and
-  coverage 3 s. `tb_mrb_fetch` now runs its long gradient phase for up to
-  4,000,000 cycles, which adds about two and a half minutes. The run before,
-  alone on the machine, took 37.7 minutes. On a 2-core machine 208 CPU
-  minutes is about 104 minutes, under CI's 120-minute limit, but CI was not
-  run on 2 cores.
+- The last full run of `.ci/run` took 35.9 minutes of wall time, over the
+  aim of 30 minutes, and 157.8 CPU minutes (9,228 s user, 239 s system),
+  under the aim of 180. It ran beside a bottom-up synthesis of `mrb_train`
+  that ran one unit at a time. Its steps took: lint 44 s, elab 80 s, proofs
+  and their planted faults 520 s, unit tests 457 s, `mrb_infer` tests
+  1,220 s, `mrb_train` tests 1,219 s, mutants 1,697 s and coverage 2 s. On a
+  2-core machine 158 CPU minutes is about 79 minutes, under CI's 120-minute
+  limit, but CI was not run on 2 cores.
