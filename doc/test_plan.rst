@@ -47,7 +47,9 @@ Unit tests
        ``bag.poisoned`` and the dimension 8 of a bag on a descriptor that is
        not valid, stops at an empty bag, a commit that leaves the descriptor
        not valid, jobs on tables the build lacks with a ``mrb_tblver`` at
-       eight tables watching ``snap_table`` and ``snap_take``
+       eight tables watching ``snap_table`` and ``snap_take``, a job end of
+       a queue without room in ``mrb_out`` while the job end of another
+       queue is taken beside it, and no job end offered without room
    * - ``tb_mrb_tblver``
      - ``mrb_tblver``
      - versions, count pool, watermarks, commit every cycle, 128 superseded
