@@ -1137,10 +1137,11 @@ A queue whose bags wait keeps its credit and can hold its level's refill for
 allowed a slot. The drain guarantee below still holds for read data. Every
 granted optimizer lock is released without waiting for a lock of another
 row, and every held read re-enters once its lock is released, provided
-software releases its own locks. Item 7 of the guarantee claims more than
-the present design gives, as the last row says.
+software releases its own locks. Item 7 of the guarantee claimed more than
+the design gave until the job end case was fixed, as the last row says.
 
-None of the cases below has been run.
+The cases below were found from the documents. Those whose last column
+names a test have since been run.
 
 .. list-table::
    :header-rows: 1
