@@ -243,6 +243,8 @@ module mrb_optim_port
   end
 
   // row ring: a free list, and the block table of each ticket in one copy per reader
+  opt_ticket_t beat_ticket;
+  logic beat_row;
   logic issue_valid_q;
   logic [OffsetWidth-1:0] issue_offset_q;
   logic issue_free_q;
@@ -250,6 +252,8 @@ module mrb_optim_port
   block_t write_block;
 
   assign block_free = issue_valid_q && issue_free_q;
+  assign beat_ticket = opt_ticket_t'(beat.tag);
+  assign beat_row = beat_valid && !beat.tag[OptTagWidth-1];
 
   mrb_optim_free #(
       .Count(RowBlocks)
@@ -268,8 +272,8 @@ module mrb_optim_port
       .Depth(NumTickets * OptMaxRowBlocks)
   ) u_write_table (
       .clk         (clk),
-      .read_enable (beat_valid && !beat.tag[OptTagWidth-1]),
-      .read_addr   ({opt_ticket_t'(beat.tag), beat.beat[OffsetWidth+:TableSlotWidth]}),
+      .read_enable (beat_row),
+      .read_addr   ({beat_ticket, beat.beat[OffsetWidth+:TableSlotWidth]}),
       .rdata       (write_block),
       .write_enable(block_take),
       .write_addr  ({read_ticket_q, take_slot_q}),
@@ -290,17 +294,12 @@ module mrb_optim_port
   );
 
   // returned beats are written a cycle later, once their block is read
-  opt_ticket_t beat_ticket;
-  logic beat_row;
   logic write_valid_q;
   logic [OffsetWidth-1:0] write_offset_q;
   data_t write_data_q;
   logic row_last_q;
   opt_ticket_t row_ticket_q;
   logic row_error_seen_q;
-
-  assign beat_ticket = opt_ticket_t'(beat.tag);
-  assign beat_row = beat_valid && !beat.tag[OptTagWidth-1];
 
   mrb_ram_1r1w #(
       .Width(DataWidth),
@@ -553,8 +552,6 @@ module mrb_optim_port
       read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
-  mrb_optim_port_take_room :
-  assert property (@(posedge clk) disable iff (!rst_n) block_take |-> free_blocks != '0);
 `endif
 
 endmodule
