@@ -828,32 +828,7 @@ module tb_mrb_out_train;
     return count;
   endfunction
 
-  // A queue has no room from the cycle after its job end is taken until its record is out, and
-  // room in every other cycle that no taken job end of it waits for a record.
-  int ends_open[MaxQueues];
-  logic [MaxQueues-1:0] end_taken_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      foreach (ends_open[q]) ends_open[q] = 0;
-      end_taken_q <= '0;
-    end else begin
-      if (job_end_valid && job_end_ready != job_end_room[job_end.queue_id])
-        fail("job end ready differs from the room of its queue");
-      for (int q = 0; q < MaxQueues; q++) begin
-        if (end_taken_q[q] && job_end_room[q])
-          fail($sformatf("room of queue %0d after its job end", q));
-        if (ends_open[q] == 0 && !job_end_room[q])
-          fail($sformatf("queue %0d without room and without a job end", q));
-      end
-      end_taken_q <= '0;
-      if (job_end_valid && job_end_ready) begin
-        ends_open[job_end.queue_id]++;
-        end_taken_q[job_end.queue_id] <= 1'b1;
-      end
-      if (job_done_valid) ends_open[job_done.queue_id]--;
-    end
-  end
+  `include "mrb_out_room_check.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
