@@ -214,9 +214,9 @@ simulation speed was not measured, so it was not taken.
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
-| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 520 s with the planted faults in the last full run | `make formal` |
+| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 403 s with the planted faults in the last full run | `make formal` |
 | planted faults of the proofs | each fails its proof on its named assertion | 33 of 33 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 2 of `mrb_out_credit`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 35.9 minutes / 157.8 CPU minutes (9,228 s user, 239 s system) in the last full run, beside a synthesis of one unit at a time (wall time missed) | `bash .ci/run` under `/usr/bin/time -v` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 37.9 minutes / 179.7 CPU minutes (10,502 s user, 280 s system) in the last full run, alone (wall time missed) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
@@ -606,11 +606,10 @@ every top-level test.
   issues the segment at about 32 cycles per entry.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
-- The last full run of `.ci/run` took 35.9 minutes of wall time, over the
-  aim of 30 minutes, and 157.8 CPU minutes (9,228 s user, 239 s system),
-  under the aim of 180. It ran beside a bottom-up synthesis of `mrb_train`
-  that ran one unit at a time. Its steps took: lint 44 s, elab 80 s, proofs
-  and their planted faults 520 s, unit tests 457 s, `mrb_infer` tests
-  1,220 s, `mrb_train` tests 1,219 s, mutants 1,697 s and coverage 2 s. On a
-  2-core machine 158 CPU minutes is about 79 minutes, under CI's 120-minute
-  limit, but CI was not run on 2 cores.
+- The last full run of `.ci/run` took 37.9 minutes of wall time, over the
+  aim of 30 minutes, and 179.7 CPU minutes (10,502 s user, 280 s system),
+  just under the aim of 180. It ran alone on the machine. Its steps took:
+  lint 42 s, elab 251 s, proofs and their planted faults 403 s, unit tests
+  534 s, `mrb_infer` tests 1,253 s, `mrb_train` tests 1,251 s, mutants
+  1,737 s and coverage 2 s. On a 2-core machine 180 CPU minutes is about 90
+  minutes, under CI's 120-minute limit, but CI was not run on 2 cores.
