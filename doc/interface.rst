@@ -1183,26 +1183,54 @@ Each segment's row is updated in these steps:
 A host row lock and an optimizer update of one row exclude each other. Locks
 of one row are granted in the order in which they are placed, host or
 optimizer, and at most one lock is placed per cycle. A host lock is placed
-when its command is accepted. An optimizer lock is placed once the optimizer
-holds fewer than 96 locks, in segment order, so a host lock can be placed
-ahead of an earlier update of the row that is still waiting for its share. The one that locks second is granted after the first releases, and it
-sees the first one's whole write. A row read that a lock holds back is
-issued before any later lock of that row is acknowledged, so a row that is
-locked again and again never holds a gather back for more than one lock.
-Two updates of one row are applied one after the
-other, and the second reads the first one's result. Within one queue they
-follow segment order; between queues the order is free. Every gather that
-starts after a gradient job's record has been written sees each updated row
-whole. A gather that overlaps an update sees the old row or the new one, never
-a mix. The version of a gradient job does not retire while one of its rows is
-between lock and write.
+when its command is accepted. The optimizer places at most one lock of a row
+at a time. An update whose row an earlier update of the optimizer has
+locked, or waits to lock, waits in the optimizer until that earlier update
+has released the row, and its lock is placed after that release. Other
+updates place their locks once the optimizer holds fewer than 96 locks, in
+any order between rows, so an update that waits for a locked row never
+holds back the locks of other rows. A host lock can therefore be placed
+ahead of an earlier update of the row that is still waiting in the
+optimizer. The one that locks second is granted after the first releases,
+and it sees the first one's whole write. A row read that a lock holds back
+is issued before any later lock of that row is acknowledged, so a row that
+is locked again and again never holds a gather back for more than one lock.
+Two updates of one row are applied one after the other, and the second
+reads the first one's result. Within one queue they follow segment order.
+Between queues the order is free. Every gather that starts after a gradient
+job's record has been written sees each updated row whole. A gather that
+overlaps an update sees the old row or the new one, never a mix. The version
+of a gradient job does not retire while one of its rows is between lock and
+write.
 
 The optimizer frees the buffer space of each segment once that segment is
 done, in any order, so a segment whose row waits for a lock holds only its
 own space, and segments of rows that are not locked complete while the lock
-is held. At most 128 rows are in progress at once. A segment that finds the
-optimizer's rows or its gradient or row buffers full waits in its slot until
-space is freed, and lookups are dispatched and complete meanwhile.
+is held. At most 128 rows are in progress at once. The gradient buffer
+holds 128 units of 256 bytes, and the row buffer of each port 64 units. A
+segment of dimension ``dim`` takes ``ceil(dim / 64)`` units of the gradient
+buffer and ``ceil(b / 256)`` units of its port's row buffer, where ``b`` is
+the row's data bytes. A segment that finds the optimizer's rows or
+either buffer full waits in its slot until space is freed, and lookups are
+dispatched and complete meanwhile.
+
+A segment is in the optimizer from the time it leaves its slot until its
+row has been finished or skipped. Part of the optimizer is kept for the
+queues that have no segment in the optimizer, as the slots are kept for
+queues with no bag in flight. A queue with no segment in the optimizer sends
+a segment whenever it fits. A queue with segments in the optimizer sends
+another only if, after it, at least as many rows stay free as there are
+other queues with no segment in the optimizer and, while there is any such queue, the
+gradient buffer and the segment's row buffer each keep the space of an FP32
+segment of dimension 512 free (8 units, or the whole buffer where it is
+smaller). A queue whose segments wait for a locked row therefore takes at
+most one segment's space out of the kept part. Gradient jobs of other
+queues that need no locked row are sent and complete while the segments of
+one queue wait, at every shape, and while those of several queues wait as
+long as the first waiting segment of each waiting queue and the next
+segment of the other queue fit in the kept space together. At most 128 rows
+minus the number of other queues with no segment in the optimizer are then
+in progress for one queue.
 
 .. list-table:: Errors in row updates
    :header-rows: 1
