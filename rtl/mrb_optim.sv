@@ -127,12 +127,10 @@ module mrb_optim
   opt_need_t need;
   beat_count_t row_beats;
   logic ring_room;
-  logic space_room;
   logic intake_alloc;
   logic header_claim;
   logic skip_take;
   lane_count_t free_lanes;
-  logic lock_queue_room;
   skip_count_t skip_count;
   logic grad_beat_take;
   logic beat_skip;
@@ -147,7 +145,6 @@ module mrb_optim
   assign ring_room = free_tickets != '0 &&
       grad_used_q + grad_count_t'(need.grad) <= grad_count_t'(GradBlocks) &&
       row_used_q[header_pipe_q] + row_count_t'(need.row) <= row_count_t'(RowBlocks);
-  assign space_room = ring_room && lock_queue_room;
 
   mrb_optim_intake #(
       .SkipQueueDepth(SkipQueueDepth)
@@ -162,7 +159,7 @@ module mrb_optim
       .slot_ctx       (slot_ctx),
       .header_pipe    (header_pipe_q),
       .need           (need),
-      .space_room     (space_room),
+      .space_room     (ring_room),
       .free_lanes     (free_lanes),
       .skip_count     (skip_count),
       .alloc_ticket   (alloc_ticket),
@@ -454,7 +451,7 @@ module mrb_optim
       .grant_valid()
   );
 
-  // locks in allocation order, releases once both writes are done
+  // one lock per row at a time, releases once both writes are done
   opt_report_t alloc_report;
   logic finished_valid;
   opt_ticket_t finished_ticket;
@@ -469,7 +466,6 @@ module mrb_optim
       .alloc_valid   (intake_alloc),
       .alloc_ticket  (alloc_ticket),
       .alloc_key     ('{table_id: slot_ctx.table_id, row: slot_ctx.row}),
-      .queue_room    (lock_queue_room),
       .release_ready (release_ready),
       .release_pick  (release_pick),
       .release_ticket(release_ticket),
