@@ -134,6 +134,7 @@ module tb_mrb_optim;
     logic        row_checked;
     logic        state_checked;
     logic        read_error;
+    int          hot_row;
   } grad_bag_t;
 
   typedef struct {
@@ -203,6 +204,60 @@ module tb_mrb_optim;
   int hold_done;
   int hold_last_cycle;
 
+  // mrb_rowlock takes the optimizer's locks in order and places one a cycle while the
+  // optimizer holds fewer than its share
+  localparam int LockShare = 96;
+  int lock_share;
+  typedef struct {
+    int     ticket;
+    longint key;
+  } lock_entry_t;
+  lock_entry_t lock_intake[$];
+  int lock_placed;
+  logic row_open[longint];
+
+  // hot rows of table 0: their grants are held while more of their updates than the lock
+  // share wait in the optimizer and other rows complete
+  localparam int HotHeaders = 150;
+  localparam int HotInside = 104;
+  localparam int HotOthers = 2 * Cfg.optim_rows;
+  int hot_rows[$];
+  int hot_sent[int];
+  int hot_open[int];
+  int hot_limit;
+  int hot_inside;
+  int hot_peak;
+  logic hot_hold;
+  logic hot_full;
+  int hot_held[$];
+  int hot_others;
+  int hot_last_cycle;
+
+  function automatic logic hot_key(longint key);
+    foreach (hot_rows[i]) if (key == key_of(table_t'(0), row_t'(hot_rows[i]))) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int hot_left();
+    int count;
+    count = 0;
+    foreach (hot_rows[i]) count += HotHeaders / hot_rows.size() - hot_sent[hot_rows[i]];
+    return count;
+  endfunction
+
+  // a hot row with updates left and room for one more in the optimizer, or -1
+  function automatic int hot_pick();
+    int first;
+    if (hot_rows.size() == 0 || $urandom_range(99) >= (hot_hold ? 50 : 75)) return -1;
+    first = $urandom_range(hot_rows.size() - 1);
+    for (int i = 0; i < hot_rows.size(); i++) begin
+      int row;
+      row = hot_rows[(first + i) % hot_rows.size()];
+      if (hot_sent[row] < HotHeaders / hot_rows.size() && hot_open[row] < hot_limit) return row;
+    end
+    return -1;
+  endfunction
+
   task automatic fail(string reason);
     $display("FAIL tb_mrb_optim: %s (cycle %0d)", reason, cycle);
     $fatal(1);
@@ -259,8 +314,10 @@ module tb_mrb_optim;
     int slot;
     int table_id;
     int row;
+    int hot;
     logic forced;
-    pipe = $urandom_range(1);
+    hot = hot_pick();
+    pipe = hot >= 0 ? hot_sent[hot] % 2 : $urandom_range(1);
     slot = -1;
     for (int s = 0; s < MaxSlotsPerPipe; s++) if (slot < 0 && slot_owner[pipe][s] < 0) slot = s;
     if (slot < 0) begin
@@ -274,6 +331,12 @@ module tb_mrb_optim;
       table_id = 0;
       row = force_row;
       force_row = -1;
+    end
+    if (hot >= 0) begin
+      table_id = 0;
+      row = hot;
+      hot_sent[hot]++;
+      hot_open[hot]++;
     end
     entry.ctx = '0;
     entry.ctx.queue_id = queue_t'($urandom());
@@ -301,7 +364,7 @@ module tb_mrb_optim;
     entry.ctx.epsilon = {1'b0, 8'($urandom_range(110, 100)), 23'($urandom)};
     entry.ctx.seed = $urandom();
     entry.vector_error = $urandom_range(99) < p_skip;
-    if (forced) begin
+    if (forced || hot >= 0) begin
       entry.ctx.grad_skip = 1'b0;
       entry.ctx.poisoned = 1'b0;
       entry.vector_error = 1'b0;
@@ -313,6 +376,7 @@ module tb_mrb_optim;
     entry.row_checked = 1'b0;
     entry.state_checked = 1'b0;
     entry.read_error = 1'b0;
+    entry.hot_row = hot;
     bags[next_bag] = entry;
     slot_owner[pipe][slot] = next_bag;
     bag_valid = 1'b1;
@@ -390,6 +454,10 @@ module tb_mrb_optim;
     if (!bags[id].ctx.grad_skip && !bags[id].ctx.poisoned && !bags[id].vector_error) begin
       key_waiters[key_of(bags[id].ctx.table_id, bags[id].ctx.grad_row)].push_back(id);
     end
+    if (bags[id].hot_row >= 0) begin
+      hot_inside++;
+      if (hot_inside > hot_peak) hot_peak = hot_inside;
+    end
     beat_queue.push_back(id);
     header_active = 1'b0;
   endtask
@@ -450,24 +518,17 @@ module tb_mrb_optim;
         if (lock.op == LockOpLock) begin
           int id;
           if (!key_waiters.exists(key) || key_waiters[key].size() == 0) fail($sformatf("lock of a row with no update: table %0d row %0d ticket %0d", lock.table_id, lock.row, lock.ticket));
+          if (row_open.exists(key) && row_open[key]) begin
+            fail($sformatf("second lock of table %0d row %0d before the release of the first (ticket %0d)",
+                           lock.table_id, lock.row, lock.ticket));
+          end
+          row_open[key] = 1'b1;
           id = key_waiters[key].pop_front();
           if (ticket_bag.exists(int'(lock.ticket))) fail("ticket reused while in use");
           ticket_bag[int'(lock.ticket)] = id;
           bags[id].ticket = int'(lock.ticket);
           ticket_locked[int'(lock.ticket)] = 1'b0;
-          if (!key_holder.exists(key)) key_holder[key] = -1;
-          if (key_holder[key] == -1 && key == hold_key && hold_ticket < 0) begin
-            key_holder[key] = int'(lock.ticket);
-            hold_ticket = int'(lock.ticket);
-            hold_done = 0;
-            hold_last_cycle = cycle;
-          end else if (key_holder[key] == -1) begin
-            key_holder[key] = int'(lock.ticket);
-            ack_queue.push_back('{op: LockOpLock, ticket: lock.ticket});
-            ack_due.push_back(cycle + lock_delay);
-          end else begin
-            lock_waiters[key].push_back(int'(lock.ticket));
-          end
+          lock_intake.push_back('{ticket: int'(lock.ticket), key: key});
         end else begin
           int id;
           if (!ticket_bag.exists(int'(lock.ticket))) fail("release of an unknown ticket");
@@ -478,8 +539,32 @@ module tb_mrb_optim;
             fail("release before both writes completed");
           end
           if (key_holder[key] != int'(lock.ticket)) fail("release by a ticket that does not hold the row");
+          row_open[key] = 1'b0;
           ack_queue.push_back('{op: LockOpRelease, ticket: lock.ticket});
           ack_due.push_back(cycle + 1 + $urandom_range(10));
+        end
+      end
+
+      // placement, in order and within the share
+      if (lock_intake.size() != 0 && lock_placed < lock_share) begin
+        lock_entry_t entry;
+        entry = lock_intake.pop_front();
+        lock_placed++;
+        if (!key_holder.exists(entry.key)) key_holder[entry.key] = -1;
+        if (key_holder[entry.key] == -1 && entry.key == hold_key && hold_ticket < 0) begin
+          key_holder[entry.key] = entry.ticket;
+          hold_ticket = entry.ticket;
+          hold_done = 0;
+          hold_last_cycle = cycle;
+        end else if (key_holder[entry.key] == -1 && hot_hold && hot_key(entry.key)) begin
+          key_holder[entry.key] = entry.ticket;
+          hot_held.push_back(entry.ticket);
+        end else if (key_holder[entry.key] == -1) begin
+          key_holder[entry.key] = entry.ticket;
+          ack_queue.push_back('{op: LockOpLock, ticket: opt_ticket_t'(entry.ticket)});
+          ack_due.push_back(cycle + lock_delay);
+        end else begin
+          lock_waiters[entry.key].push_back(entry.ticket);
         end
       end
     end
@@ -495,6 +580,29 @@ module tb_mrb_optim;
         hold_key = -1;
       end else if (cycle - hold_last_cycle > 20000) begin
         fail($sformatf("other rows stopped behind a held lock after %0d completions", hold_done));
+      end
+    end
+  end
+
+  // the hot grants go out once the optimizer has been full of hot updates and enough other
+  // rows have completed since
+  always @(negedge clk) begin
+    if (rst_n && hot_hold) begin
+      if (!hot_full && hot_inside == hot_limit * hot_rows.size()) begin
+        hot_full = 1'b1;
+        hot_others = 0;
+      end
+      if (hot_full && hot_others >= HotOthers) begin
+        if (hot_held.size() != hot_rows.size()) fail($sformatf("%0d of %0d hot rows locked", hot_held.size(), hot_rows.size()));
+        foreach (hot_held[i]) begin
+          ack_queue.push_back('{op: LockOpLock, ticket: opt_ticket_t'(hot_held[i])});
+          ack_due.push_back(cycle + i);
+        end
+        hot_held.delete();
+        hot_hold = 1'b0;
+      end else if (cycle - hot_last_cycle > 20000) begin
+        fail($sformatf("other rows stopped behind %0d held rows with %0d of their updates in the optimizer, %0d locks placed, after %0d completions",
+                       hot_rows.size(), hot_inside, lock_placed, hot_others));
       end
     end
   end
@@ -517,6 +625,7 @@ module tb_mrb_optim;
         compute_expected(id);
       end else begin
         ticket_bag.delete(int'(ack.ticket));
+        lock_placed--;
         key_holder[key] = -1;
         if (lock_waiters.exists(key) && lock_waiters[key].size() != 0) begin
           int next;
@@ -720,6 +829,13 @@ module tb_mrb_optim;
           hold_done++;
           hold_last_cycle = cycle;
         end
+        if (bags[id].hot_row >= 0) begin
+          hot_open[bags[id].hot_row]--;
+          hot_inside--;
+        end else if (hot_hold) begin
+          hot_others++;
+          hot_last_cycle = cycle;
+        end
         errors_seen += grad_done.error;
         rows_checked += !grad_done.error && !bags[id].ctx.grad_skip && !bags[id].ctx.poisoned;
         last_done_cycle = cycle;
@@ -817,6 +933,9 @@ module tb_mrb_optim;
     hold_ticket = -1;
     hold_key = -1;
     force_row = -1;
+    lock_intake.delete();
+    lock_placed = 0;
+    row_open.delete();
     for (int p = 0; p < NumPorts; p++) begin
       reads[p].delete();
       row_writes[p].delete();
@@ -862,6 +981,10 @@ module tb_mrb_optim;
     hold_ticket = -1;
     hold_after = 0;
     hold_done = 0;
+    lock_placed = 0;
+    lock_share = LockShare;
+    hot_hold = 1'b0;
+    hot_inside = 0;
     new_tables();
     credit_reset();
     repeat (3) @(negedge clk);
@@ -895,13 +1018,47 @@ module tb_mrb_optim;
       new_tables();
     end
 
+    // one hot row, then two, each held locked while more of their updates than the lock share
+    // wait in the optimizer; narrow rows so that the rings hold them
+    for (int round = 0; round < 2; round++) begin
+      row_pool = 64;
+      table_fmt[0] = row_fmt_e'($urandom_range(2));
+      table_dim[0] = dim_t'(8 * (1 + $urandom_range(7)));
+      hot_rows.delete();
+      for (int r = 0; r <= round; r++) begin
+        hot_rows.push_back(row_pool + r);
+        hot_sent[row_pool+r] = 0;
+        hot_open[row_pool+r] = 0;
+      end
+      hot_limit = HotInside / hot_rows.size();
+      hot_inside = 0;
+      hot_peak = 0;
+      hot_full = 1'b0;
+      hot_others = 0;
+      hot_last_cycle = cycle;
+      hot_hold = 1'b1;
+      run_bags(600, 8);
+      if (hot_hold) fail("the hot rows were never granted");
+      while (hot_left() != 0) run_bags(20, 8);
+      foreach (hot_rows[i]) begin
+        if (hot_sent[hot_rows[i]] != HotHeaders / hot_rows.size()) fail($sformatf("hot row %0d took %0d updates", hot_rows[i], hot_sent[hot_rows[i]]));
+      end
+      $display("hot rows: %0d rows with %0d updates, %0d waiting in the optimizer at most, %0d other rows completed while held",
+               hot_rows.size(), HotHeaders, hot_peak, hot_others);
+      hot_rows.delete();
+      row_pool = 8;
+      new_tables();
+    end
+
     // resets in mid-traffic, each followed by a bag in the first cycle after it
     for (int round = 0; round < 3; round++) begin
       reset_in_traffic(200 + $urandom_range(2000));
       run_bags(30, 8);
     end
 
-    // many distinct rows, latency as in the throughput conditions
+    // Many distinct rows, latency as in the throughput conditions. The rates are those of the
+    // optimizer alone, so the lock share is lifted here.
+    lock_share = Cfg.optim_rows;
     p_read_error = 0;
     p_write_error = 0;
     p_skip = 0;
