@@ -634,8 +634,22 @@ than there are decided Adagrad rows still waiting for their first beat. The
 mean square ``S * R`` is kept per ticket, with R taken from a constant table
 of 1/dim.
 
-Locks are requested in the order the headers are decided, which
-``mrb_rowlock`` keeps for two updates of one row. On the lock acknowledge the
+``mrb_optim_lock`` keeps the key (table and row) of every live ticket in
+flops and marks the newest ticket of each key as its tail. A cycle after a
+ticket is allocated, its key is compared with every tail. On a hit the new
+ticket becomes the tail, the old tail points to it, and it is deferred until
+the old tail's release is sent. A tail whose release is sent in the compare
+cycle defers no one. The optimizer therefore sends at most one lock of a row
+at a time, and the locks of one row in allocation order. Locks are picked
+round robin over the tickets that are waiting and not deferred, so a row
+that waits for a host lock never holds back the locks of other rows, and a
+hot row holds one entry of the lock table however many of its updates wait.
+A picked lock reads its key in a stage in front of the command register, and
+releases go ahead of it. A ticket's tail and successor are cleared when its
+release is sent, before the ticket returns to the free list
+(``mrb_optim_lock_alloc_clear``).
+
+On the lock acknowledge the
 row and, for Adagrad, the state word are read on the bag's port into the row
 ring. A row is ready once it is locked and its row, state and gradient are
 in. Ready rows enter the factor pipeline (``G + m``, square root, ``+ eps``,
@@ -685,8 +699,8 @@ block or ticket is taken while held or given back twice. ``mrb_out`` sends a
 header only against the credit that ``mrb_optim`` returns (see Output writes),
 so a header is never refused for tickets or ring space
 (``mrb_optim_credit_room``). A header can still wait a few cycles for an
-Adagrad lane, the two-entry beat queue or the lock command queue, all of
-which drain without a lock.
+Adagrad lane or the two-entry beat queue, both of which drain without a
+lock.
 
 .. list-table:: Optimizer latencies
    :header-rows: 1
