@@ -238,6 +238,63 @@ module tb_mrb_optim;
     return 1'b0;
   endfunction
 
+  // a new update of a row allocated in the cycle its one live update sends the release
+  int race_hits;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lock.new_valid_q && dut.u_lock.release_out &&
+        dut.u_lock.tail_hit[dut.u_lock.release_stage_ticket_q])
+      race_hits++;
+  end
+
+  // the cycle a ticket's write is acknowledged, or -1 while it is still open
+  function automatic int write_due(int ticket, logic is_state);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (is_state) begin
+        foreach (state_writes[p][i]) if (state_writes[p][i].ticket == ticket && state_writes[p][i].complete) return state_writes[p][i].due;
+      end else begin
+        foreach (row_writes[p][i]) if (row_writes[p][i].ticket == ticket && row_writes[p][i].complete) return row_writes[p][i].due;
+      end
+    end
+    return -1;
+  endfunction
+
+  // two updates of one row, the second header sent at an offset from the acknowledge of the
+  // first one's writes
+  task automatic release_race(int offset);
+    int first;
+    int second;
+    int row_due;
+    int state_due;
+    int guard;
+    force_row = 0;
+    dispatch();
+    first = next_bag - 1;
+    send_header();
+    send_beats();
+    force_row = 0;
+    dispatch();
+    second = next_bag - 1;
+    row_due = -1;
+    state_due = bags[first].ctx.optimizer == OptAdagrad ? -1 : 0;
+    guard = 0;
+    while (row_due < 0 || state_due < 0) begin
+      @(negedge clk);
+      if (row_due < 0) row_due = write_due(bags[first].ticket, 1'b0);
+      if (state_due < 0) state_due = write_due(bags[first].ticket, 1'b1);
+      guard++;
+      if (guard > 20000) fail("the first update of a row never wrote");
+    end
+    while (cycle < row_due + offset || cycle < state_due + offset) @(negedge clk);
+    send_header();
+    send_beats();
+    guard = 0;
+    while (!bags[first].done || !bags[second].done) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 20000) fail("two updates of one row never completed");
+    end
+  endtask
+
   function automatic int hot_left();
     int count;
     count = 0;
@@ -985,6 +1042,7 @@ module tb_mrb_optim;
     lock_share = LockShare;
     hot_hold = 1'b0;
     hot_inside = 0;
+    race_hits = 0;
     new_tables();
     credit_reset();
     repeat (3) @(negedge clk);
@@ -1049,6 +1107,21 @@ module tb_mrb_optim;
       row_pool = 8;
       new_tables();
     end
+
+    // the second update of a row allocated around the cycle the first one's release is sent
+    p_read_error = 0;
+    p_write_error = 0;
+    p_skip = 0;
+    for (int round = 0; round < 2; round++) begin
+      table_adagrad[0] = round == 1;
+      for (int offset = -8; offset < 8; offset++) release_race(offset);
+      run_bags(0, 8);
+    end
+    $display("release race: %0d of 32 new updates allocated as the old one's release was sent", race_hits);
+    if (race_hits == 0) fail("no new update met the release of its row");
+    p_read_error = 10;
+    p_write_error = 10;
+    p_skip = 5;
 
     // resets in mid-traffic, each followed by a bag in the first cycle after it
     for (int round = 0; round < 3; round++) begin
