@@ -11,7 +11,9 @@ module mrb_out_credit_formal
     input logic arrive_skip,
     input logic free_ticket,
     input logic free_grad,
-    input logic [1:0] free_row
+    input logic [1:0] free_row,
+    input logic done_valid,
+    input queue_t done_queue
 );
 
   localparam mrb_cfg_t Cfg = MrbLayoutCfg;
@@ -21,6 +23,12 @@ module mrb_out_credit_formal
   localparam int unsigned RowBlocks = opt_row_ring_blocks(Cfg.optim_beats);
   localparam int unsigned Depth = NumTickets + 1;
   localparam int unsigned IndexWidth = $clog2(Depth);
+  localparam int unsigned SkipDepth = 4;
+  localparam opt_need_t WidestNeed = opt_need_of(FmtFp32, dim_t'(MaxDim));
+  localparam int unsigned WidestGrad = 32'(WidestNeed.grad);
+  localparam int unsigned WidestRow = 32'(WidestNeed.row);
+  localparam int unsigned ReserveGrad = WidestGrad < GradBlocks ? WidestGrad : GradBlocks;
+  localparam int unsigned ReserveRow = WidestRow < RowBlocks ? WidestRow : RowBlocks;
 
   typedef struct packed {
     opt_need_t need;
@@ -42,16 +50,18 @@ module mrb_out_credit_formal
       .Cfg   (Cfg),
       .Queues(Queues)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .head_need   (head_need),
-      .head_pipe   (head_pipe),
-      .head_moved  (head_moved),
-      .take_valid  (take_valid),
-      .take_queue  (take_queue),
-      .credit_valid(credit_valid),
-      .credit      (credit),
-      .fit         (fit)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head_need      (head_need),
+      .head_pipe      (head_pipe),
+      .head_moved     (head_moved),
+      .take_valid     (take_valid),
+      .take_queue     (take_queue),
+      .credit_valid   (credit_valid),
+      .credit         (credit),
+      .grad_done_valid(done_valid),
+      .grad_done_queue(done_queue),
+      .fit            (fit)
   );
 
   // headers sent and not yet decided, in order
@@ -222,8 +232,66 @@ module mrb_out_credit_formal
   sent_bound :
   assert property (@(posedge clk) !rst_n || 32'(sent_count_q) + used_tickets_q <= NumTickets);
 
-  // property
+  // Segments in the optimizer per queue, from the take to the done. mrb_optim keeps at most four
+  // skipped headers whose done is still to come, and every other segment holds a ticket.
+  int unsigned segments_q[Queues];
+  int unsigned segments_total;
+  int unsigned idle_count;
+  logic [Queues-1:0] idle;
+
+  always_comb begin
+    segments_total = 0;
+    idle_count = 0;
+    for (int q = 0; q < Queues; q++) begin
+      idle[q] = segments_q[q] == 0;
+      segments_total = segments_total + segments_q[q];
+      idle_count = idle_count + 32'(idle[q]);
+    end
+  end
+
+  always_comb begin
+    if (reset_done_q) begin
+      if (done_valid) assume (32'(done_queue) < Queues && segments_q[done_queue] != 0);
+      if (take_valid) assume (segments_total < NumTickets + SkipDepth);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < Queues; q++) segments_q[q] <= 0;
+    end else begin
+      for (int q = 0; q < Queues; q++) begin
+        segments_q[q] <= segments_q[q] + 32'(take_valid && take_queue == queue_t'(q)) -
+            32'(done_valid && done_queue == queue_t'(q));
+      end
+    end
+  end
+
+  // free space in the unit's terms, a take in the take register counted free
+  int unsigned spare_tickets;
+  int unsigned spare_grad;
+  int unsigned spare_row[NumPorts];
+
+  assign spare_tickets = NumTickets - sent_tickets - used_tickets_q - back_tickets;
+  assign spare_grad = GradBlocks - sent_grad - used_grad_q - back_grad;
+  assign spare_row[0] = RowBlocks - sent_row[0] - used_row_q[0] - back_row[0];
+  assign spare_row[1] = RowBlocks - sent_row[1] - used_row_q[1] - back_row[1];
+
+  for (genvar q = 0; q < Queues; q++) begin : g_segments
+    segments_match :
+    assert property (@(posedge clk) !rst_n || 32'(u_dut.segments_q[q]) == segments_q[q]);
+  end
+
+  // properties
   credit_room :
   assert property (@(posedge clk) !rst_n || !decide || arrive_skip || room);
+
+  // a queue with segments in the optimizer leaves a row for each idle queue and, while there is
+  // one, the reserve in both rings
+  take_reserve :
+  assert property (@(posedge clk) !rst_n || !take_valid || idle[take_queue] ||
+    spare_tickets > idle_count && (idle_count == 0 ||
+    spare_grad >= 32'(taken.need.grad) + ReserveGrad &&
+    spare_row[taken.pipe] >= 32'(taken.need.row) + ReserveRow));
 
 endmodule

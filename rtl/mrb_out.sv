@@ -478,16 +478,18 @@ module mrb_out
         .Cfg   (Cfg),
         .Queues(Queues)
     ) u_credit (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .head_need   (head_need),
-        .head_pipe   (head_pipe),
-        .head_moved  (head_moved),
-        .take_valid  (credit_take),
-        .take_queue  (select_queue),
-        .credit_valid(credit_valid),
-        .credit      (credit),
-        .fit         (credit_fit)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .head_need      (head_need),
+        .head_pipe      (head_pipe),
+        .head_moved     (head_moved),
+        .take_valid     (credit_take),
+        .take_queue     (select_queue),
+        .credit_valid   (credit_valid),
+        .credit         (credit),
+        .grad_done_valid(grad_done_valid),
+        .grad_done_queue(grad_done.queue_id),
+        .fit            (credit_fit)
     );
 
     mrb_out_record #(
