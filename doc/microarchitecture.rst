@@ -1099,6 +1099,22 @@ fit is registered to keep the compare out of the select path. The take lands
 a cycle after the select, so every fit is held low for two cycles after a
 take, and a queue's fit for one cycle after its head moves.
 
+Part of the optimizer is kept for queues with no gradient bag in it.
+``mrb_out_credit`` counts each queue's bags from the select to the bag's
+``grad_done``, which comes once for every gradient bag sent, skipped ones
+included. A queue whose count is zero is idle, and its head fits as above.
+The head of a busy queue fits only if more tickets are free than there are
+idle queues and, while any queue is idle, the gradient ring and the row ring
+of the bag's port each still hold the reserve once the bag's blocks are
+taken. The reserve is the need of an FP32 row of dimension 512 (8 blocks in
+each ring), or the whole ring where that is smaller, as at ``MrbLayoutCfg``.
+A queue whose bags wait behind a locked row therefore never holds the space
+that an idle queue's next bag needs. The count of idle queues is registered
+and lags the bag counts by a cycle. To avoid judging a busy queue on a stale
+count, its fit is also held low for two cycles after a ``grad_done`` that
+empties a queue. Assertion ``mrb_out_credit_take_reserve`` checks the
+reserve at every take of a busy queue.
+
 Each queue keeps one counter per value of ``job[0]``, raised when a bag of
 that job is selected and lowered by the bag's vector ``wr_done`` or its
 ``grad_done``. The counters also collect the lowest bag with a write error

@@ -131,12 +131,22 @@ Unit tests
 The optimizer model of ``tb_mrb_out_train`` keeps the space of every
 gradient header it takes (a ticket, ``ceil(dim / 16)`` gradient beats and
 the row's beats in the bag's format on its port, each rounded up to blocks of
-four beats, from the sizes of
-``MrbTrainCfg``) and fails on a header beyond it. It gives the space back
-with each ``grad_done`` on ``credit``. Twice in a run it holds every
-``grad_done`` for 4,000 cycles, as a row behind a host lock would, and the
-bench counts the vectors written while a finished gradient bag waits for
-space. It fails when none was.
+four beats) in an optimizer of 8 rows and 256 beats behind four queues, and
+fails on a header beyond it. It gives the space back with each ``grad_done``
+on ``credit``. Twice in a run it holds every ``grad_done`` for 4,000 cycles,
+as a row behind a host lock would, and the bench counts the vectors written
+while a finished gradient bag waits for space. It fails when none was. A bag
+also waits for space when its queue has bags in the optimizer and it would
+take the space kept for idle queues.
+
+Two cases at the end withhold the ``grad_done`` and credit of queue 0 alone,
+as rows that never finish. Queue 0 runs a gradient job of 16 bags, of random
+shapes in the first case and FP32 rows of dimension 512 in the second. Once
+its bags are pooled and its headers have stopped, the bench fails when fewer
+tickets are free than there are idle queues (three), when the gradient ring
+or a row ring has fewer than 8 blocks free, or when queue 0's next bag would
+have left all of that free. A gradient job of 8 bags on queue 1 must then
+finish within 10,000 cycles, and queue 0 must send nothing meanwhile.
 
 The split-row case of ``tb_mrb_pool`` runs four rounds. A deterministic
 BF16 bag of two rows returns the first beats of its second row, which wait in
@@ -1232,6 +1242,15 @@ assume these contract terms from the checker instance.
      - k-induction, depth 4, proved
      - ``mrb_optim_credit_room``, ``mrb_out_credit_take_fit``,
        ``mrb_out_credit_bound``
+   * - ``take_reserve``
+     - A take of a queue with bags in the optimizer leaves more tickets
+       free than there are idle queues and, while one is idle, the reserve
+       free in the gradient ring and in the row ring of its port. The
+       harness counts each queue's bags from the take to its ``grad_done``,
+       and ``segments_match`` holds the unit's counts to it.
+     - ``mrb_out_credit``, as above
+     - k-induction, depth 4, proved
+     - ``mrb_out_credit_take_reserve``, ``mrb_out_credit_done_sent``
 
 The assumptions are as follows:
 
@@ -1276,6 +1295,10 @@ The assumptions are as follows:
   names a queue within the configuration whose fit is high and whose head
   moves. Headers are decided in the order they were taken, each at any time
   and skipped or not, and the space in use is freed in order at any time.
+  A ``grad_done`` names a queue with a bag taken and not yet done, and a
+  take comes only while fewer than the tickets plus four bags are in the
+  optimizer, because a skipped header gives its ticket back before its
+  ``grad_done`` and ``mrb_optim`` queues at most four of them.
 
 A commit can wait up to four cycles for a count entry. When the committing
 table's entry still counts bags and the only reusable entry has just died,
@@ -1509,6 +1532,23 @@ exactly once. ``PROOFS`` selects the faults of the named proofs as well.
      - row ring space is always taken from port 0, so headers of port 1
        are sent beyond that port's row ring
      - ``row_kept``, step 5
+   * - c03
+     - ``mrb_out_credit``, 8
+     - a queue with bags in the optimizer is sent against the whole free
+       space, so the space kept for idle queues is taken
+     - ``take_reserve``, step 6
+   * - c04
+     - ``mrb_out_credit``, 16
+     - the fit of a busy queue is held low only in the cycle of the done
+       that empties another queue, so a select two cycles after that done
+       sees an idle count that misses the emptied queue
+     - ``take_reserve``, step 14
+   * - c05
+     - ``mrb_out_credit``, 16
+     - the fit of a busy queue is not held low in the cycle of the done
+       that empties another queue, so a select in the cycle after that done
+       sees an idle count that misses the emptied queue
+     - ``take_reserve``, step 14
 
 The retire watermark of ``mrb_tblver`` is bounded at depth 10 from reset,
 which covers a version retired after its last release but not a long

@@ -2,18 +2,21 @@ module tb_mrb_out_train;
   import mrb_pkg::*;
   import mrb_tb_fp_pkg::*;
 
+  localparam int unsigned Queues = 4;
+
   // An optimizer of 8 rows, so that the rows the model holds fill it with the few gradient jobs
-  // that the bench keeps open.
+  // that the bench keeps open. Its rings hold the kept space of an FP32 row of dimension 512
+  // three times over in the gradient ring and twice in each row ring.
   function automatic mrb_cfg_t small_optimizer(input mrb_cfg_t base);
     mrb_cfg_t cfg;
     cfg = base;
+    cfg.num_queues = Queues;
     cfg.optim_rows = 8;
-    cfg.optim_beats = 128;
+    cfg.optim_beats = 256;
     return cfg;
   endfunction
 
   localparam mrb_cfg_t Cfg = small_optimizer(MrbTrainCfg);
-  localparam int unsigned Queues = 4;
   localparam int unsigned TargetJobs = 300;
   localparam int unsigned WatchdogCycles = 20000;
   localparam logic [47:0] OutputBase = 48'h7f12_3400_0000;
@@ -221,13 +224,22 @@ module tb_mrb_out_train;
   // the rings hold half and a quarter of the optimizer beats, in blocks of four beats
   localparam int unsigned OptGradBlocks = Cfg.optim_beats / 2 / 4;
   localparam int unsigned OptRowBlocks = Cfg.optim_beats / 4 / 4;
+  // kept for queues with no segment in the optimizer, the blocks of an FP32 row of dimension 512
+  localparam int unsigned KeptGradBlocks = 8;
+  localparam int unsigned KeptRowBlocks = 8;
   bag_item grad_item;
   int grad_beat_count;
   grad_item_t grad_dones[$];
   int opt_tickets;
   int opt_grad_blocks;
   int opt_row_blocks[NumPorts];
+  int optim_segments[Queues];
   bit hold_dones;
+  int withheld_queue;
+  int directed_queue;
+  int directed_bags;
+  int directed_dim;
+  longint unsigned last_header;
   int held_phases;
   int vectors_past_waiting;
 
@@ -261,14 +273,24 @@ module tb_mrb_out_train;
     return ((item.dim * (item.out_fmt == OutFp32 ? 4 : 2) + 63) / 64 + 3) / 4;
   endfunction
 
-  // a finished gradient bag that the optimizer has no room for
+  // A finished gradient bag that the optimizer has no room for, or whose queue has segments in
+  // the optimizer and would take the space kept for idle queues.
   function automatic bit grad_waiting();
+    int idle;
+    idle = 0;
+    foreach (optim_segments[q]) if (optim_segments[q] == 0) idle++;
     foreach (slots[p, s]) begin
       bag_item item;
+      bit busy;
       item = slots[p][s];
-      if (item != null && item.grad && item.done_sent && !item.headed &&
-          (opt_tickets == OptTickets || opt_grad_blocks + grad_blocks_of(item) > OptGradBlocks ||
-           opt_row_blocks[item.pipe] + row_blocks_of(item) > OptRowBlocks))
+      if (item == null || !item.grad || !item.done_sent || item.headed) continue;
+      busy = optim_segments[item.queue_id] != 0;
+      if (opt_tickets == OptTickets || opt_grad_blocks + grad_blocks_of(item) > OptGradBlocks ||
+          opt_row_blocks[item.pipe] + row_blocks_of(item) > OptRowBlocks)
+        return 1'b1;
+      if (busy && (int'(OptTickets) - opt_tickets - 1 < idle || idle != 0 &&
+          (int'(OptGradBlocks) - opt_grad_blocks - grad_blocks_of(item) < int'(KeptGradBlocks) ||
+           int'(OptRowBlocks) - opt_row_blocks[item.pipe] - row_blocks_of(item) < int'(KeptRowBlocks))))
         return 1'b1;
     end
     return 1'b0;
@@ -379,6 +401,7 @@ module tb_mrb_out_train;
     opt_tickets = 0;
     opt_grad_blocks = 0;
     foreach (opt_row_blocks[p]) opt_row_blocks[p] = 0;
+    foreach (optim_segments[q]) optim_segments[q] = 0;
     end_queue.delete();
     ends_pending = 0;
   endfunction
@@ -583,8 +606,10 @@ module tb_mrb_out_train;
         opt_tickets++;
         opt_grad_blocks += grad_blocks_of(grad_item);
         opt_row_blocks[grad_item.pipe] += row_blocks_of(grad_item);
+        optim_segments[grad_item.queue_id]++;
         grad_item.headed = 1'b1;
         grad_beat_count = 0;
+        last_header = cycle;
       end
       if (grad_beat_valid && grad_item == null) fail("gradient beat before its header");
       if (grad_beat_valid && grad_beat_ready) begin
@@ -615,7 +640,7 @@ module tb_mrb_out_train;
       if (grad_dones.size() != 0 && !hold_dones) begin
         int pick;
         pick = $urandom % grad_dones.size();
-        if (cycle >= grad_dones[pick].at) begin
+        if (cycle >= grad_dones[pick].at && int'(grad_dones[pick].item.queue_id) != withheld_queue) begin
           job_item job;
           bag_item item;
           job = grad_dones[pick].job;
@@ -623,6 +648,7 @@ module tb_mrb_out_train;
           opt_tickets--;
           opt_grad_blocks -= grad_blocks_of(item);
           opt_row_blocks[item.pipe] -= row_blocks_of(item);
+          optim_segments[item.queue_id]--;
           credit_valid <= 1'b1;
           credit <= '0;
           credit.tickets <= 2'd1;
@@ -722,20 +748,23 @@ module tb_mrb_out_train;
       end
 
       // dispatch
-      if (generate_on && $urandom % 3 == 0) begin
+      if ((generate_on || directed_queue >= 0) && $urandom % 3 == 0) begin
         queue_t queue_id;
-        queue_id = queue_t'($urandom % Queues);
-        if (open_job[queue_id] == null && jobs_started < TargetJobs && ends_pending == 0 &&
-            jobs[queue_id].size() < 2) begin
+        bit directed;
+        directed = directed_queue >= 0;
+        queue_id = directed ? queue_t'(directed_queue) : queue_t'($urandom % Queues);
+        if (open_job[queue_id] == null && (directed ? directed_bags != 0 : jobs_started < TargetJobs) &&
+            ends_pending == 0 && jobs[queue_id].size() < 2) begin
           job_item job;
           job = new();
           job.queue_id = queue_id;
           job.number = job_number[queue_id]++;
-          job.op = $urandom % 3 == 0 ? OpGrad : OpLookup;
+          job.op = directed || $urandom % 3 == 0 ? OpGrad : OpLookup;
           job.tag = $urandom;
           job.ring_index = ring_idx_t'($urandom);
-          job.bags = $urandom % 5 == 0 ? 0 : random_range(1, 10);
-          job.fetch_error = $urandom % 10 == 0 ? ErrIndexRange : ErrNone;
+          job.bags = directed ? directed_bags : $urandom % 5 == 0 ? 0 : random_range(1, 10);
+          if (directed) directed_bags = 0;
+          job.fetch_error = !directed && $urandom % 10 == 0 ? ErrIndexRange : ErrNone;
           job.fetch_bad = job.fetch_error != ErrNone ? 32'(random_range(0, 8)) : NoBadBag;
           job.first_bad = NoBadBag;
           open_job[queue_id] = job;
@@ -781,6 +810,10 @@ module tb_mrb_out_train;
                   pool_mode_e'($urandom % 4);
               item.out_fmt = out_fmt_e'($urandom % 3);
               item.dim = 8 * random_range(1, $urandom % 4 == 0 ? 64 : 12);
+              if (directed && directed_dim != 0) begin
+                item.out_fmt = OutFp32;
+                item.dim = directed_dim;
+              end
               item.rows = $urandom % 4 == 0 ? random_range(0, 3) : random_range(1, 70000) % 65536;
               item.error = $urandom % 20 == 0;
               item.count_idx = count_idx_t'($urandom);
@@ -830,6 +863,89 @@ module tb_mrb_out_train;
 
   `include "mrb_out_room_check.svh"
 
+  function automatic int free_tickets();
+    return OptTickets - opt_tickets;
+  endfunction
+
+  function automatic int free_grad_blocks();
+    return OptGradBlocks - opt_grad_blocks;
+  endfunction
+
+  function automatic int free_row_blocks(input int pipe);
+    return OptRowBlocks - opt_row_blocks[pipe];
+  endfunction
+
+  task automatic run_directed_job(input int queue_id, input int bags);
+    directed_bags = bags;
+    directed_queue = queue_id;
+    while (directed_bags != 0 || open_job[queue_id] != null) @(posedge clk);
+    directed_queue = -1;
+  endtask
+
+  // Queue 0's rows never finish, as rows held behind host locks would not. Queue 0 must stop at
+  // the space kept for the three idle queues, and queue 1's gradient bags must still be sent. A
+  // dimension of zero takes the bags' shapes at random, any other gives FP32 rows of that size.
+  task automatic stuck_queue_case(input int dim);
+    bag_item head;
+    int sent;
+    int idle_queues;
+    int gradients_before;
+    longint unsigned start;
+
+    idle_queues = Queues - 1;
+    directed_dim = dim;
+    withheld_queue = 0;
+    run_directed_job(0, 16);
+
+    // wait until every bag of queue 0 is pooled and no header has come for a while
+    do begin
+      @(posedge clk);
+      head = null;
+      foreach (slots[p, s]) begin
+        bag_item item;
+        item = slots[p][s];
+        if (item != null && item.queue_id == 0 && !item.done_sent) head = item;
+      end
+    end while (head != null || cycle - last_header < 500);
+
+    // the oldest bag of queue 0 still in its slot heads the queue
+    head = null;
+    foreach (slots[p, s]) begin
+      bag_item item;
+      item = slots[p][s];
+      if (item != null && item.queue_id == 0 && !item.headed && (head == null || item.index < head.index))
+        head = item;
+    end
+    sent = opt_tickets;
+    $display("stuck queue, dimension %0d: %0d segments sent, %0d tickets, %0d gradient blocks, %0d and %0d row blocks free",
+             dim, sent, free_tickets(), free_grad_blocks(), free_row_blocks(0), free_row_blocks(1));
+    if (head == null) fail("queue 0 sent every bag of its job, so it never reached the kept space");
+    if (sent == 0) fail("queue 0 sent no segment");
+    if (free_tickets() < idle_queues || free_grad_blocks() < int'(KeptGradBlocks) ||
+        free_row_blocks(0) < int'(KeptRowBlocks) || free_row_blocks(1) < int'(KeptRowBlocks))
+      fail("queue 0 with segments in the optimizer took space kept for the idle queues");
+    if (free_tickets() - 1 >= idle_queues &&
+        free_grad_blocks() - grad_blocks_of(head) >= int'(KeptGradBlocks) &&
+        free_row_blocks(head.pipe) - row_blocks_of(head) >= int'(KeptRowBlocks))
+      fail($sformatf("queue 0 holds back bag %0d although it leaves the kept space", head.index));
+
+    // another queue's gradient bags are sent and finish while queue 0 waits
+    gradients_before = gradients;
+    start = cycle;
+    run_directed_job(1, 8);
+    while (jobs[1].size() != 0 || expected_done[1].size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > 10000)
+        fail($sformatf("queue 1 sent %0d of 8 gradient bags while queue 0 held its optimizer space",
+                       gradients - gradients_before));
+    end
+    if (gradients - gradients_before != 8) fail("gradient bags of queue 1 missing");
+    if (opt_tickets != sent) fail("queue 0 sent a segment while queue 1 had one in the optimizer");
+
+    withheld_queue = -1;
+    directed_dim = 0;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -844,6 +960,11 @@ module tb_mrb_out_train;
     generate_on = 1'b0;
     ready_percent = 70;
     foreach (job_number[q]) job_number[q] = random_range(0, 255);
+    withheld_queue = -1;
+    directed_queue = -1;
+    directed_bags = 0;
+    directed_dim = 0;
+    last_header = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     generate_on = 1'b1;
@@ -870,6 +991,12 @@ module tb_mrb_out_train;
     // let every job end
     while (pending() != 0) @(posedge clk);
     generate_on = 1'b0;
+    repeat (50) @(posedge clk);
+
+    stuck_queue_case(0);
+    while (pending() != 0) @(posedge clk);
+    stuck_queue_case(MaxDim);
+    while (pending() != 0) @(posedge clk);
     repeat (50) @(posedge clk);
     foreach (slots[p, s]) if (slots[p][s] != null) fail("slot never freed");
     if (opt_tickets != 0 || opt_grad_blocks != 0) fail("optimizer space still in use at the end");
