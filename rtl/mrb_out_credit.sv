@@ -89,7 +89,8 @@ module mrb_out_credit
       going_idle_q <= 1'b0;
     end else begin
       for (int q = 0; q < Queues; q++) begin
-        segments_q[q] <= segments_q[q] + segment_count_t'(take_at[q]) - segment_count_t'(done_at[q]);
+        segments_q[q] <= segments_q[q] + segment_count_t'(take_at[q]) -
+            segment_count_t'(done_at[q]);
       end
       idle_count_q <= idle_count;
       going_idle_q <= going_idle;
