@@ -208,7 +208,7 @@ simulation speed was not measured, so it was not taken.
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-232.0 ps); hold fails by 30.0 ps at RAM macro pins in six units of `mrb_infer` and eight of `mrb_train` and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
+| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-211.6 ps); hold fails by 30.0 ps at RAM macro pins in six units of `mrb_infer` and eight of `mrb_train` and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
 | whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -247.4 ps setup, -30.0 ps hold, on the RTL before the fetch output FIFO, the larger hold pools and the optimizer credit; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver`; `mrb_train` -501.8 ps setup, -30.0 ps hold on the present RTL, worst path from the `init` output of `mrb_fetch_job` into `mrb_fetch_slots`, then the snapshot path at -482.5 ps (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
 | unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; all four with the earlier port hold budget (+125 ps minimum delays) and not repeated; `mrb_fetch_slots` with the present budget (20 ps both ways) +348.5 / +432.2 setup, +32.7 / +11.9 hold, recovery +876.3 / +1,205.1, removal +50.3 / +27.5, 8,842 cells (1,230 of them hold buffers), 1,112.3 um2, 3.3 GB peak, 4,938 s; all routed with 0 DRC. Only `mrb_fetch_slots` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
@@ -241,10 +241,10 @@ those changes (`make synth UNIT=name`), and their rows give those runs.
 Before the change `mrb_rowlock` had 266,351 cells and 42,231 um2, with
 181.0 ps of setup slack. The `mrb_train` rows and the `mrb_train` whole
 figures come from `make synth VARIANT=train` on the RTL before the
-out-of-order optimizer tickets and the job end room, followed by a run with
-`SYN_RESUME=1` on the present RTL, which ran `mrb_optim`, `mrb_out` and
-`mrb_fetch_job` again and kept the other units, whose split designs had not
-changed.
+out-of-order optimizer tickets and the job end room, followed by runs with
+`SYN_RESUME=1` on later RTL, which ran again only the units whose split
+designs had changed. The last of them, on the present RTL, ran `mrb_optim`
+and `mrb_out`.
 
 | unit | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) |
 | --- | --- | --- | --- | --- | --- |
@@ -253,7 +253,7 @@ changed.
 | `mrb_dequant` (per port) | 279.2 | 1,257.0 | -2.3 | 283,680 | 42,550 |
 | `mrb_rowlock` | 242.9 | 242.9 | -30.0 | 361,984 | 68,032 |
 | `mrb_out` | 246.3 | 594.0 | 10.0 | 235,768 | 30,808 |
-| `mrb_out` in `mrb_train` | -232.0 | -232.0 | -30.0 | 333,781 | 42,672 |
+| `mrb_out` in `mrb_train` | -211.6 | -211.6 | -30.0 | 336,739 | 42,924 |
 | `mrb_fetch_slots` (per pipe) | 300.5 | 301.1 | 13.4 | 231,240 | 30,548 |
 | `mrb_fetch_job` | -524.8 (`job_pending` to `req`) | 649.2 | 9.0 | 130,136 | 17,771 |
 | `mrb_tblver` | -151.5 (`count_release_idx` to a register) | 662.6 | -30.0 | 114,309 | 16,527 |
@@ -263,9 +263,9 @@ changed.
 | `mrb_fetch_issue` (per pipe) | 289.1 (`issue_ready` to `output_free`) | 1,160.2 | -30.0 | 37,718 | 10,535 |
 | `mrb_regs` | 283.6 | 1,675.2 | 9.2 | 28,379 | 3,816 |
 | `mrb_qsched` | 170.5 | 1,117.7 | 2.8 | 17,010 | 2,041 |
-| `mrb_optim` in `mrb_train` | 184.6 | 526.7 | -30.0 | 639,472 | 124,887 |
+| `mrb_optim` in `mrb_train` | 184.5 | 327.9 | -30.0 | 690,523 | 131,435 |
 | `mrb_infer` whole, from the unit models | -247.4 | -247.4 | -30.0 | 5,158,617 | 896,694 |
-| `mrb_train` whole, from the unit models | -501.8 | -501.8 | -30.0 | 6,132,825 | 1,081,185 |
+| `mrb_train` whole, from the unit models | -501.8 | -501.8 | -30.0 | 6,186,834 | 1,087,985 |
 
 The last glue analysis of `mrb_infer` took 246 s and 1.0 GB (214 s and
 1.1 GB for `mrb_train`). The worst path of `mrb_train`, at -501.8 ps, runs
@@ -284,9 +284,7 @@ unit does not use, and fails on them as on the slack.
 
 The ports have a hold budget of 20 ps both ways (interface specification,
 Ports). The hold figures of the unit table are all from runs with that
-budget, except the `mrb_train` rows of `mrb_out` and `mrb_optim`, which are
-from the earlier budget of +125 ps minimum delays, under which no output
-hold check could fail. The table below compares the two budgets for the units
+budget. The table below compares the two budgets for the units
 that were run with both.
 
 | unit | hold, earlier budget (ps) | hold, present budget (ps) | worst path now |
@@ -463,7 +461,7 @@ every top-level test.
   8 tables, with the fetch unit driving a real `mrb_tblver`, not at the top
   level, because every top-level testbench is built at 64 tables.
 - Register to register, every unit meets setup in its own run except
-  `mrb_out` in `mrb_train` (-232.0 ps, from the head of the drain order into
+  `mrb_out` in `mrb_train` (-211.6 ps, from the head of the drain order into
   the job counters of the record writer), whose training build has had no
   redesign for timing. `mrb_fetch_bags` now meets (+719.0 ps in `mrb_infer`) after
   three redesigns: registered per-queue ready flags and a four-stage former,
