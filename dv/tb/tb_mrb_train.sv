@@ -111,6 +111,7 @@ module tb_mrb_train;
 `include "mrb_tests_lockslots.svh"
 `include "mrb_tests_lockmix.svh"
 `include "mrb_tests_gradhot.svh"
+`include "mrb_tests_gradkeep.svh"
 `include "mrb_tests_lockend.svh"
   endclass
 
@@ -132,6 +133,7 @@ module tb_mrb_train;
       bit known;
       suite.run_train_test(test_name, known);
       if (!known) suite.run_gradhot_test(test_name, known);
+      if (!known) suite.run_gradkeep_test(test_name, known);
       if (!known) suite.run_test(test_name);
     end
     finish();
