@@ -825,6 +825,41 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        of the last release, no read or write of a hot row falls between its
        lock and release acknowledges, and every row and state word ends as
        the model gives it.
+   * - ``lock_grad_queues``
+     - Software locks rows 23 and 24 of an FP32 table of 5,000 rows of
+       dimension 16 and writes new contents into both. Queues 2 and 5 then
+       each run an SGD job of 160 segments, 100 to 150 of them (drawn from
+       the seed) on row 23 for queue 2 and on row 24 for queue 5, at random
+       places, and the others on rows of their own. Once the segments of
+       rows clear of the locks stop completing, queue 3 runs an SGD or
+       Adagrad job of 60 other rows, and queues 0 and 1 get lookups of 40
+       and 30 bags of rows that no gradient job updates. Memory latency is
+       1 to 6 cycles.
+     - Queue 3's record and both lookup jobs arrive within the kept-space
+       bound below under both locks, bit for bit. No record of queues 2 and
+       5 and no read or write of rows 23 and 24 come before the releases.
+       After them, every row, padding included, and every state word match
+       the model, rows 23 and 24 as the updates of the contents written
+       under the locks.
+   * - ``lock_grad_wide``
+     - Software locks row 7 of an FP32 table of 1,200 rows of dimension 512
+       and writes new contents into it. Queue 2 runs a gradient job of 40
+       segments, 30 of them on row 7 at random places. Once its other
+       segments stop completing, queue 3 runs a gradient job of 30 rows of
+       dimension 512, on the same table or on a second FP32 table of
+       dimension 512 (drawn from the seed).
+     - Queue 3's record arrives within the kept-space bound below with row
+       7 locked, and queue 2's only after the release. Every row and state
+       word of both tables then match the model.
+   * - ``grad_wide_narrow``
+     - Queues 0 and 1 run SGD jobs of 2,000 segments on an FP32 table of
+       dimension 16, queue 0 on rows below 4,000 and queue 1 on rows from
+       4,000, and a further job is posted on each whenever fewer than two
+       of its jobs are pending. 3,000 cycles later queue 2 runs a gradient
+       job of 20 rows of an FP32 table of dimension 512. No row is locked.
+     - Queue 2's record arrives within the kept-space bound below while
+       both narrow queues still have jobs pending. Every row and state word
+       of both tables then match the model.
    * - ``lock_opt_hot``
      - Queue 3 runs an SGD job of 200 segments of one or two entries, all on
        row 5 of an FP32 table of dimension 32, with the default memory
@@ -923,6 +958,21 @@ must equal the row before or the next value. The state words come from the
 model directly, because each job has its own state array. The bound of
 200,000 cycles covers about 50 updates of every hot row one after another at
 1 to 6 cycles of memory latency.
+
+The kept-space bound of ``lock_grad_queues``, ``lock_grad_wide`` and
+``grad_wide_narrow`` follows from the rule that a queue with no segment in
+the optimizer sends a segment whenever it fits. The optimizer keeps a row
+and the space of an FP32 segment of dimension 512 for such a queue, so in
+the worst case its segments pass one at a time. Each segment then needs its
+lock, its row and gradient reads, two writes and their B responses, about
+ten dependent accesses of at most 6 cycles with the pipeline behind them.
+The bound allows 3,000 cycles per job for the descriptor, offsets and
+record, plus 500 cycles per segment of dimension 16 or per bag of a lookup
+job and 1,000 cycles per segment of dimension 512, whose vectors take 32
+beats each. This gives 33,000 cycles for queue 3 and 41,000 cycles for the
+two lookup jobs in ``lock_grad_queues``, 33,000 cycles for the wide job in
+``lock_grad_wide`` and 23,000 cycles for the wide job in
+``grad_wide_narrow``, each counted from its doorbell.
 
 The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
 16 bits, one rounding of x to BF16 has mean x and an error of less than one

@@ -16,6 +16,35 @@
       return bound;
     endfunction
 
+    // each job complete within its own bound of posted, with the cycle it completed at
+    task keep_expect_done(string what, mrb_job jobs[$], longint unsigned posted, longint unsigned bounds[$]);
+      longint unsigned done_at[$];
+      longint unsigned longest = 0;
+      int left = jobs.size();
+      foreach (jobs[i]) begin
+        done_at.push_back(0);
+        if (bounds[i] > longest) longest = bounds[i];
+      end
+      while (left != 0 && cycle - posted < longest) begin
+        @(posedge clk);
+        foreach (jobs[i])
+          if (done_at[i] == 0 && !mix_pending(jobs[i])) begin
+            done_at[i] = cycle;
+            left--;
+          end
+      end
+      foreach (jobs[i])
+        if (done_at[i] == 0 || done_at[i] - posted > bounds[i]) begin
+          string progress = $sformatf("%0d of %0d vectors out", jobs[i].next_bag, jobs[i].num_bags());
+          if (jobs[i].op == 2) progress = $sformatf("no record of its %0d segments", jobs[i].num_bags());
+          if (done_at[i] != 0) progress = $sformatf("done after %0d cycles", done_at[i] - posted);
+          tb_error($sformatf("%s: queue %0d %s job tag 0x%0h not complete within %0d cycles of posting, %s", what,
+                             jobs[i].queue, mix_kind(jobs[i]), jobs[i].tag, bounds[i], progress));
+        end else
+          tb_note($sformatf("%s: queue %0d %s job done %0d cycles after posting, bound %0d", what, jobs[i].queue,
+                            mix_kind(jobs[i]), done_at[i] - posted, bounds[i]));
+    endtask
+
     // segments of a job whose rows show their planned update, rows in skip excluded
     function int keep_rows_done(mrb_job j, longint skip[$]);
       int done = 0;
@@ -126,8 +155,9 @@
       posted = cycle;
       hot_post_grad(second, "rows clear of the locks");
       foreach (lookups[i]) mix_post(lookups[i], "lookup under the locks");
-      hot_expect_done("gradient job beside both locked rows", {second}, posted, keep_bound({second}, KeepSegmentCycles));
-      hot_expect_done("lookups beside both locked rows", lookups, posted, keep_bound(lookups, KeepSegmentCycles));
+      keep_expect_done("jobs beside both locked rows", {second, lookups[0], lookups[1]}, posted,
+                       {keep_bound({second}, KeepSegmentCycles), keep_bound(lookups, KeepSegmentCycles),
+                        keep_bound(lookups, KeepSegmentCycles)});
       if (!mix_pending(hot_a)) tb_error("record of the queue 2 gradient job written while row 23 was locked by software");
       if (!mix_pending(hot_b)) tb_error("record of the queue 5 gradient job written while row 24 was locked by software");
 
@@ -189,8 +219,8 @@
       second = grad_plan_job(3, other_table, rows, urand_range(0, 1), 3);
       posted = cycle;
       hot_post_grad(second, "rows clear of the lock");
-      hot_expect_done("wide gradient job beside the locked row", {second}, posted,
-                      keep_bound({second}, KeepWideSegmentCycles));
+      keep_expect_done("wide gradient job beside the locked row", {second}, posted,
+                       {keep_bound({second}, KeepWideSegmentCycles)});
       if (!mix_pending(hot)) tb_error("record of the queue 2 gradient job written while row 7 was locked by software");
 
       hot_release(0, d, Locked);
@@ -257,8 +287,8 @@
       wide_job = grad_plan_job(2, 1, rows, urand_range(0, 1), 3);
       posted = cycle;
       hot_post_grad(wide_job, "wide segments beside full narrow queues");
-      hot_expect_done("wide gradient job beside narrow queues", {wide_job}, posted,
-                      keep_bound({wide_job}, KeepWideSegmentCycles));
+      keep_expect_done("wide gradient job beside narrow queues", {wide_job}, posted,
+                       {keep_bound({wide_job}, KeepWideSegmentCycles)});
       for (int q = 0; q < 2; q++)
         if (sb.pending[q].size() == 0) tb_error($sformatf("queue %0d ran out of narrow jobs before the wide job ended", q));
       keep_stop = 1;
