@@ -7,6 +7,11 @@
     localparam int KeepSegmentCycles = 500;
     localparam int KeepWideSegmentCycles = 1000;
 
+    // With the default memory of up to 432 cycles per access, a lone segment waits for its rows entry, its
+    // gradient vectors, its row and state reads and the B responses of its writes, five dependent accesses of
+    // about 2,200 cycles, so 3,000 cycles are allowed per segment.
+    localparam int KeepSlowSegmentCycles = 3000;
+
     bit keep_stop;
     mrb_job keep_jobs[$];
 
@@ -236,6 +241,27 @@
       check_cpl_producers();
     endtask
 
+    // peak of row reads less row writes issued on a table, a lower bound on its rows in the optimizer
+    int keep_rows_peak;
+
+    task keep_watch_table(mrb_tbl_desc d);
+      longint unsigned hi = d.base + d.rows * longint'(d.stride);
+      int open_rows = 0;
+      keep_rows_peak = 0;
+      while (!keep_stop) begin
+        @(negedge clk);
+        for (int p = 0; p < NumPorts; p++) begin
+          if (mem_req[p].ar_valid && mem_rsp[p].ar_ready && longint'(mem_req[p].ar.addr) >= d.base &&
+              longint'(mem_req[p].ar.addr) < hi)
+            open_rows++;
+          if (mem_req[p].aw_valid && mem_rsp[p].aw_ready && longint'(mem_req[p].aw.addr) >= d.base &&
+              longint'(mem_req[p].aw.addr) < hi)
+            open_rows--;
+        end
+        if (open_rows > keep_rows_peak) keep_rows_peak = open_rows;
+      end
+    endtask
+
     // narrow SGD jobs on one queue, another posted whenever fewer than two wait, until keep_stop
     task keep_feed_narrow(int queue_id, longint first, int segments);
       while (!keep_stop) begin
@@ -253,11 +279,12 @@
     endtask
 
     // Queues 0 and 1 keep the optimizer full of SGD segments of dimension 16 while queue 2 runs 20 segments of
-    // dimension 512, with no lock.
+    // dimension 512, with no lock. The default memory latency keeps each narrow row in the optimizer for
+    // about a thousand cycles, so the two queues can hold every row.
     task test_grad_wide_narrow();
       localparam int NarrowSegments = 2000;
       localparam int WideSegments = 20;
-      localparam int Lag = 3000;
+      localparam int Lag = 10_000;
       mrb_tbl_desc narrow;
       mrb_tbl_desc wide;
       mrb_job wide_job;
@@ -266,7 +293,6 @@
       int rows_before;
       longint unsigned posted;
       start_block();
-      short_memory();
       make_table(0, TbFmtFp32, 16, 8000, 0, narrow);
       make_table(1, TbFmtFp32, 512, 200, 0, wide);
       hot_snapshot(narrow);
@@ -280,6 +306,7 @@
       fork
         keep_feed_narrow(0, 0, NarrowSegments);
         keep_feed_narrow(1, 4000, NarrowSegments);
+        keep_watch_table(narrow);
       join_none
       repeat (Lag) @(posedge clk);
 
@@ -288,7 +315,8 @@
       posted = cycle;
       hot_post_grad(wide_job, "wide segments beside full narrow queues");
       keep_expect_done("wide gradient job beside narrow queues", {wide_job}, posted,
-                       {keep_bound({wide_job}, KeepWideSegmentCycles)});
+                       {keep_bound({wide_job}, KeepSlowSegmentCycles)});
+      tb_note($sformatf("up to %0d narrow rows read and not yet written", keep_rows_peak));
       for (int q = 0; q < 2; q++)
         if (sb.pending[q].size() == 0) tb_error($sformatf("queue %0d ran out of narrow jobs before the wide job ended", q));
       keep_stop = 1;
