@@ -855,11 +855,11 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
      - Queues 0 and 1 run SGD jobs of 2,000 segments on an FP32 table of
        dimension 16, queue 0 on rows below 4,000 and queue 1 on rows from
        4,000, and a further job is posted on each whenever fewer than two
-       of its jobs are pending. 10,000 cycles later queue 2 runs a gradient
+       of its jobs are pending. 15,000 cycles later queue 2 runs a gradient
        job of 20 rows of an FP32 table of dimension 512. No row is locked,
-       and the memory has its default latency, so every narrow row stays
-       in the optimizer for about a thousand cycles and the two queues can
-       hold all of its rows.
+       and reads take 1,000 to 1,032 cycles, so every narrow row stays in
+       the optimizer for a few thousand cycles and the two queues can hold
+       all of its rows.
      - Queue 2's record arrives within the kept-space bound below while
        both narrow queues still have jobs pending. Every row and state word
        of both tables then match the model. The log gives the peak of
@@ -974,14 +974,14 @@ ten dependent accesses of at most 6 cycles with the pipeline behind them.
 The bound allows 3,000 cycles per job for the descriptor, offsets and
 record, plus 500 cycles per segment of dimension 16 or per bag of a lookup
 job and 1,000 cycles per segment of dimension 512, whose vectors take 32
-beats each. ``grad_wide_narrow`` runs with the default memory of up to 432
-cycles per access, where a lone segment waits for five dependent accesses
-(its rows entry, its gradient vectors, its row and state reads and the B
-responses of its writes), so it allows 3,000 cycles per segment. This gives
-33,000 cycles for queue 3 and 41,000 cycles for the two lookup jobs in
-``lock_grad_queues``, 33,000 cycles for the wide job in ``lock_grad_wide``
-and 63,000 cycles for the wide job in ``grad_wide_narrow``, each counted
-from its doorbell.
+beats each. ``grad_wide_narrow`` runs with reads of up to 1,032 cycles.
+There a job waits for its descriptor, offsets and indices, and a lone
+segment for its rows entry, its gradient vectors, its row and state reads
+and the B responses of its writes, so the bound allows 6,000 cycles per job
+and per segment. This gives 33,000 cycles for queue 3 and 41,000 cycles for
+the two lookup jobs in ``lock_grad_queues``, 33,000 cycles for the wide job
+in ``lock_grad_wide`` and 126,000 cycles for the wide job in
+``grad_wide_narrow``, each counted from its doorbell.
 
 The bound of ``grad_sr`` follows from the rounding rule. With r uniform over
 16 bits, one rounding of x to BF16 has mean x and an error of less than one

@@ -7,10 +7,11 @@
     localparam int KeepSegmentCycles = 500;
     localparam int KeepWideSegmentCycles = 1000;
 
-    // With the default memory of up to 432 cycles per access, a lone segment waits for its rows entry, its
-    // gradient vectors, its row and state reads and the B responses of its writes, five dependent accesses of
-    // about 2,200 cycles, so 3,000 cycles are allowed per segment.
-    localparam int KeepSlowSegmentCycles = 3000;
+    // With reads of up to 1,032 cycles, a job waits for its descriptor, offsets and indices, and a lone segment
+    // for its rows entry, its gradient vectors, its row and state reads and the B responses of its writes,
+    // so 6,000 cycles are allowed per job and per segment.
+    localparam int KeepSlowLatency = 1000;
+    localparam int KeepSlowCycles = 6000;
 
     bit keep_stop;
     mrb_job keep_jobs[$];
@@ -279,12 +280,12 @@
     endtask
 
     // Queues 0 and 1 keep the optimizer full of SGD segments of dimension 16 while queue 2 runs 20 segments of
-    // dimension 512, with no lock. The default memory latency keeps each narrow row in the optimizer for
-    // about a thousand cycles, so the two queues can hold every row.
+    // dimension 512, with no lock. Reads of about 1,000 cycles keep each narrow row in the optimizer for
+    // a few thousand cycles, so the two queues can hold every row.
     task test_grad_wide_narrow();
       localparam int NarrowSegments = 2000;
       localparam int WideSegments = 20;
-      localparam int Lag = 10_000;
+      localparam int Lag = 15_000;
       mrb_tbl_desc narrow;
       mrb_tbl_desc wide;
       mrb_job wide_job;
@@ -293,6 +294,7 @@
       int rows_before;
       longint unsigned posted;
       start_block();
+      for (int p = 0; p < NumPorts; p++) mem[p].latency = KeepSlowLatency;
       make_table(0, TbFmtFp32, 16, 8000, 0, narrow);
       make_table(1, TbFmtFp32, 512, 200, 0, wide);
       hot_snapshot(narrow);
@@ -315,7 +317,7 @@
       posted = cycle;
       hot_post_grad(wide_job, "wide segments beside full narrow queues");
       keep_expect_done("wide gradient job beside narrow queues", {wide_job}, posted,
-                       {keep_bound({wide_job}, KeepSlowSegmentCycles)});
+                       {longint'(KeepSlowCycles) * longint'(1 + WideSegments)});
       tb_note($sformatf("up to %0d narrow rows read and not yet written", keep_rows_peak));
       for (int q = 0; q < 2; q++)
         if (sb.pending[q].size() == 0) tb_error($sformatf("queue %0d ran out of narrow jobs before the wide job ended", q));
