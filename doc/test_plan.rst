@@ -852,7 +852,7 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        7 locked, and queue 2's only after the release. Every row and state
        word of both tables then match the model.
    * - ``grad_wide_narrow``
-     - Queues 0 and 1 run SGD jobs of 2,000 segments on an FP32 table of
+     - Queues 0 and 1 run SGD jobs of 600 segments on an FP32 table of
        dimension 16, queue 0 on rows below 4,000 and queue 1 on rows from
        4,000, and a further job is posted on each whenever fewer than two
        of its jobs are pending. 15,000 cycles later queue 2 runs a gradient

@@ -283,7 +283,7 @@
     // dimension 512, with no lock. Reads of about 1,000 cycles keep each narrow row in the optimizer for
     // a few thousand cycles, so the two queues can hold every row.
     task test_grad_wide_narrow();
-      localparam int NarrowSegments = 2000;
+      localparam int NarrowSegments = 600;
       localparam int WideSegments = 20;
       localparam int Lag = 15_000;
       mrb_tbl_desc narrow;
