@@ -86,7 +86,7 @@
                         cycle - start));
     endtask
 
-    // locked segments at random places among segments rows on rows of their own from first
+    // locked_count segments on the locked row at random places, and segment s of the others on row first + s
     function void keep_rows(int segments, int locked_count, longint locked, longint first, ref longint rows[$]);
       bit on_locked[$];
       rows.delete();
