@@ -858,13 +858,14 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        of its jobs are pending. 15,000 cycles later queue 2 runs a gradient
        job of 20 rows of an FP32 table of dimension 512. No row is locked,
        and reads take 1,000 to 1,032 cycles, so every narrow row stays in
-       the optimizer for a few thousand cycles and the two queues can hold
-       all of its rows.
+       the optimizer for over a thousand cycles.
      - Queue 2's record arrives within the kept-space bound below while
        both narrow queues still have jobs pending. Every row and state word
        of both tables then match the model. The log gives the peak of
        narrow row reads less narrow row writes issued, a lower bound on
-       the narrow rows in the optimizer.
+       the narrow rows in the optimizer. It was 60 to 66 at seeds 1 to 3,
+       so two narrow queues do not fill the optimizer's 128 rows and the
+       test does not show the wide queue served from the kept space alone.
    * - ``lock_opt_hot``
      - Queue 3 runs an SGD job of 200 segments of one or two entries, all on
        row 5 of an FP32 table of dimension 32, with the default memory

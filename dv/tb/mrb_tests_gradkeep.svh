@@ -279,9 +279,9 @@
       end
     endtask
 
-    // Queues 0 and 1 keep the optimizer full of SGD segments of dimension 16 while queue 2 runs 20 segments of
-    // dimension 512, with no lock. Reads of about 1,000 cycles keep each narrow row in the optimizer for
-    // a few thousand cycles, so the two queues can hold every row.
+    // Queues 0 and 1 keep the optimizer busy with SGD segments of dimension 16 while queue 2 runs 20 segments
+    // of dimension 512, with no lock. Reads of about 1,000 cycles keep each narrow row in the optimizer for
+    // over a thousand cycles.
     task test_grad_wide_narrow();
       localparam int NarrowSegments = 600;
       localparam int WideSegments = 20;
