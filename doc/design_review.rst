@@ -1164,19 +1164,24 @@ names a test have since been run.
        locked row. Neither the tickets nor the rings have run out, so
        retiring them out of order does not reach this case.
      - high
-     - Open. The lock table has 128 entries by requirement, so the
-       optimizer's share cannot grow to its 128 tickets. Placing a lock of
-       a free row past a lock that waits for the share would reach it, but
-       it must keep the order of the locks of one row. Waiting segments
-       would still hold tickets and reserved ring blocks, so a bound on
-       the optimizer resources held by rows behind a lock is needed as
-       well, as the slot rule bounds the accumulator slots.
-     - Top-level ``lock_grad_hot`` on ``mrb_train``, a known failure: with
-       tickets and ring blocks retired out of order it fails at every seed
-       that puts more than 96 segments on the host-locked row (115 to 138
-       of 200 at seeds 2, 5, 6, 10 and 12 of 1 to 15) and passes at 94 and
-       below. Reserved ring blocks and the 128 tickets are the next limit
-       once the share no longer is.
+     - Fixed in two parts. ``mrb_optim_lock`` keeps one optimizer lock of
+       a row at a time: a ticket whose row a live ticket already has waits
+       behind it in a chain and places its lock after that ticket's
+       release, and the other tickets place theirs round robin, so the
+       waiting segments of one row hold one entry of the share. Their
+       tickets and ring blocks are bounded by ``mrb_out_credit``, which
+       keeps one ticket for every queue with no segment in the optimizer
+       and, while there is such a queue, the blocks of an FP32 row of
+       dimension 512 in the gradient ring and in each port's row ring. A
+       queue with segments in the optimizer never takes from that part.
+     - Top-level ``lock_grad_hot`` (fails before the fix at every seed
+       with more than 96 segments on the locked row), ``lock_grad_queues``
+       (two queues waiting on two locked rows) and ``lock_grad_wide``
+       (dimension 512) on ``mrb_train``. ``tb_mrb_optim`` holds the
+       grants of one and of two hot rows while 104 of their updates wait,
+       ``tb_mrb_out_train`` withholds one queue's completions, and the
+       ``mrb_out_credit`` proof checks the kept part
+       (``mrb_out_credit_take_reserve``).
    * - The fix proposed for the open job end case takes job ends into
        storage of ``mrb_out`` per queue. Queue 2's job N has a bag parked on
        a host lock, and its job N+1 of four bags of other rows dispatches
@@ -1255,14 +1260,15 @@ names a test have since been run.
        for each gradient queue cannot give 4 queues a share of 2 tickets.
        The elaboration checks accept the configuration.
      - low (layout configuration only)
-     - Open, found from the documents and not run. Whatever fixes the
-       ticket case should carry an elaboration check of the sizes it
-       needs, or the implementation notes should say that
-       ``MrbLayoutCfg`` keeps no lock promise for gradient jobs.
-     - Not covered. ``tb_mrb_optim`` and ``tb_mrb_out_train`` built at the
-       sizes of ``MrbLayoutCfg``, with the lock model holding one row's
-       lock for 4,000 cycles while headers of three other queues must be
-       decided.
+     - Open in part. With the kept part a queue whose segments wait
+       holds one ticket, and the ring reserve is the whole ring, so each
+       queue has at most one segment in the optimizer while another queue
+       has none. Gradient jobs of other queues go on while one queue's
+       segments wait. Segments of two queues that wait take both tickets
+       and stop the other queues, and the implementation notes say that
+       ``MrbLayoutCfg`` keeps the promise for one waiting queue only.
+     - ``tb_mrb_out_train`` at 4 queues and 8 tickets (not the 2 of
+       ``MrbLayoutCfg``). No bench is built at ``MrbLayoutCfg`` itself.
    * - Item 7 of the drain guarantee says that parked bags never stop the
        dispatch of another queue. In ``mrb_train`` the open job end case
        stops it: another queue loads its next job only after its job end

@@ -215,6 +215,14 @@ lock, hold and count pools are the smallest that the sizing rules of
 count pool also holds the entries of ``mrb_train``. The cache keeps four ways
 because its data RAMs are split into two groups of ways.
 
+``MrbLayoutCfg`` is sized for layout and keeps a weaker lock promise for
+gradient jobs than the specification gives. Its two optimizer tickets
+cannot keep one for each of its four queues, and the space kept in the
+optimizer rings is the whole ring. Gradient jobs of other queues therefore
+go on while the segments of one queue wait for a locked row, but the
+waiting segments of two queues take both tickets and stop the rest until a
+release.
+
 Every field of the table sets how many copies of an entry a unit holds. None
 sets a pipeline depth. The stage counts of the adders and multipliers, the
 64 lanes of a pipe, the 512-bit beat and the register stages of each unit are

@@ -87,7 +87,11 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
   nearest even and BF16 stochastic rounding from a 32-bit LFSR, under row
   locks, up to 128 rows in progress. A gradient bag leaves `mrb_out` only
   against optimizer credit, so bags that the optimizer has no room for wait
-  in their slots and never hold back other queues' vectors.
+  in their slots and never hold back other queues' vectors. The optimizer
+  holds one lock of a row at a time and places the locks of different rows
+  in any order, and part of its tickets and buffers is kept for queues with
+  no segment in it, so segments that wait for a locked row do not stop the
+  gradient jobs of other queues.
 
 ## Documents
 
@@ -392,10 +396,13 @@ every top-level test.
   instead of 256 and the gradient ring 128 instead of 512, which binds below
   the 128 tickets only when most rows use one port.
 - A gradient bag leaves `mrb_out` only once its whole optimizer need is
-  free, and the output arbiter skips it meanwhile. Gradient bags of other
-  queues with smaller needs can take the credit first each time it returns,
-  so the wait of a gradient queue on a wide table beside gradient queues on
-  narrow tables has no bound. No test drives that case.
+  free, and the output arbiter skips it meanwhile. A queue with segments in
+  the optimizer never takes the kept space of an FP32 row of dimension 512,
+  but a narrow queue with none can, each time its last segment finishes, so
+  the wait of a wide queue beside several narrow queues still has no stated
+  bound. `grad_wide_narrow` runs that mix, but its two narrow queues keep
+  only 60 to 66 rows in the optimizer, so the wide queue there never needs
+  the kept space.
 - A gradient segment is charged at most 131,071 rows by the scheduler, so
   weighted shares are approximate for longer segments.
 - In `mrb_train`, `mrb_out` holds a queue's `job_end` until its record's B
@@ -405,9 +412,9 @@ every top-level test.
 - One output buffer serves both ports, so a stalled port stalls the other
   port's vectors.
 - At `MrbLayoutCfg` an FP32 segment of dimension 512 never fits its row
-  ring, and its two optimizer tickets let one or two segments behind a lock
-  stop the gradient jobs of every queue, so that configuration keeps no
-  lock promise for gradient jobs. Up to 768 held reads re-enter after a
+  ring, and its two optimizer tickets cannot be kept for each of four
+  queues, so the waiting segments of two queues stop the gradient jobs of
+  the others until a release. Up to 768 held reads re-enter after a
   release ahead of new reads of that port, so new reads can wait up to 768
   cycles. The eleven-read bound after a park is derived from the pipeline
   stages in the microarchitecture and checked by `mrb_rowlock_slot_bound`
@@ -505,15 +512,17 @@ every top-level test.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
-- In `mrb_train` a host lock on row 23 that more than 96 segments of one
-  gradient job need stops a gradient job of other rows on another queue
-  until the release (`lock_grad_hot`, a known failure). Of seeds 1 to 15
-  the five with 115 to 138 such segments fail, and the ten with 28 to 94
-  pass, with the second job done 1,550 to 6,320 cycles after its doorbell.
-  The waiting segments fill the optimizer's share of 96 lock entries, and
-  the locks of later rows wait behind them because the optimizer places its
-  locks in order. Tickets run out in the same way once more than 128
-  segments wait on locked rows.
+- Each queue whose segments wait for a locked row may have taken its first
+  waiting segment out of the space kept in the optimizer. While segments of
+  several queues wait, another queue's gradient job is sure to go on only if
+  those first segments and its own fit together in the kept space of an
+  FP32 row of dimension 512 (up to seven waiting queues when every segment
+  takes one unit of 256 bytes, as FP32 rows of dimension 64 or less do).
+  The specification states this limit, and `lock_grad_queues` runs two
+  waiting queues at dimension 16.
+- A second update of a row places its lock only after the first one's
+  release has gone out, so back-to-back updates of one row each wait for a
+  lock drain of their own instead of one placed in advance.
 - The retire watermark can trail a dying version by a few cycles, because
   dead count entries are unlinked one per cycle.
 - `mrb_core.sv` is over the 600-line guideline by count, but nearly all of it
