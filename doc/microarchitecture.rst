@@ -740,11 +740,11 @@ unless noted, and are counted between the first and the last completion of
    * - FP32
      - Adagrad
      - 400
-     - 0.091
+     - 0.093
    * - BF16
      - SGD
      - 400
-     - 0.107
+     - 0.106
    * - BF16
      - Adagrad
      - 400

@@ -202,13 +202,13 @@ simulation speed was not measured, so it was not taken.
 | read-beat slots of its port used by a lone bag of 16,384 distinct BF16 rows at the top level | 90% | 100% on both variants (52.3% before the accumulator copies) | `make test TEST=lone_bag` |
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,596 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
-| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.096 / 0.091 / 0.107 / 0.105 (missed) | `make test TEST=tb_mrb_optim` |
+| optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.096 / 0.093 / 0.106 / 0.105 (missed) | `make test TEST=tb_mrb_optim` |
 | the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.042 / 0.031 / 0.036 / 0.030 on average over seeds 1 to 4, whose offset and index widths the test draws (missed) | `make test TEST=optim_rate VARIANT=train` |
 | the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 73 of 73 pass, in the last full run | `make test` |
-| top-level tests of `mrb_train` | pass | 108 of 110 pass, 2 known failures (`optim_rate`, `lock_grad_hot` at seed 2), in the last full run (missed) | `make test VARIANT=train` |
+| top-level tests of `mrb_train` | pass | 118 of 119 pass, 1 known failure (`optim_rate`), in the last full run (missed) | `make test VARIANT=train` |
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
@@ -218,8 +218,8 @@ simulation speed was not measured, so it was not taken.
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
-| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 403 s with the planted faults in the last full run | `make formal` |
-| planted faults of the proofs | each fails its proof on its named assertion | 33 of 33 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 2 of `mrb_out_credit`) | `make formal` |
+| SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 689 s with the planted faults in the last full run, beside the tests | `make formal` |
+| planted faults of the proofs | each fails its proof on its named assertion | 36 of 36 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 5 of `mrb_out_credit`) | `make formal` |
 | `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 37.9 minutes / 179.7 CPU minutes (10,502 s user, 280 s system) in the last full run, alone (wall time missed) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
@@ -346,7 +346,7 @@ every top-level test.
   had bags to dispatch, in a stretch where the level 3 offsets for bags 221
   to 236 returned at cycle 33,866. Strict priority is checked decision by
   decision only in `tb_mrb_qsched`.
-- The optimizer misses its rate after two attempts: 0.096 / 0.091 / 0.107 /
+- The optimizer misses its rate after two attempts: 0.096 / 0.093 / 0.106 /
   0.105 rows per cycle (FP32 SGD, FP32 Adagrad, BF16 SGD, BF16 Adagrad) at
   dimension 128 with 400-cycle memory in `tb_mrb_optim`, against about 0.25
   (FP32) and 0.5 (BF16) that two ports carry. The gradient channel and the
@@ -359,10 +359,12 @@ every top-level test.
   to 0.034 (FP32 SGD and Adagrad, BF16 SGD) with 64-bit ones and lookup jobs
   always pending, against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
   figures less 10%), and is a known failure. The test draws the offset and
-  index widths of each case from its seed. With tickets and ring blocks
-  freed out of order, seeds 1 to 4 measured between 0.026 and 0.047 in every
-  case, 0.042 / 0.031 / 0.036 / 0.030 on average, and 0.047 / 0.033 / 0.033 /
-  0.026 at seed 1. Measured on an instrumented run:
+  index widths of each case from its seed. The last full run measured
+  0.041 / 0.041 / 0.032 / 0.031 at seed 1. The optimizer space kept for
+  queues with no segment in it costs BF16 SGD most, because with 16 queues
+  some are always idle and 8 blocks of each ring stay free: seeds 1 to 4
+  averaged 0.040 / 0.032 / 0.030 / 0.030 with the kept space alone, against
+  0.042 / 0.028 / 0.040 / 0.031 without it. Measured on an instrumented run:
   a lock is acknowledged 640 to 770 cycles after its header, because it waits for
   every read checked before it to deliver at 400-cycle latency, against
   about 50 cycles in the unit bench. The 64-row gradient ring and the 32-row
