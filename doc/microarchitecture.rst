@@ -1122,8 +1122,8 @@ idle queues and, while any queue is idle, the gradient ring and the row ring
 of the bag's port each still hold the reserve once the bag's blocks are
 taken. The reserve is the need of an FP32 row of dimension 512 (8 blocks in
 each ring), or the whole ring where that is smaller, as at ``MrbLayoutCfg``.
-A queue whose bags wait behind a locked row therefore never holds the space
-that an idle queue's next bag needs. The count of idle queues is registered
+A queue whose bags wait behind a locked row therefore takes at most one
+bag's space out of the reserve, the bag it sent while idle. The count of idle queues is registered
 and lags the bag counts by a cycle. To avoid judging a busy queue on a stale
 count, its fit is also held low for two cycles after a ``grad_done`` that
 empties a queue. Assertion ``mrb_out_credit_take_reserve`` checks the
