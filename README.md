@@ -615,10 +615,11 @@ every top-level test.
   issues the segment at about 32 cycles per entry.
 - `sched_wait_full` prints a misleading figure after the wait bound when a
   bag is read before any slot turns over. Its check is not affected.
-- The last full run of `.ci/run` took 37.9 minutes of wall time, over the
-  aim of 30 minutes, and 179.7 CPU minutes (10,502 s user, 280 s system),
-  just under the aim of 180. It ran alone on the machine. Its steps took:
-  lint 42 s, elab 251 s, proofs and their planted faults 403 s, unit tests
-  534 s, `mrb_infer` tests 1,253 s, `mrb_train` tests 1,251 s, mutants
-  1,737 s and coverage 2 s. On a 2-core machine 180 CPU minutes is about 90
+- The last full run of `.ci/run` took 42.4 minutes of wall time, over the
+  aim of 30 minutes, and 199.6 CPU minutes (11,685 s user, 288 s system),
+  over the aim of 180. Short test runs shared the machine with it for about
+  five minutes. Its steps took: lint 294 s, elab 102 s, proofs and their
+  planted faults 689 s, unit tests 672 s, `mrb_infer` tests 1,354 s,
+  `mrb_train` tests 1,354 s, mutants 1,870 s and coverage 3 s, several of
+  them at once. On a 2-core machine 200 CPU minutes is about 100
   minutes, under CI's 120-minute limit, but CI was not run on 2 cores.
