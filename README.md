@@ -220,7 +220,7 @@ simulation speed was not measured, so it was not taken.
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed), 689 s with the planted faults in the last full run, beside the tests | `make formal` |
 | planted faults of the proofs | each fails its proof on its named assertion | 36 of 36 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 5 of `mrb_out_credit`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 37.9 minutes / 179.7 CPU minutes (10,502 s user, 280 s system) in the last full run, alone (wall time missed) | `bash .ci/run` under `/usr/bin/time -v` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 42.4 minutes / 199.6 CPU minutes (11,685 s user, 288 s system) in the last full run, beside short test runs for about five minutes (missed) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
