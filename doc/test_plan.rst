@@ -936,12 +936,19 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
        dimension 128 in FP32 SGD, FP32 Adagrad, BF16 SGD and BF16 Adagrad,
        with a read and write latency of 400 to 416 cycles and full write
        ready. Lookups of four bags of eight BF16 rows run on another table
-       every 500 cycles while the optimizer runs.
+       every 500 cycles, on queues 1 and 2 in turn, while the optimizer runs.
+       Each gradient job draws its offset and index widths and the lookups
+       use 32-bit ones. ``+OPTIM_WIDTHS=32`` or ``+OPTIM_WIDTHS=64`` sets the
+       widths of every job instead. ``+OPTIM_LOAD=pending`` replaces the
+       paced lookups with jobs of 16 bags of eight rows on queue 1, posted
+       as others complete so that three are outstanding until each window
+       closes.
      - Rows written back per cycle over a window of 320 rows after the
        first 80, from the table's write beats answered OKAY, at least
        0.0819, 0.0801, 0.0927 and 0.0918 (the rates of ``tb_mrb_optim`` less
        10%); every updated row and state word bit for bit; every lookup job
-       posted beside the optimizer completes, with its vectors checked
+       posted beside the optimizer completes, with its vectors checked. The
+       result line gives the widths and the load.
    * - ``lock_slots_optim``
      - As ``lock_slots``, with an SGD update of row 17 on queue 2 in place
        of the software lock. The memory holds the update's row read, so

@@ -411,6 +411,8 @@
     int optim_pacing;
     int optim_progress;
     int optim_lookups;
+    int optim_bags;
+    bit optim_posting;
 
     // optimizer rows per cycle at dimension 128 with 400-cycle memory while lookups run on another table
     task test_optim_rate();
@@ -422,13 +424,30 @@
       string names[4] = '{"fp32_sgd", "fp32_adagrad", "bf16_sgd", "bf16_adagrad"};
       real floors[4] = '{0.0819, 0.0801, 0.0927, 0.0918};
       real rates[4];
+      string widths_used[4];
       mrb_tbl_desc look;
       int vectors_before;
+      int widths = 0;
+      string load = "paced";
+      string widths_name;
       max_cycles = 400_000;
       if (!u_host.train) begin
         tb_error("optim_rate needs mrb_train");
         return;
       end
+
+      // +OPTIM_WIDTHS forces the offset and index width of every job, +OPTIM_LOAD picks the lookup load
+      void'($value$plusargs("OPTIM_WIDTHS=%d", widths));
+      void'($value$plusargs("OPTIM_LOAD=%s", load));
+      if (widths != 0 && widths != 32 && widths != 64) begin
+        tb_error($sformatf("+OPTIM_WIDTHS=%0d, 32 or 64 expected", widths));
+        return;
+      end
+      if (load != "paced" && load != "pending") begin
+        tb_error($sformatf("+OPTIM_LOAD=%s, paced or pending expected", load));
+        return;
+      end
+      widths_name = widths == 0 ? "drawn" : $sformatf("%0d-bit", widths);
       start_block();
       target_memory(400);
       for (int p = 0; p < 2; p++) begin
@@ -440,6 +459,8 @@
       make_table(50, TbFmtBf16, 128, 4_194_304, 0, look, 0);
       setup_queues(3, 5);
       optim_lookups = 0;
+      optim_bags = 0;
+      optim_posting = 0;
       vectors_before = sb.vectors_checked;
 
       for (int c = 0; c < 4; c++) begin
@@ -456,19 +477,39 @@
         for (int p = 0; p < 2; p++) ranges[p] = mem[p].count_write_beats(d.base, d.rows * longint'(d.stride));
         pick_rows(segments, d.rows, rows);
         grad = grad_plan_job(0, 10 + c, rows, c % 2, 1, 64);
+        if (widths != 0) begin
+          grad.off64 = widths == 64;
+          grad.idx64 = widths == 64;
+        end
+        widths_used[c] = $sformatf("offsets %0d-bit, indices %0d-bit", grad.off64 ? 64 : 32, grad.idx64 ? 64 : 32);
         u_host.grad_job(grad);
 
-        // lookups of 4 bags of 8 rows every 500 cycles on queues 1 and 2
+        // paced: 4 bags of 8 rows every 500 cycles on queues 1 and 2
+        // pending: 3 jobs of 16 bags of 8 rows always posted and not complete on queue 1
         optim_pacing = c + 1;
         fork
           begin
             automatic int mine = c + 1;
             int k = 0;
+            int bags = load == "pending" ? 16 : 4;
+            mrb_job j;
             while (optim_pacing == mine) begin
-              u_host.job(uniform_job(1 + k % 2, 50, look.rows, 4, 8, 8));
+              if (load == "pending" && optim_lookups - sb.jobs_done[1] >= 3) begin
+                @(posedge clk);
+                continue;
+              end
+              j = uniform_job(load == "pending" ? 1 : 1 + k % 2, 50, look.rows, bags, 8, 8);
+              if (widths != 0) begin
+                j.off64 = widths == 64;
+                j.idx64 = widths == 64;
+              end
+              optim_posting = 1;
+              u_host.job(j);
+              optim_posting = 0;
               optim_lookups++;
+              optim_bags += bags;
               k++;
-              repeat (500) @(posedge clk);
+              if (load == "paced") repeat (500) @(posedge clk);
             end
           end
         join_none
@@ -496,8 +537,11 @@
           tb_fatal($sformatf("%s: %0d of %0d rows written after %0d cycles", names[c],
                              optim_rows(ranges, beats_per_row), segments, CaseLimit));
         rates[c] = real'(WindowRows) / real'(cycle - window_start);
-        $display("optim_rate %s: %0d rows in %0d cycles from cycle %0d", names[c], WindowRows, cycle - window_start,
-                 window_start);
+        $display("optim_rate %s: %0d rows in %0d cycles from cycle %0d, %s", names[c], WindowRows,
+                 cycle - window_start, window_start, widths_used[c]);
+
+        // a lookup still being placed is not yet counted by the scoreboard, so drain would not wait for it
+        while (optim_posting) @(posedge clk);
         drain(CaseLimit);
         optim_progress = 0;
       end
@@ -509,12 +553,13 @@
                sb.jobs_done[1] + sb.jobs_done[2], sb.vectors_checked - vectors_before);
       if (sb.jobs_done[1] + sb.jobs_done[2] != optim_lookups)
         tb_error($sformatf("%0d of %0d lookup jobs completed", sb.jobs_done[1] + sb.jobs_done[2], optim_lookups));
-      if (sb.vectors_checked - vectors_before < 4 * optim_lookups)
-        tb_error($sformatf("%0d lookup vectors checked for %0d jobs of 4 bags", sb.vectors_checked - vectors_before,
-                           optim_lookups));
+      if (sb.vectors_checked - vectors_before < optim_bags)
+        tb_error($sformatf("%0d lookup vectors checked for %0d bags", sb.vectors_checked - vectors_before,
+                           optim_bags));
 
-      $display("optim_rate %s=%0.4f %s=%0.4f %s=%0.4f %s=%0.4f rows per cycle (window of %0d rows)", names[0],
-               rates[0], names[1], rates[1], names[2], rates[2], names[3], rates[3], WindowRows);
+      $display("optim_rate %s=%0.4f %s=%0.4f %s=%0.4f %s=%0.4f rows per cycle (window of %0d rows, widths %s, load %s)",
+               names[0], rates[0], names[1], rates[1], names[2], rates[2], names[3], rates[3], WindowRows,
+               widths_name, load);
       foreach (rates[c])
         if (rates[c] < floors[c])
           tb_error($sformatf("%s: %0.4f rows per cycle, floor %0.4f", names[c], rates[c], floors[c]));
