@@ -3,6 +3,7 @@ SEED ?= 1
 TEST ?=
 UNITS ?= 1
 TOPS ?= 1
+PLUSARGS ?=
 COVERAGE ?= 1
 JOBS ?= $(shell nproc)
 
@@ -60,7 +61,7 @@ elab:
 
 test:
 	@VARIANT=$(VARIANT) SEED=$(SEED) TEST=$(TEST) JOBS=$(JOBS) BUILD=$(BUILD) UNITS=$(UNITS) TOPS=$(TOPS) \
-	  COVERAGE=$(COVERAGE) bash dv/run_tests.sh
+	  COVERAGE=$(COVERAGE) PLUSARGS='$(PLUSARGS)' bash dv/run_tests.sh
 
 # merges the data of the unit tests and both variants' top-level tests, as .ci/run places them
 UNITS_BUILD ?= $(BUILD)

@@ -4,6 +4,7 @@
 # and TOPS=0 runs them alone.
 # With COVERAGE=1 every testbench is built with line, branch and cover point coverage, and each run writes
 # its data to $BUILD/coverage for make coverage.
+# PLUSARGS is appended to the command line of every top-level test.
 set -u
 
 variant=${VARIANT:-infer}
@@ -14,6 +15,7 @@ build=${BUILD:-build}
 units=${UNITS:-1}
 tops_on=${TOPS:-1}
 coverage=${COVERAGE:-0}
+plusargs=${PLUSARGS:-}
 durations=dv/tests/durations.txt
 build_jobs=${BUILD_JOBS:-$jobs}
 poll=0.2
@@ -152,7 +154,8 @@ if [ -n "$top_build" ]; then
     [ -n "$only" ] && test_seed=$seed
     take_slot "$priority"
     # shellcheck disable=SC2086
-    run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" +DUMP="$build/dv/${name}_$test_seed.txt" $args &
+    run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" +DUMP="$build/dv/${name}_$test_seed.txt" $args \
+      $plusargs &
     release_slots
   done < <(ordered)
 fi

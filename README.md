@@ -115,7 +115,7 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both variants, and the register header |
-| `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests, `TOPS=0` to run them alone) |
+| `make test` | unit tests and top-level tests (`VARIANT=infer` or `train`, `SEED=n`, `TEST=name`, `UNITS=0` to skip the unit tests, `TOPS=0` to run them alone, `PLUSARGS="+NAME=value ..."` appended to every top-level test's command line) |
 | `make elab` | Yosys reads both variants whole and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make coverage` | merges the coverage data of both variants' test runs and prints line, branch and cover point figures (after `make test` of both variants, as `.ci/run` runs them) |
 | `make formal` | the SymbiYosys proofs in `formal/` and their planted faults |
