@@ -90,6 +90,35 @@ module mrb_fetch_job
   typedef logic [InIssueWidth-1:0] in_issue_t;
   typedef logic [HeaderCountWidth-1:0] header_count_t;
 
+  // queue and offer fields a bag takes at its grant
+  typedef struct packed {
+    logic        first;
+    job_id_t     job;
+    logic        grad;
+    logic        idx64;
+    pool_mode_e  pool;
+    order_e      order;
+    oor_policy_e oor;
+    out_fmt_e    out_fmt;
+    table_t      table_id;
+    dim_t        dim;
+    row_fmt_e    fmt;
+    logic [5:0]  unit_count;
+    addr_t       target;
+    optimizer_e  optimizer;
+    fp32_t       learning_rate;
+    fp32_t       epsilon;
+    logic [31:0] seed;
+    addr_t       grads_addr;
+    bag_idx_t    bag;
+    row_count_t  rows;
+    addr_t       index_addr;
+    addr_t       weight_addr;
+    row_t        row;
+    logic        row_bad;
+    addr_t       state_addr;
+  } bag_fields_t;
+
   // per-queue job
   job_state_e      [  NumQueues-1:0]       state_q;
   job_id_t         [  NumQueues-1:0]       job_id_q;
@@ -135,21 +164,16 @@ module mrb_fetch_job
 
   // dispatch check stage
   logic                                    d1_valid_q;
-  logic                                    d1_first_q;
   dispatch_grant_t                         d1_grant_q;
+  logic            [  NumQueues-1:0]       d1_hot_q;
+  bag_fields_t                             d1_fields_q;
   tbl_desc_t                               d1_desc;
   version_t                                d1_version;
-  bag_idx_t                                d1_bag_q;
-  row_count_t                              d1_rows_q;
-  addr_t                                   d1_index_addr_q;
-  addr_t                                   d1_weight_addr_q;
-  dim_t                                    d1_job_dim_q;
-  row_fmt_e                                d1_job_fmt_q;
   count_idx_t                              d1_count_idx;
-  row_t                                    d1_row_q;
-  logic                                    d1_row_wide_bad_q;
-  addr_t                                   d1_state_addr_q;
+  logic                                    d1_first;
   logic                                    d1_grad;
+  logic                                    d1_wide;
+  logic            [            5:0]       d1_desc_units;
   logic                                    d1_bad_desc;
   dim_t                                    d1_dim;
   row_fmt_e                                d1_fmt;
@@ -158,13 +182,15 @@ module mrb_fetch_job
   logic                                    d1_range_stop;
   logic                                    d1_poison;
   logic            [            5:0]       d1_units;
+  addr_t                                   d1_target;
 
   logic                                    ready_q;
   logic                                    grant_fire;
   queue_t                                  grant_queue;
   queue_index_t                            grant_index;
-  queue_index_t                            d1_index;
-  logic                                    grant_grad;
+  logic            [  NumQueues-1:0]       grant_hot;
+  bag_fields_t     [  NumQueues-1:0]       queue_fields;
+  bag_fields_t                             grant_fields;
 
   logic            [  MaxQueues-1:0]       queue_idle;
   logic                                    load_any;
@@ -289,9 +315,13 @@ module mrb_fetch_job
   // gradient bag still in its pipe offers nothing, so its bags leave in bag order
   always_comb begin
     stop_now = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      automatic queue_index_t index = queue_index_t'(stop[p].queue_id);
-      if (stop_valid[p] && stop[p].job == job_id_q[index]) stop_now[index] = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (stop_valid[p] && queue_index_t'(stop[p].queue_id) == queue_index_t'(q) &&
+            stop[p].job == job_id_q[q]) begin
+          stop_now[q] = 1'b1;
+        end
+      end
     end
     offer_valid = '0;
     for (int q = 0; q < MaxQueues; q++) begin
@@ -311,48 +341,84 @@ module mrb_fetch_job
   assign grant_fire = grant_valid && grant_ready;
   assign grant_queue = grant.queue_id;
   assign grant_index = queue_index_t'(grant_queue);
-  assign d1_index = queue_index_t'(d1_grant_q.queue_id);
-  assign grant_grad = op_q[grant_index] == OpGrad;
   assign snap_table = table_q[grant_index];
   assign snap_take = grant_fire;
   assign take_valid = grant_fire;
   assign take_queue = grant_queue;
+
+  // Select the granted queue's fields from a one-hot decode and register them, so the grant
+  // input drives only the table select and the decoder. The fields hold until the check, since
+  // a queue in JobRun loads no job and is not granted again in the cycle after a grant.
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      grant_hot[q] = grant_queue == queue_t'(q);
+      queue_fields[q] = '0;
+      queue_fields[q].first = dispatched_q[q] == '0;
+      queue_fields[q].job = job_id_q[q];
+      queue_fields[q].grad = op_q[q] == OpGrad;
+      queue_fields[q].idx64 = idx64_q[q];
+      queue_fields[q].pool = pool_q[q];
+      queue_fields[q].order = order_q[q];
+      queue_fields[q].oor = oor_q[q];
+      queue_fields[q].out_fmt = out_fmt_q[q];
+      queue_fields[q].table_id = table_q[q];
+      queue_fields[q].dim = dim_q[q];
+      queue_fields[q].fmt = fmt_q[q];
+      queue_fields[q].unit_count = units_q[q];
+      queue_fields[q].target = target_q[q];
+      queue_fields[q].optimizer = optimizer_q[q];
+      queue_fields[q].learning_rate = learning_rate_q[q];
+      queue_fields[q].epsilon = epsilon_q[q];
+      queue_fields[q].seed = seed_q[q];
+      queue_fields[q].grads_addr = grads_addr_q[q];
+      queue_fields[q].bag = offer_bag[q];
+      queue_fields[q].rows = offer_rows[q];
+      queue_fields[q].index_addr = offer_index_addr[q];
+      queue_fields[q].weight_addr = offer_weight_addr[q];
+      queue_fields[q].row = offer_row[q];
+      queue_fields[q].row_bad = offer_row_bad[q];
+      queue_fields[q].state_addr = offer_state_addr[q];
+    end
+    grant_fields = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      grant_fields = grant_fields | (queue_fields[q] & {$bits(bag_fields_t) {grant_hot[q]}});
+    end
+  end
 
   // The snapshot of the grant's table arrives from registers a cycle after the grant, so a
   // lookup bag leaves then, with its own grant and offer registered.
   assign d1_desc = snap.desc;
   assign d1_version = snap.version;
   assign d1_count_idx = snap.count_idx;
+  assign d1_first = d1_fields_q.first;
+  assign d1_grad = d1_fields_q.grad;
   assign bag_valid = d1_valid_q && !d1_grad;
 
   always_comb begin
-    queue_index_t q;
-    q = d1_index;
     bag = '0;
     bag.queue_id = d1_grant_q.queue_id;
     bag.pipe = d1_grant_q.pipe;
     bag.slot = d1_grant_q.slot;
-    bag.job = job_id_q[q];
-    bag.bag = d1_bag_q;
-    bag.rows = d1_rows_q;
-    bag.pool = pool_q[q];
-    bag.order = order_q[q];
+    bag.job = d1_fields_q.job;
+    bag.bag = d1_fields_q.bag;
+    bag.rows = d1_fields_q.rows;
+    bag.pool = d1_fields_q.pool;
+    bag.order = d1_fields_q.order;
     bag.fmt = d1_fmt;
     bag.dim = d1_dim;
-    bag.out_fmt = out_fmt_q[q];
+    bag.out_fmt = d1_fields_q.out_fmt;
     bag.grad = 1'b0;
     bag.poisoned = d1_bad_desc || d1_shape || d1_range_stop;
     bag.count_idx = d1_count_idx;
     bag.version = d1_version;
-    bag.table_id = table_q[q];
-    if (Train) bag.target_addr = target_q[q];
+    bag.table_id = d1_fields_q.table_id;
+    if (Train) bag.target_addr = d1_fields_q.target;
   end
 
   // snapshot check, one cycle after the grant
-  assign d1_grad = op_q[d1_index] == OpGrad;
   assign d1_bad_desc = !desc_usable(
       d1_desc.fmt, d1_desc.dim, d1_desc.stride
-  ) || (d1_grad && d1_first_q && fmt_is_quant(
+  ) || (d1_grad && d1_first && fmt_is_quant(
       d1_desc.fmt
   ));
 
@@ -361,34 +427,37 @@ module mrb_fetch_job
   assign d1_dim = d1_bad_desc ? dim_t'(MinDim) : d1_desc.dim;
   assign d1_fmt = d1_bad_desc ? FmtFp32 : d1_desc.fmt;
 
-  assign d1_shape = !d1_first_q &&
-      (d1_desc.dim != d1_job_dim_q || (d1_grad && d1_desc.fmt != d1_job_fmt_q));
-  assign d1_row_bad = d1_grad && (d1_row_wide_bad_q || d1_row_q >= d1_desc.rows);
-  assign d1_range_stop = d1_row_bad && oor_q[d1_index] == OorAbort;
+  assign d1_shape = !d1_first &&
+      (d1_desc.dim != d1_fields_q.dim || (d1_grad && d1_desc.fmt != d1_fields_q.fmt));
+  assign d1_row_bad = d1_grad && (d1_fields_q.row_bad || d1_fields_q.row >= d1_desc.rows);
+  assign d1_range_stop = d1_row_bad && d1_fields_q.oor == OorAbort;
   assign d1_poison = d1_valid_q && (d1_bad_desc || d1_shape || d1_range_stop);
-  assign d1_units = d1_first_q ? vector_units(
-      d1_grad || out_fmt_q[d1_index] == OutFp32, d1_dim
-  ) : units_q[d1_index];
+
+  // the units of both dimensions are formed before the descriptor check picks one
+  assign d1_wide = d1_grad || d1_fields_q.out_fmt == OutFp32;
+  assign d1_desc_units = vector_units(d1_wide, d1_desc.dim);
+  assign d1_units = !d1_first ? d1_fields_q.unit_count : d1_bad_desc ? vector_units(
+      d1_wide, dim_t'(MinDim)
+  ) : d1_desc_units;
+  assign d1_target = d1_fields_q.target + AddrWidth'({d1_units, 6'h00});
 
   always_comb begin
-    queue_index_t q;
-    q = d1_index;
     init_valid = '0;
     init_valid[d1_grant_q.pipe] = d1_valid_q;
     init.slot = d1_grant_q.slot;
     init.queue_id = d1_grant_q.queue_id;
-    init.job = job_id_q[q];
-    init.bag = d1_bag_q;
-    init.rows = d1_rows_q;
-    init.index_addr = d1_index_addr_q;
-    init.weight_addr = d1_weight_addr_q;
-    init.idx64 = idx64_q[q];
-    init.wsum = pool_q[q] == PoolWsum;
-    init.order = order_q[q];
-    init.oor = oor_q[q];
+    init.job = d1_fields_q.job;
+    init.bag = d1_fields_q.bag;
+    init.rows = d1_fields_q.rows;
+    init.index_addr = d1_fields_q.index_addr;
+    init.weight_addr = d1_fields_q.weight_addr;
+    init.idx64 = d1_fields_q.idx64;
+    init.wsum = d1_fields_q.pool == PoolWsum;
+    init.order = d1_fields_q.order;
+    init.oor = d1_fields_q.oor;
     init.poisoned = d1_bad_desc || d1_shape || d1_range_stop;
     init.version = d1_version;
-    init.table_id = table_q[q];
+    init.table_id = d1_fields_q.table_id;
     init.desc = d1_desc;
     init.desc.dim = d1_dim;
     init.desc.fmt = d1_fmt;
@@ -402,7 +471,7 @@ module mrb_fetch_job
     if (d1_grad) begin
       init.wsum = 1'b1;
       init.order = OrderDeterministic;
-      init.desc.base = grads_addr_q[q];
+      init.desc.base = d1_fields_q.grads_addr;
       init.desc.rows = '1;
       init.desc.fmt = FmtFp32;
       init.desc.stride = {4'h0, d1_units, 6'h00};
@@ -411,9 +480,9 @@ module mrb_fetch_job
     init.header.queue_id = d1_grant_q.queue_id;
     init.header.pipe = d1_grant_q.pipe;
     init.header.slot = d1_grant_q.slot;
-    init.header.job = job_id_q[q];
-    init.header.bag = d1_bag_q;
-    init.header.rows = d1_rows_q;
+    init.header.job = d1_fields_q.job;
+    init.header.bag = d1_fields_q.bag;
+    init.header.rows = d1_fields_q.rows;
     init.header.pool = PoolWsum;
     init.header.order = OrderDeterministic;
     init.header.fmt = FmtFp32;
@@ -425,14 +494,14 @@ module mrb_fetch_job
     init.header.poisoned = init.poisoned;
     init.header.count_idx = d1_count_idx;
     init.header.version = d1_version;
-    init.header.table_id = table_q[q];
-    init.header.grad_row = d1_row_q;
+    init.header.table_id = d1_fields_q.table_id;
+    init.header.grad_row = d1_fields_q.row;
     init.header.grad_skip = d1_row_bad;
-    init.header.state_addr = d1_state_addr_q;
-    init.header.optimizer = optimizer_q[q];
-    init.header.learning_rate = learning_rate_q[q];
-    init.header.epsilon = epsilon_q[q];
-    init.header.seed = seed_q[q];
+    init.header.state_addr = d1_fields_q.state_addr;
+    init.header.optimizer = d1_fields_q.optimizer;
+    init.header.learning_rate = d1_fields_q.learning_rate;
+    init.header.epsilon = d1_fields_q.epsilon;
+    init.header.seed = d1_fields_q.seed;
   end
 
   // stop sources: the snapshot check, the offset former and both pipes
@@ -441,8 +510,8 @@ module mrb_fetch_job
   always_comb begin
     source_valid[0] = d1_poison;
     source[0].queue_id = d1_grant_q.queue_id;
-    source[0].job = job_id_q[d1_index];
-    source[0].bag = d1_bag_q;
+    source[0].job = d1_fields_q.job;
+    source[0].bag = d1_fields_q.bag;
     source[0].error = d1_bad_desc ? ErrBadDesc : d1_shape ? ErrShapeChange : ErrIndexRange;
     source_valid[1] = former_error_valid;
     source[1].queue_id = former_error_queue;
@@ -496,17 +565,9 @@ module mrb_fetch_job
       target_q <= '0;
       units_q <= '0;
       d1_valid_q <= 1'b0;
-      d1_first_q <= 1'b0;
       d1_grant_q <= '0;
-      d1_bag_q <= '0;
-      d1_rows_q <= '0;
-      d1_index_addr_q <= '0;
-      d1_weight_addr_q <= '0;
-      d1_job_dim_q <= '0;
-      d1_job_fmt_q <= FmtFp32;
-      d1_row_q <= '0;
-      d1_row_wide_bad_q <= 1'b0;
-      d1_state_addr_q <= '0;
+      d1_hot_q <= '0;
+      d1_fields_q <= '0;
       job_end_valid <= 1'b0;
       job_end <= '0;
       end_room_q <= '0;
@@ -569,38 +630,34 @@ module mrb_fetch_job
         end
       end
 
-      // dispatch
+      // The check stage loads in every cycle and is read only with d1_valid_q. An enable would
+      // hang every one of its registers on grant_fire, which is snap_take.
       d1_valid_q <= grant_fire;
-      if (grant_fire) begin
-        d1_first_q <= dispatched_q[grant_index] == '0;
-        d1_grant_q <= grant;
-        d1_bag_q <= offer_bag[grant_queue];
-        d1_rows_q <= offer_rows[grant_queue];
-        d1_index_addr_q <= offer_index_addr[grant_queue];
-        d1_weight_addr_q <= offer_weight_addr[grant_queue];
-        d1_job_dim_q <= dim_q[grant_index];
-        d1_job_fmt_q <= fmt_q[grant_index];
-        d1_row_q <= offer_row[grant_queue];
-        d1_row_wide_bad_q <= offer_row_bad[grant_queue];
-        d1_state_addr_q <= offer_state_addr[grant_queue];
-        dispatched_q[grant_index] <= dispatched_q[grant_index] + 1'b1;
-      end
-      if (d1_valid_q && d1_first_q) begin
-        dim_q[d1_index] <= d1_desc.dim;
-        fmt_q[d1_index] <= d1_desc.fmt;
-        version_q[d1_index] <= d1_version;
+      d1_grant_q <= grant;
+      d1_hot_q <= grant_hot;
+      d1_fields_q <= grant_fields;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (grant_fire && grant_hot[q]) dispatched_q[q] <= dispatched_q[q] + 1'b1;
       end
 
-      // output vector address of the queue's next lookup bag
-      if (d1_valid_q) begin
-        units_q[d1_index]  <= d1_units;
-        target_q[d1_index] <= target_q[d1_index] + AddrWidth'({d1_units, 6'h00});
+      for (int q = 0; q < NumQueues; q++) begin
+        if (d1_valid_q && d1_hot_q[q]) begin
+          if (d1_first) begin
+            dim_q[q] <= d1_desc.dim;
+            fmt_q[q] <= d1_desc.fmt;
+            version_q[q] <= d1_version;
+          end
+
+          // output vector address of the queue's next lookup bag
+          units_q[q]  <= d1_units;
+          target_q[q] <= d1_target;
+        end
       end
 
       // gradient bags granted but not yet sent
       for (int q = 0; q < NumQueues; q++) begin
         automatic header_count_t count = headers_q[q];
-        if (grant_fire && grant_grad && grant_queue == queue_t'(q)) count = count + 1'b1;
+        if (grant_fire && grant_hot[q] && op_q[q] == OpGrad) count = count + 1'b1;
         if (header_sent_valid && header_sent_queue == queue_t'(q)) count = count - 1'b1;
         headers_q[q] <= count;
       end
@@ -608,7 +665,7 @@ module mrb_fetch_job
       // bags still issuing rows, per queue
       for (int q = 0; q < NumQueues; q++) begin
         automatic in_issue_t count = in_issue_q[q];
-        if (grant_fire && grant_queue == queue_t'(q) && offer_rows[q] != '0) begin
+        if (grant_fire && grant_hot[q] && offer_rows[q] != '0) begin
           count = count + 1'b1;
         end
         for (int p = 0; p < NumPorts; p++) begin
@@ -644,7 +701,7 @@ module mrb_fetch_job
       for (int q = 0; q < NumQueues; q++) begin
         if (state_q[q] == JobRun && (stopped_q[q] || dispatched_q[q] == num_bags_q[q]) &&
             in_issue_q[q] == '0 && headers_q[q] == '0 && !bags_busy[q] &&
-            !(d1_valid_q && d1_grant_q.queue_id == queue_t'(q))) begin
+            !(d1_valid_q && d1_hot_q[q])) begin
           state_q[q] <= JobEnd;
         end
       end
@@ -697,12 +754,21 @@ module mrb_fetch_job
   mrb_fetch_job_grant_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_fire |-> !(d1_valid_q && d1_grant_q.queue_id == grant_queue));
+  // the fields registered at the grant still hold in the check cycle
+  mrb_fetch_job_fields_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d1_valid_q |-> d1_fields_q.job == job_id_q[queue_index_t'(d1_grant_q.queue_id)] &&
+      d1_fields_q.grad == (op_q[queue_index_t'(d1_grant_q.queue_id)] == OpGrad) &&
+      d1_fields_q.table_id == table_q[queue_index_t'(d1_grant_q.queue_id)] &&
+      d1_fields_q.unit_count == units_q[queue_index_t'(d1_grant_q.queue_id)] &&
+      d1_fields_q.target == target_q[queue_index_t'(d1_grant_q.queue_id)] &&
+      d1_hot_q == NumQueues'(1) << d1_grant_q.queue_id);
   mrb_fetch_job_header_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       header_sent_valid |-> headers_q[queue_index_t'(header_sent_queue)] != '0);
   mrb_fetch_job_header_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire && grant_grad |-> headers_q[grant_index] != '1);
+      grant_fire && op_q[grant_index] == OpGrad |-> headers_q[grant_index] != '1);
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     mrb_fetch_job_issued_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
