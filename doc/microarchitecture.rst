@@ -237,7 +237,9 @@ The check stage registers load in every cycle and are read only while
 enables. The fields cannot change between the grant and the check, because a
 queue in ``JobRun`` loads no job and a grant of a queue is never taken in
 the cycle after another grant of it was taken. Assertion
-``mrb_fetch_job_fields_held`` checks this.
+``mrb_fetch_job_fields_held`` checks this. ``mrb_qsched`` keeps a one-hot
+copy of its grant register for its own withdrawal, refund and drain terms,
+so ``grant_q`` drives the fetch unit alone.
 
 The snapshot is checked in the cycle that ``bag_valid`` leaves. A bag whose
 descriptor is not valid, a bag on a new dimension after a commit (or on a new

@@ -328,6 +328,9 @@ module mrb_qsched_formal
   pending_not_owned :
   assert property (@(posedge clk) !rst_n || !pending ||
     !owned_q[u_dut.grant_q.pipe][u_dut.grant_q.slot[0]]);
+  pending_hot :
+  assert property (@(posedge clk) !rst_n || !pending ||
+    u_dut.grant_hot_q == NumQueues'(1) << u_dut.grant_q.queue_id);
   held_pending :
   assert property (@(posedge clk) !rst_n || !grant_held_q || pending);
 

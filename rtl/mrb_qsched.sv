@@ -70,6 +70,7 @@ module mrb_qsched
 
   logic                                           grant_valid_q;
   dispatch_grant_t                                grant_q;
+  logic            [NumQueues-1:0]                grant_hot_q;
 
   // queue status
   logic            [NumQueues-1:0]                active;
@@ -130,6 +131,7 @@ module mrb_qsched
   logic            [NumQueues-1:0]                drained;
   logic            [ NumPorts-1:0]                lane_drained;
   logic                                           withdraw_drained;
+  logic            [ NumPorts-1:0]                freed_granted;
   logic                                           same_queue;
   logic            [          1:0]                drained_count;
   logic            [          1:0]                returned_count;
@@ -226,8 +228,9 @@ module mrb_qsched
   // a slot beyond those kept for the others.
   assign spare = margin_q != '0;
 
-  // a job that stops withdraws its offer, and a grant already made for it is dropped
-  assign withdrawn = grant_valid_q && !offer_valid[grant_q.queue_id];
+  // A job that stops withdraws its offer, and a grant already made for it is dropped. The
+  // scheduler reads its own grant from a one-hot copy, so grant_q drives only the fetch unit.
+  assign withdrawn = grant_valid_q && (offer_valid[NumQueues-1:0] & grant_hot_q) == '0;
   assign load = !grant_valid_q || grant_ready || withdrawn;
 
   always_comb begin
@@ -259,7 +262,7 @@ module mrb_qsched
       blocking[q] = backlog[q] && credit[q] && inflight_q[q] < cap[q];
 
       // a withdrawn grant gives its charge back
-      refund[q] = withdrawn && grant_q.queue_id == queue_t'(q);
+      refund[q] = withdrawn && grant_hot_q[q];
       restored[q] = deficit_q[q] + (refund[q] ? deficit_t'(grant_cost_q) : '0);
 
       // charge by rows, an empty bag costs one
@@ -348,7 +351,7 @@ module mrb_qsched
   // so that a queue stalled on its offsets costs its own level at most WaitLimit cycles.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      granted_queue[q] = grant_valid_q && grant_q.queue_id == queue_t'(q);
+      granted_queue[q] = grant_valid_q && grant_hot_q[q];
     end
   end
 
@@ -435,7 +438,7 @@ module mrb_qsched
       for (int q = 0; q < NumQueues; q++) begin
         inflight_q[q] <= inflight_q[q] + inflight_t'(issue && pick[q]) -
             inflight_t'(queue_freed[q][0]) - inflight_t'(queue_freed[q][1]) -
-            inflight_t'(withdrawn && grant_q.queue_id == queue_t'(q));
+            inflight_t'(refund[q]);
       end
     end
   end
@@ -450,17 +453,18 @@ module mrb_qsched
     end
     lane_drained = '0;
     withdraw_drained = 1'b0;
+    freed_granted = '0;
     for (int q = 0; q < NumQueues; q++) begin
       for (int lane = 0; lane < NumPorts; lane++) begin
         if (queue_freed[q][lane] && drained[q]) lane_drained[lane] = 1'b1;
+        if (queue_freed[q][lane] && grant_hot_q[q]) freed_granted[lane] = 1'b1;
       end
       if (refund[q] && drained[q]) withdraw_drained = 1'b1;
     end
     same_queue = slot_free_valid[0] && slot_free_valid[1] &&
         slot_free[0].queue_id == slot_free[1].queue_id;
     drained_count = 2'(lane_drained[0]) + 2'(lane_drained[1] && !same_queue) +
-        2'(withdraw_drained && !(slot_free_valid[0] && slot_free[0].queue_id == grant_q.queue_id) &&
-           !(slot_free_valid[1] && slot_free[1].queue_id == grant_q.queue_id));
+        2'(withdraw_drained && freed_granted == '0);
     returned_count = pipe_returned[0] + pipe_returned[1];
     spare_taken = issue && (pick & ~idle & ~drained) != '0;
   end
@@ -520,12 +524,14 @@ module mrb_qsched
     if (!rst_n) begin
       grant_valid_q <= 1'b0;
       grant_q <= '0;
+      grant_hot_q <= '0;
       grant_cost_q <= '0;
     end else if (load) begin
       grant_valid_q <= issue;
       if (issue) begin
         grant_cost_q <= pick_cost;
         grant_q.queue_id <= pick_queue;
+        grant_hot_q <= pick;
         grant_q.pipe <= pick_pipe;
         grant_q.slot <= pick_slot;
       end
@@ -594,6 +600,9 @@ module mrb_qsched
     assert property (@(posedge clk) disable iff (!rst_n) free_ones[p] == free_count_q[p]);
   end
 
+  mrb_qsched_grant_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid_q |-> grant_hot_q == NumQueues'(1) << grant_q.queue_id);
   mrb_qsched_margin_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(margin_q) + idle_count == free_total);
   mrb_qsched_slots_kept :
