@@ -1106,6 +1106,9 @@ gradient beats and the row's data beats in the table's format, each rounded
 up to blocks of four beats. A queue whose head is a gradient bag is offered to
 the arbiter only while a ticket and the bag's ring blocks on its pipe's port
 are free, so it is skipped and the other queues are served while it waits.
+Each queue keeps the gradient, MEAN and ``job[0]`` bits of its head bag in
+registers beside its head pointer, loaded when the head moves, so neither the
+credit term nor the select reads them through the head's slot.
 The select takes the credit. ``mrb_optim`` gives it back on ``credit`` as it
 frees its own space: a skipped header's at its decision, each block once the
 engine has read it, and a ticket at its return. Each queue's
@@ -1131,10 +1134,14 @@ reserve at every take of a busy queue.
 
 Each queue keeps one counter per value of ``job[0]``, raised when a bag of
 that job is selected and lowered by the bag's vector ``wr_done`` or its
-``grad_done``. The counters also collect the lowest bag with a write error
+``grad_done``. The select reaches the counters through a register, so a bag
+is counted in the cycle after its select and the queue arbiter stays off the
+counter path. The counters also collect the lowest bag with a write error
 (``OUT_WRITE``) and with an optimizer error (``OPTIM_MEM``). Once every bag
 of the job held in ``job_end`` has been selected, the job's record becomes
 due, with its code and bad bag so far (descriptor checks, then ``ROW_READ``).
+This happens two cycles after the last select at the earliest, when the
+counter already holds the last bag.
 The record is written on client ``WriteRecord`` of port 0 when its counter
 is zero, one record per queue at a time, to
 ``cpl_base + (ring_index mod 2^ring_log2) * 64``. The round robin over the

@@ -91,6 +91,13 @@ module mrb_out
     cpl_record_t cpl;
   } packet_t;
 
+  // what the select needs of a queue's oldest bag, kept per queue
+  typedef struct packed {
+    logic grad;
+    logic job;
+    logic mean;
+  } head_flags_t;
+
   // bag context per pipe and slot
   bag_idx_t                      entry_bag_q       [Entries];
   pool_mode_e                    entry_mode_q      [Entries];
@@ -104,10 +111,11 @@ module mrb_out
   logic         [   Entries-1:0] entry_error_q;
   logic         [   Entries-1:0] entry_scaled_q;
   logic         [   Entries-1:0] entry_grad_q;
-  logic         [   Entries-1:0] entry_job_q;
+  head_flags_t                   entry_next_flags_q[Entries];
 
   // per-queue lists in dispatch order, and the job being output
   entry_t                        head_q            [ Queues];
+  head_flags_t                   head_flags_q      [ Queues];
   entry_t                        tail_q            [ Queues];
   queue_count_t                  length_q          [ Queues];
   logic         [    Queues-1:0] job_end_held_q;
@@ -136,6 +144,7 @@ module mrb_out
   packet_t                       order;
   logic                          order_pop;
   entry_t                        bag_entry;
+  head_flags_t                   bag_flags;
   logic         [    Queues-1:0] list_push;
   logic         [    Queues-1:0] list_pop;
 
@@ -176,9 +185,15 @@ module mrb_out
   assign bag_entry = {bag.pipe, bag.slot};
 
   always_comb begin
+    bag_flags.grad = Train && bag.grad;
+    bag_flags.job  = bag.job[0];
+    bag_flags.mean = bag.pool == PoolMean && !bag_flags.grad;
+  end
+
+  always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
-      list_push[queue] = bag_valid && bag.queue_id == queue_t'(queue);
-      list_pop[queue]  = select && select_queue == queue_t'(queue) && !select_packet.record;
+      list_push[queue]  = bag_valid && bag.queue_id == queue_t'(queue);
+      list_pop[queue]   = select && select_queue == queue_t'(queue) && !select_packet.record;
       head_moved[queue] = list_pop[queue] || (list_push[queue] && length_q[queue] == '0);
     end
   end
@@ -191,11 +206,11 @@ module mrb_out
       entry_fmt_q[bag_entry]   <= bag.out_fmt;
       entry_dim_q[bag_entry]   <= bag.dim;
       entry_count_q[bag_entry] <= bag.count_idx;
-      entry_grad_q[bag_entry]  <= Train && bag.grad;
-      entry_job_q[bag_entry]   <= bag.job[0];
+      entry_grad_q[bag_entry]  <= bag_flags.grad;
     end
     if (bag_valid && length_q[bag.queue_id] != '0) begin
-      entry_next_q[tail_q[bag.queue_id]] <= bag_entry;
+      entry_next_q[tail_q[bag.queue_id]]       <= bag_entry;
+      entry_next_flags_q[tail_q[bag.queue_id]] <= bag_flags;
     end
     for (int pipe = 0; pipe < NumPorts; pipe++) begin
       if (done_valid[pipe]) entry_rows_q[{1'(pipe), done[pipe].slot}] <= done[pipe].rows;
@@ -227,6 +242,7 @@ module mrb_out
       job_error_q    <= '0;
       for (int queue = 0; queue < Queues; queue++) begin
         head_q[queue]          <= '0;
+        head_flags_q[queue]    <= '0;
         tail_q[queue]          <= '0;
         length_q[queue]        <= '0;
         job_sent_q[queue]      <= '0;
@@ -251,8 +267,11 @@ module mrb_out
         if (list_pop[queue]) begin
           head_q[queue] <= length_q[queue] == queue_count_t'(1) ? bag_entry :
               entry_next_q[head_q[queue]];
+          head_flags_q[queue] <= length_q[queue] == queue_count_t'(1) ? bag_flags :
+              entry_next_flags_q[head_q[queue]];
         end else if (list_push[queue] && length_q[queue] == '0) begin
           head_q[queue] <= bag_entry;
+          head_flags_q[queue] <= bag_flags;
         end
         length_q[queue] <= length_q[queue] + queue_count_t'(list_push[queue]) -
             queue_count_t'(list_pop[queue]);
@@ -291,7 +310,9 @@ module mrb_out
     end
   end
 
-  // a queue is ready when its record is due or its oldest bag is complete
+  // A queue is ready when its record is due or its oldest bag is complete. The head's mode and
+  // gradient bit come from registers beside the head pointer, because read through it they
+  // put a slot multiplexer ahead of the credit term and the arbiter.
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
       entry_t head_entry;
@@ -299,9 +320,8 @@ module mrb_out
       record_ready[queue] = job_end_held_q[queue] && job_sent_q[queue] == job_end_q[queue].bags &&
           !record_due[queue];
       vector_ready[queue] = !record_ready[queue] && length_q[queue] != '0 &&
-          entry_done_q[head_entry] && (entry_mode_q[head_entry] != PoolMean ||
-          entry_grad_q[head_entry] || entry_scaled_q[head_entry]) &&
-          (!entry_grad_q[head_entry] || credit_fit[queue]);
+          entry_done_q[head_entry] && (!head_flags_q[queue].mean || entry_scaled_q[head_entry]) &&
+          (!head_flags_q[queue].grad || credit_fit[queue]);
     end
   end
 
@@ -336,8 +356,8 @@ module mrb_out
         job_first_bad_q[select_queue];
     select_packet = '0;
     select_packet.record = record_stream[select_queue];
-    select_packet.grad = entry_grad_q[select_entry];
-    select_packet.job = entry_job_q[select_entry];
+    select_packet.grad = head_flags_q[select_queue].grad;
+    select_packet.job = head_flags_q[select_queue].job;
     select_packet.queue_id = select_queue;
     select_packet.pipe = select_entry[EntryWidth-1];
     select_packet.slot = slot_t'(select_entry);

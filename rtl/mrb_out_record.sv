@@ -77,6 +77,9 @@ module mrb_out_record
   logic                           record_sent_q;
   write_run_t                     record_run_q;
   data_t                          record_data_q;
+  logic                           count_select_q;
+  queue_t                         count_queue_q;
+  logic                           count_job_q;
 
   // target addresses by pipe and slot
   mrb_ram_1r1w #(
@@ -91,6 +94,21 @@ module mrb_out_record
       .write_addr  (bag_entry),
       .wdata       (bag_target_addr)
   );
+
+  // A bag is counted a cycle after its select, which keeps the queue arbiter of mrb_out off
+  // the counters. Its job's record cannot be due earlier, because the due flag is set two
+  // cycles after the last bag of the job is selected.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_select_q <= 1'b0;
+      count_queue_q  <= '0;
+      count_job_q    <= 1'b0;
+    end else begin
+      count_select_q <= select && !select_record;
+      count_queue_q  <= select_queue;
+      count_job_q    <= select_job;
+    end
+  end
 
   // writes and gradient rows still owed by each job, by queue and job[0]
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,8 +131,7 @@ module mrb_out_record
           count = pending_q[queue][parity];
           write_bad = write_bad_q[queue][parity];
           optim_bad = optim_bad_q[queue][parity];
-          if (select && !select_record && select_queue == queue_t'(queue) &&
-              select_job == 1'(parity)) begin
+          if (count_select_q && count_queue_q == queue_t'(queue) && count_job_q == 1'(parity)) begin
             count = count + 1'b1;
           end
           for (int port = 0; port < NumPorts; port++) begin
