@@ -231,15 +231,17 @@ The bag leaves from registers loaded at the grant. In the grant cycle
 ``mrb_fetch_job`` decodes ``grant.queue_id`` to one-hot and selects the
 job fields, the output spacing and the offer of the granted queue with an
 AND-OR per field into the check stage registers (``d1_fields_q``), so the
-grant input drives only ``snap_table``, the decoder and the grant register.
+queue number of the grant drives only ``snap_table``, ``take_queue``, the
+decoder and the grant register.
 The check stage registers load in every cycle and are read only while
 ``d1_valid_q`` is high, which keeps ``grant_fire`` (``snap_take``) off their
 enables. The fields cannot change between the grant and the check, because a
 queue in ``JobRun`` loads no job and a grant of a queue is never taken in
 the cycle after another grant of it was taken. Assertion
 ``mrb_fetch_job_fields_held`` checks this. ``mrb_qsched`` keeps a one-hot
-copy of its grant register for its own withdrawal, refund and drain terms,
-so ``grant_q`` drives the fetch unit alone.
+copy of the queue number in its grant register for its own withdrawal,
+refund and drain terms, so that number drives the fetch unit alone. The
+pipe and slot of the grant still feed the scheduler's withdrawal terms.
 
 The snapshot is checked in the cycle that ``bag_valid`` leaves. A bag whose
 descriptor is not valid, a bag on a new dimension after a commit (or on a new
