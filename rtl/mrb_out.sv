@@ -639,6 +639,35 @@ module mrb_out
   mrb_out_recip_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
       recip_done |-> entry_asked_q[recip_entry] && !entry_scaled_q[recip_entry]);
+
+  // job[0] of each entry, which the design keeps only beside the head pointer
+  logic [Entries-1:0] entry_job_check_q;
+
+  always_ff @(posedge clk) begin
+    if (bag_valid) entry_job_check_q[bag_entry] <= bag.job[0];
+  end
+
+  function automatic head_flags_t flags_of(input entry_t entry);
+    head_flags_t flags;
+    flags.grad = entry_grad_q[entry];
+    flags.job  = entry_job_check_q[entry];
+    flags.mean = entry_mode_q[entry] == PoolMean && !entry_grad_q[entry];
+    return flags;
+  endfunction
+
+  for (genvar queue = 0; queue < Queues; queue++) begin : g_head_checks
+    head_flags_t head_expected;
+    head_flags_t next_expected;
+    assign head_expected = flags_of(head_q[queue]);
+    assign next_expected = flags_of(entry_next_q[head_q[queue]]);
+
+    mrb_out_head_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        length_q[queue] != '0 |-> head_flags_q[queue] == head_expected);
+    mrb_out_next_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        length_q[queue] > queue_count_t'(1) |-> entry_next_flags_q[head_q[queue]] == next_expected);
+  end
 `endif
 
 endmodule

@@ -316,6 +316,10 @@ module mrb_out_record
   assert property (@(posedge clk) disable iff (!rst_n)
       select && !select_record && record_due_q[select_queue] |->
       select_job != job_end[select_queue].job[0]);
+  mrb_out_record_count_next_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_select_q && record_due_q[count_queue_q] |->
+      count_job_q != job_end[count_queue_q].job[0]);
 `endif
 
 endmodule
