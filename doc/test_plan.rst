@@ -99,7 +99,9 @@ Unit tests
    * - ``tb_mrb_out``
      - ``mrb_out``
      - per-queue order, packing, conversions, MEAN scale, records, MEAN at
-       full rate (fails below 0.95 vectors per cycle)
+       full rate (fails below 0.95 vectors per cycle), a lone SUM bag that
+       leaves its queue's head in the cycle the first bag of a MEAN job is
+       pushed there (fails when the pop and push do not meet)
    * - ``tb_mrb_out_train``
      - ``mrb_out`` with ``Train``
      - vector runs, strobes, record placement and order, record after every

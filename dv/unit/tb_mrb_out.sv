@@ -23,6 +23,7 @@ module tb_mrb_out;
     bit error;
     count_idx_t count_idx;
     logic [31:0] value[MaxDim];
+    longint unsigned dispatch_at;
     longint unsigned done_at;
     bit done_sent;
   endclass
@@ -113,6 +114,12 @@ module tb_mrb_out;
   bit generate_on;
   bit force_bag;
   int tready_percent;
+
+  // directed bags, dispatched in order at set cycles
+  bag_item directed[$];
+  bag_item send;
+  bit directed_watch;
+  bit directed_met;
 
   // full-rate phase
   bit rate_mode;
@@ -239,6 +246,41 @@ module tb_mrb_out;
     job.first_bad_bag = record.first_bad_bag;
     job.tag = record.tag;
     expected_done[queue_id].push_back(job);
+  endfunction
+
+  function automatic bag_item directed_bag(input logic pipe, input int slot, input int index,
+                                           input pool_mode_e mode, input int rows);
+    bag_item item;
+    item = new();
+    item.pipe = pipe;
+    item.slot = slot_t'(slot);
+    item.queue_id = '0;
+    item.index = bag_idx_t'(index);
+    item.mode = mode;
+    item.out_fmt = OutFp32;
+    item.dim = 16;
+    item.rows = rows;
+    item.error = 1'b0;
+    item.count_idx = count_idx_t'($urandom);
+    item.done_at = '1;
+    item.done_sent = 1'b0;
+    for (int e = 0; e < MaxDim; e++) item.value[e] = random_value();
+    return item;
+  endfunction
+
+  function automatic void directed_end(input int bags);
+    job_end_t ending;
+    ending = '0;
+    ending.op = OpLookup;
+    ending.tag = $urandom;
+    ending.ring_index = ring_idx_t'($urandom);
+    ending.bags = bag_count_t'(bags);
+    ending.error = ErrNone;
+    ending.first_bad_bag = NoBadBag;
+    ending.version = 32'd7;
+    end_queue.push_back(ending);
+    ends_pending++;
+    expect_record('0, ending, NoBadBag, 1'b0);
   endfunction
 
   function automatic void clear_state();
@@ -414,6 +456,8 @@ module tb_mrb_out;
       end
 
       // dispatch one bag a cycle
+      send = null;
+      if (directed.size() != 0 && cycle >= directed[0].dispatch_at) send = directed.pop_front();
       if (generate_on && ($urandom % 3 == 0 || force_bag || rate_mode)) begin
         queue_t queue_id;
         queue_id = rate_mode ? '0 : queue_t'($urandom % Queues);
@@ -491,29 +535,32 @@ module tb_mrb_out;
               item.done_at = cycle + 2;
             end
             for (int e = 0; e < MaxDim; e++) item.value[e] = random_value();
-            slots[pipe][item.slot] = item;
-            waiting.push_back(item);
             if (item.error) begin
               job_error[queue_id] = 1'b1;
               if (32'(item.index) < job_first_bad[queue_id])
                 job_first_bad[queue_id] = 32'(item.index);
             end
             expect_vector(item);
-            bag_valid <= 1'b1;
-            bag <= '0;
-            bag.queue_id <= queue_id;
-            bag.pipe <= pipe;
-            bag.slot <= item.slot;
-            bag.bag <= item.index;
-            bag.pool <= item.mode;
-            bag.out_fmt <= item.out_fmt;
-            bag.dim <= dim_t'(item.dim);
-            bag.count_idx <= item.count_idx;
+            send = item;
             job_bags[queue_id]++;
             job_left[queue_id]--;
           end
         end
         force_bag = 1'b0;
+      end
+      if (send != null) begin
+        slots[send.pipe][send.slot] = send;
+        waiting.push_back(send);
+        bag_valid <= 1'b1;
+        bag <= '0;
+        bag.queue_id <= send.queue_id;
+        bag.pipe <= send.pipe;
+        bag.slot <= send.slot;
+        bag.bag <= send.index;
+        bag.pool <= send.mode;
+        bag.out_fmt <= send.out_fmt;
+        bag.dim <= dim_t'(send.dim);
+        bag.count_idx <= send.count_idx;
       end
 
       if (cycle - last_progress > WatchdogCycles) fail("no progress");
@@ -529,6 +576,14 @@ module tb_mrb_out;
   endfunction
 
   `include "mrb_out_room_check.svh"
+
+  // the directed case must reach a pop of a one-bag list beside a push to it
+  always @(posedge clk) begin
+    if (directed_watch && dut.list_pop[0] && dut.list_push[0] && dut.length_q[0] == 1 &&
+        bag.pool == PoolMean) begin
+      directed_met <= 1'b1;
+    end
+  end
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -584,6 +639,56 @@ module tb_mrb_out;
       if (rate_vectors != RateJobs * RateBags) fail("full-rate phase lost vectors");
       if (rate < RateTarget) fail($sformatf("MEAN output rate %.3f below %.2f", rate, RateTarget));
     end
+    if (events_seen != beats_seen) fail("stream beat events");
+
+    // A lone SUM bag leaves the head of queue 0 in the cycle the first bag of a MEAN job is
+    // pushed there. Its slot first links to a SUM bag, so a head taking that stale link would
+    // see no MEAN bit and send the vector unscaled.
+    begin
+      bag_item first;
+      bag_item second;
+      bag_item head;
+      bag_item mean;
+      directed_met = 1'b0;
+      first = directed_bag(1'b0, 0, 0, PoolSum, 2);
+      second = directed_bag(1'b0, 1, 1, PoolSum, 2);
+      first.dispatch_at = cycle + 2;
+      first.done_at = cycle + 4;
+      second.dispatch_at = cycle + 3;
+      second.done_at = cycle + 6;
+      expect_vector(first);
+      expect_vector(second);
+      directed.push_back(first);
+      directed.push_back(second);
+      while (directed.size() != 0) @(posedge clk);
+      directed_end(2);
+      while (pending() != 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+
+      head = directed_bag(1'b0, 0, 0, PoolSum, 2);
+      head.dispatch_at = cycle + 2;
+      expect_vector(head);
+      directed.push_back(head);
+      while (directed.size() != 0) @(posedge clk);
+      directed_end(1);
+      while (ends_pending != 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+
+      mean = directed_bag(1'b1, 0, 0, PoolMean, 3);
+      head.done_at = cycle + 4;
+      mean.dispatch_at = head.done_at + 1;
+      mean.done_at = mean.dispatch_at + 2;
+      expect_vector(mean);
+      directed_watch = 1'b1;
+      directed.push_back(mean);
+      while (directed.size() != 0) @(posedge clk);
+      directed_end(1);
+      while (pending() != 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      directed_watch = 1'b0;
+      if (!directed_met) fail("directed case: no pop of a one-bag list beside a MEAN push");
+    end
+
     if (events_seen != beats_seen) fail("stream beat events");
     $display("jobs %0d, vectors %0d, beats %0d", jobs_done, vectors, beats_seen);
     $display("PASS tb_mrb_out");
