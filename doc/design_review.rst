@@ -772,8 +772,8 @@ so.
        ``tb_mrb_optim``. The Row locks section adds the two drains that an
        entry waits for at the top level and gives about 0.06 rows per cycle
        with its derivation. Neither figure is measured at the top level.
-     - ``optim_rate``, a known failure that has not finished within its
-       wall-clock limit
+     - ``optim_rate``, a known failure whose rates stay under their
+       floors
    * - A bag's read of locked row L is held, and three further reads of the
        bag pass the check and reach the port. The interface says the bag
        issues no further rows.

@@ -203,8 +203,10 @@ simulation speed was not measured, so it was not taken.
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,596 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.096 / 0.093 / 0.106 / 0.105 (missed) | `make test TEST=tb_mrb_optim` |
-| the same at the top level while lookups run on another table, window of 320 rows after 80, 32-bit offsets and indices, a lookup job of four bags of eight BF16 rows every 500 cycles | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.042 / 0.031 / 0.036 / 0.030 on average over seeds 1 to 4, whose offset and index widths the test draws (missed) | `make test TEST=optim_rate VARIANT=train` |
-| the same at the top level with three lookup jobs of 16 bags of eight BF16 rows always pending on another queue | the unit figures less 10% | with 64-bit offsets and indices 0.028 to 0.034 for FP32 SGD and FP32 Adagrad and about 0.028 for BF16 SGD, with 32-bit ones 0.0448 for FP32 SGD in one run of four, BF16 Adagrad not measured (missed) | `make test TEST=optim_rate VARIANT=train` with that lookup load in place of the test's own, a change not kept in the test |
+| the same at the top level while lookups run on another table, window of 320 rows after 80, a lookup job of four bags of eight BF16 rows every 500 cycles, 32-bit offsets and indices in every job | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.0397 to 0.0426 / 0.0366 to 0.0415 / 0.0434 to 0.0481 / 0.0429 to 0.0472 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_WIDTHS=32"` |
+| the same with 64-bit offsets and indices in every job | the unit figures less 10% | 0.0258 to 0.0308 / 0.0256 to 0.0326 / 0.0253 to 0.0332 / 0.0261 to 0.0314 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_WIDTHS=64"` |
+| the same at the top level with three lookup jobs of 16 bags of eight BF16 rows kept pending on another queue in place of the paced lookups, 64-bit offsets and indices in every job | the unit figures less 10% | 0.0262 to 0.0332 / 0.0261 to 0.0322 / 0.0263 to 0.0324 / 0.0262 to 0.0272 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_LOAD=pending +OPTIM_WIDTHS=64"` |
+| the same with the pending lookup jobs and 32-bit offsets and indices in every job | the unit figures less 10% | 0.0387 to 0.0437 / 0.0393 to 0.0427 / 0.0429 to 0.0471 / 0.0423 to 0.0467 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_LOAD=pending +OPTIM_WIDTHS=32"` |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 73 of 73 pass, in the last full run | `make test` |
@@ -352,19 +354,20 @@ every top-level test.
   (FP32) and 0.5 (BF16) that two ports carry. The gradient channel and the
   engine take 16 elements per cycle (0.125 rows per cycle at dimension 128),
   and 128 tickets and 96 lock entries held across the lock wait, a read and
-  a write bound it near 0.1. At the top level (`make test TEST=optim_rate
-  VARIANT=train`, a window of 320 rows per case after 80 rows of warm-up
-  while lookups run on another table) it reaches 0.047 / 0.030 / 0.044 /
-  0.032 with 32-bit offsets and indices and a light lookup load, and 0.028
-  to 0.034 (FP32 SGD and Adagrad, BF16 SGD) with 64-bit ones and lookup jobs
-  always pending, against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
-  figures less 10%), and is a known failure. The test draws the offset and
-  index widths of each case from its seed. The last full run measured
-  0.041 / 0.041 / 0.032 / 0.031 at seed 1. The optimizer space kept for
-  queues with no segment in it costs BF16 SGD most, because with 16 queues
-  some are always idle and 8 blocks of each ring stay free: seeds 1 to 4
-  averaged 0.040 / 0.032 / 0.030 / 0.030 with the kept space alone, against
-  0.042 / 0.028 / 0.040 / 0.031 without it. Measured on an instrumented run:
+  a write bound it near 0.1. At the top level (`optim_rate`, a window of
+  320 rows per case after 80 rows of warm-up while lookups run on another
+  table) it reaches 0.0397 to 0.0426 / 0.0366 to 0.0415 / 0.0434 to
+  0.0481 / 0.0429 to 0.0472 over seeds 1 to 8 with 32-bit offsets and
+  indices and the paced lookups, and 0.0253 to 0.0332 in every case with
+  64-bit ones, against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
+  figures less 10%), and is a known failure. The Measured results give
+  each width and lookup load apart. The lookup load changes the rates
+  little, and why 64-bit offsets and indices cost about a third was not
+  traced. As CI runs it, the test draws the gradient job's widths from
+  the seed, and seed 1 gave 0.0407 / 0.0409 / 0.0319 / 0.0314 in the
+  last full run. The optimizer space kept for queues with no segment in
+  it also lowers the rate, because with 16 queues some are always idle
+  and 8 blocks of each ring stay free. Measured on an instrumented run:
   a lock is acknowledged 640 to 770 cycles after its header, because it waits for
   every read checked before it to deliver at 400-cycle latency, against
   about 50 cycles in the unit bench. The 64-row gradient ring and the 32-row
