@@ -278,8 +278,8 @@ the units built on them are over that limit.
      - 3,120
      - not run
    * - ``mrb_qsched``
-     - 4,579
-     - not run at these counts
+     - 4,642
+     - run, 2 DRC violations
    * - ``mrb_fp_mul``
      - 5,312
      - run
@@ -311,13 +311,13 @@ the units built on them are over that limit.
      - 69,375
      - over the limit
    * - ``mrb_fetch_job``
-     - 110,417
+     - 29,007
      - over the limit
    * - ``mrb_cache``
      - 170,852
      - over the limit
    * - ``mrb_out``
-     - 191,169
+     - 196,023
      - over the limit
    * - ``mrb_dequant``
      - 198,710
@@ -341,36 +341,34 @@ worst recovery slack and the worst removal slack over both corners. Peak
 memory is the largest resident set of one flow step, which the summary line
 of ``make pnr`` prints with the step that reached it.
 
-Only ``mrb_fetch_slots`` has been laid out with the current flow, in which the
-reset exception ends at the clock tree, so the reset paths are timed and
-repaired with the data paths from then on, and with the present constraints.
-It passes every check. That run used ``PNR_CORES=1`` on a loaded machine and
+Only ``mrb_fetch_slots`` and ``mrb_qsched`` have been laid out with the
+current flow, in which the reset exception ends at the clock tree, so the
+reset paths are timed and repaired with the data paths from then on, and
+with the present constraints. ``mrb_fetch_slots`` passes every check.
+``mrb_qsched`` routes every net and meets every timing check, but the router
+ends with two M5 spacing violations at the die edge, each between a port net
+(``aux_req[13]``, ``aux_req[117]``) and the clock net, so it fails. That run used ``PNR_CORES=1`` on a loaded machine and
 peaked at 3,283 MB in detailed routing. An earlier flow kept the reset
 exception until the final report, so nothing repaired the reset paths. In that
 flow ``mrb_fetch_slots`` missed removal at WC by 0.028 ps (``rst_n`` to
-``weight_addr_q``). The rows of ``mrb_layout_rams``, ``mrb_fp_add``,
-``mrb_fp_mul`` and ``mrb_qsched`` are from that flow, with no record of
-memory. ``mrb_fp_add`` and ``mrb_fp_mul`` have no reset pins, so the change
-does not affect them. The ``mrb_qsched`` row was also laid out with 16 queues
-and 64 slots per pipe, before the unit took its queue and slot counts from
-``Cfg``.
+``weight_addr_q``). The rows of ``mrb_layout_rams``, ``mrb_fp_add`` and
+``mrb_fp_mul`` are from that flow, with no record of memory.
+``mrb_fp_add`` and ``mrb_fp_mul`` have no reset pins, so the change does not
+affect them.
 
-``mrb_tblver``, ``mrb_qsched`` (again, with the current flow),
-``mrb_dequant_lane``, ``mrb_dedup`` and ``mrb_regs`` have not been laid out.
+``mrb_tblver``, ``mrb_dequant_lane``, ``mrb_dedup`` and ``mrb_regs`` have not been laid out.
 ``mrb_dedup`` is still over ``PNR_MAX_CELLS``, which stays at 20,000 because
 no run has yet shown that the memory of the shared machine allows more.
 
-Every row of the table but ``mrb_fetch_slots`` was measured before the
+Every row of the table but ``mrb_fetch_slots`` and ``mrb_qsched`` was measured before the
 constraints took the minimum port delays of the port timing. Those runs gave
 every input a minimum input delay of 125 ps, 105 ps more hold credit than the
 port timing allows, and every output a minimum output delay of +125 ps, under
 which no output could fail hold. Their hold and removal figures have not been
-measured again. A run of ``make pnr UNIT=mrb_qsched`` with the present
-constraints was stopped in detailed routing with two M5 spacing violations
-left after 60 iterations. The input hold budget credits none of the clock
-tree's insertion delay (83 ps at BC in ``mrb_qsched``), so input and reset
-paths need hold buffers after the clock tree. Its hold repair inserted 157
-in ``mrb_qsched`` and 1,230 in ``mrb_fetch_slots``.
+measured again. The input hold budget credits none of the clock tree's
+insertion delay, so input and reset paths
+need hold buffers after the clock tree. Hold repair inserted 167 in
+``mrb_qsched`` and 1,230 in ``mrb_fetch_slots``.
 
 .. list-table::
    :header-rows: 1
@@ -416,15 +414,15 @@ in ``mrb_qsched`` and 1,230 in ``mrb_fetch_slots``.
      - 513 s
      - not recorded
    * - ``mrb_qsched``
-     - 8,032 of 8,032
-     - 0
-     - 237.7 / 387.7
-     - 17.3 / 36.4
-     - 898.3 / 4.2
-     - 7,182
-     - 887.7
-     - 1,440 s
-     - not recorded
+     - 5,492 of 5,492
+     - 2
+     - 200.5 / 365.6
+     - 3.7 / 6.0
+     - 918.0 / 20.7
+     - 4,749
+     - 573.4
+     - 2,566 s
+     - 4,492 MB
    * - ``mrb_fetch_slots``
      - 10,055 of 10,055
      - 0
@@ -459,6 +457,10 @@ are in payload-typed ports, so they are not checked. Icarus does not parse
 concurrent assertions, so the build copies of the macro models leave them
 out. Icarus also skips the ``ifnone`` edge paths of the cell models' specify
 blocks with a warning, which does not change the logic.
+
+The ``mrb_qsched``, ``mrb_fetch_job`` and ``mrb_out`` rows below come from
+netlists of the present RTL. The other rows were measured on earlier RTL
+and have not been repeated.
 
 .. list-table::
    :header-rows: 1
@@ -516,8 +518,8 @@ blocks with a warning, which does not change the logic.
      - 9
      - 0
    * - ``mrb_out``
-     - 13
-     - 3
+     - 14
+     - 4
      - 0
    * - ``mrb_optim`` (``VARIANT=train``)
      - 10

@@ -216,7 +216,7 @@ simulation speed was not measured, so it was not taken.
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
 | units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-211.6 ps); hold fails by 30.0 ps at RAM macro pins in six units of `mrb_infer` and eight of `mrb_train` and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
 | whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -247.4 ps setup, -30.0 ps hold, on the RTL before the fetch output FIFO, the larger hold pools and the optimizer credit; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver`; `mrb_train` -501.8 ps setup, -30.0 ps hold on the present RTL, worst path from the `init` output of `mrb_fetch_job` into `mrb_fetch_slots`, then the snapshot path at -482.5 ps (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
-| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; `mrb_qsched` +237.7 / +387.7, +17.3 / +36.4, 7,182 cells; all four with the earlier port hold budget (+125 ps minimum delays) and not repeated; `mrb_fetch_slots` with the present budget (20 ps both ways) +348.5 / +432.2 setup, +32.7 / +11.9 hold, recovery +876.3 / +1,205.1, removal +50.3 / +27.5, 8,842 cells (1,230 of them hold buffers), 1,112.3 um2, 3.3 GB peak, 4,938 s; all routed with 0 DRC. Only `mrb_fetch_slots` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
+| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; all three with the earlier port hold budget (+125 ps minimum delays) and not repeated; `mrb_fetch_slots` with the present budget (20 ps both ways) +348.5 / +432.2 setup, +32.7 / +11.9 hold, recovery +876.3 / +1,205.1, removal +50.3 / +27.5, 8,842 cells (1,230 of them hold buffers), 1,112.3 um2, 3.3 GB peak, 4,938 s; these four routed with 0 DRC; `mrb_qsched` with the present budget and RTL +200.5 / +365.6 setup, +3.7 / +6.0 hold, recovery +918.0 / +1,234.6, removal +25.1 / +20.7, 4,749 cells, 573.4 um2, 4.5 GB peak, 2,566 s, every net routed but 2 DRC violations left (missed). Only `mrb_fetch_slots` and `mrb_qsched` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
@@ -459,9 +459,8 @@ every top-level test.
   and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags`,
   `mrb_tblver`, `mrb_pool` and `mrb_rowlock`, where an input reaches a macro pin through
   little logic. Synthesis does no hold repair, and only the layout flow inserts buffers.
-  The budget gives no credit for a unit's own clock tree (83 ps at BC in
-  `mrb_qsched`), so hold repair after the clock tree inserted 1,230 buffers
-  in `mrb_fetch_slots` (8.3% of its area) and 157 in `mrb_qsched`.
+  The budget gives no credit for a unit's own clock tree, so hold repair after the clock tree inserted 1,230 buffers
+  in `mrb_fetch_slots` (8.3% of its area) and 167 in `mrb_qsched`.
 - The interface specification gives no bound on how long RREADY stays low.
   It falls only while the port's four-beat input buffer is full, and a bound
   would need a proof over every consumer of the returning beats.
@@ -501,19 +500,21 @@ every top-level test.
   `row_done_slot` in `mrb_pool_acc`, 130 loads) stays on one driver in the
   unit reports.
 - Layout covers five small tops only, and `make pnr VARIANT=infer` fails.
-  At the reduced sizes of `MrbLayoutCfg`, `mrb_qsched` (4,579 cells),
-  `mrb_regs` (11,460), `mrb_tblver` and the dequantizer's lane slice
-  `mrb_dequant_lane` (3,120) fit the 20,000-cell limit of `make pnr` but
-  were not laid out at these sizes. The other units stay over it, because
-  their size comes from the 64 lanes and 512-bit beats of a pipe or from
-  per-queue ports of 16 entries. The sizes of `mrb_fetch_bags` and
-  `mrb_fetch_job`, whose per-queue state now follows `Cfg.num_queues`, were
-  not measured at these sizes. `mrb_dequant` without its lanes has
-  25,128 cells, most of them its two skid entries of whole beats.
-  Only `mrb_fetch_slots` has been laid out with the flow that times
-  recovery and removal from the clock tree on, and it passes every check.
-  The other four layouts listed kept the reset exception through routing,
-  so their reset paths were neither timed nor repaired.
+  At the reduced sizes of `MrbLayoutCfg`, `mrb_regs` (11,460 cells),
+  `mrb_tblver` and the dequantizer's lane slice `mrb_dequant_lane` (3,120)
+  fit the 20,000-cell limit of `make pnr` but were not laid out at these
+  sizes. The other units stay over it, because their size comes from the
+  64 lanes and 512-bit beats of a pipe or from per-queue ports of 16
+  entries (`mrb_fetch_job` has 29,007 cells there). The size of
+  `mrb_fetch_bags` was not measured at these sizes. `mrb_dequant` without
+  its lanes has 25,128 cells, most of them its two skid entries of whole
+  beats. `mrb_fetch_slots` and `mrb_qsched` have been laid out with the
+  flow that times recovery and removal from the clock tree on.
+  `mrb_fetch_slots` passes every check. `mrb_qsched` (4,642 cells after
+  synthesis) meets every timing check, but the router leaves two M5
+  spacing violations at the die edge, each between a port net and the
+  clock net. The other three layouts listed kept the reset exception
+  through routing, so their reset paths were neither timed nor repaired.
   No top-level test has been run on a synthesized netlist, and the reset
   check does not look at handshake bits inside struct outputs (`apb_rsp`,
   `axi_req`, `stream_req`).
