@@ -214,8 +214,8 @@ simulation speed was not measured, so it was not taken.
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of `mrb_infer` meets setup register to register; in `mrb_train` all but `mrb_out` (-211.6 ps); hold fails by 30.0 ps at RAM macro pins in six units of `mrb_infer` and eight of `mrb_train` and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
-| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` -247.4 ps setup, -30.0 ps hold, on the RTL before the fetch output FIFO, the larger hold pools and the optimizer credit; worst path from `grant` of `mrb_qsched` through `mrb_fetch_job` to `snap_table` of `mrb_tblver`; `mrb_train` -501.8 ps setup, -30.0 ps hold on the present RTL, worst path from the `init` output of `mrb_fetch_job` into `mrb_fetch_slots`, then the snapshot path at -482.5 ps (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
+| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of both variants meets setup register to register; hold fails by 30.0 ps at RAM macro pins in six units of `mrb_infer` and eight of `mrb_train` and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
+| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` +248.8 ps setup, worst inside `mrb_pool`, +422.2 ps on the worst path across units; `mrb_train` +209.8 ps setup, worst inside `mrb_fetch_slots`, +282.8 ps on the worst path across units; -30.0 ps hold in both, at RAM macro pins (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
 | unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; all three with the earlier port hold budget (+125 ps minimum delays) and not repeated; `mrb_fetch_slots` with the present budget (20 ps both ways) +348.5 / +432.2 setup, +32.7 / +11.9 hold, recovery +876.3 / +1,205.1, removal +50.3 / +27.5, 8,842 cells (1,230 of them hold buffers), 1,112.3 um2, 3.3 GB peak, 4,938 s; these four routed with 0 DRC; `mrb_qsched` with the present budget and RTL +200.5 / +365.6 setup, +3.7 / +6.0 hold, recovery +918.0 / +1,234.6, removal +25.1 / +20.7, 4,749 cells, 573.4 um2, 4.5 GB peak, 2,566 s, every net routed but 2 DRC violations left (missed). Only `mrb_fetch_slots` and `mrb_qsched` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
@@ -236,57 +236,47 @@ alone, with inputs arriving at 40% of the period and outputs due at 60%, so
 its input and output slacks are against that budget only. Its
 register-to-register and hold slacks stand as they are. The variant was then
 timed from its glue netlist with a Liberty timing model of each unit
-(`write_timing_model`), which judges every path that crosses units in context. The unit figures below are
-those of `mrb_infer`, and `mrb_train` differs where given. They come from
-three runs on different RTL. The last `mrb_infer` run (`make synth
-VARIANT=infer`, with the present port budget) was made on the RTL with the
-slot reservation, the poison change and the FIFO check, but before the
-fetch output FIFO, the larger hold pools and the optimizer credit.
-`mrb_fetch_issue` and `mrb_rowlock` were then synthesized again alone with
-those changes (`make synth UNIT=name`), and their rows give those runs.
-Before the change `mrb_rowlock` had 266,351 cells and 42,231 um2, with
-181.0 ps of setup slack. The `mrb_train` rows and the `mrb_train` whole
-figures come from `make synth VARIANT=train` on the RTL before the
-out-of-order optimizer tickets and the job end room, followed by runs with
-`SYN_RESUME=1` on later RTL, which ran again only the units whose split
-designs had changed. The last of them, on the present RTL, ran `mrb_optim`
-and `mrb_out`.
+(`write_timing_model`), which judges every path that crosses units in
+context. Both variants were synthesized bottom up on the present RTL. Where
+the two variants differ, the table gives the `mrb_infer` figure first and
+the `mrb_train` figure after the slash.
 
 | unit | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) |
 | --- | --- | --- | --- | --- | --- |
-| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,329 | 248,347 |
-| `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) | 349.0 | -30.0 | 919,898 | 162,258 |
+| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,456 / 1,181,329 | 248,443 / 248,351 |
+| `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) / 24.4 | 248.8 / 224.6 | -30.0 | 917,791 / 912,236 | 161,788 / 161,496 |
 | `mrb_dequant` (per port) | 279.2 | 1,257.0 | -2.3 | 283,680 | 42,550 |
-| `mrb_rowlock` | 242.9 | 242.9 | -30.0 | 361,984 | 68,032 |
-| `mrb_out` | 246.3 | 594.0 | 10.0 | 235,768 | 30,808 |
-| `mrb_out` in `mrb_train` | -211.6 | -211.6 | -30.0 | 336,739 | 42,924 |
-| `mrb_fetch_slots` (per pipe) | 300.5 | 301.1 | 13.4 | 231,240 | 30,548 |
-| `mrb_fetch_job` | -524.8 (`job_pending` to `req`) | 649.2 | 9.0 | 130,136 | 17,771 |
-| `mrb_tblver` | -151.5 (`count_release_idx` to a register) | 662.6 | -30.0 | 114,309 | 16,527 |
-| `mrb_fetch_bags` | 431.3 | 742.8 | -30.0 | 76,853 | 14,835 |
-| `mrb_dedup` | -182.3 (`fill_done` to an output) | 1,434.7 | 3.3 | 66,403 | 12,006 |
-| `mrb_axim` (per port) | 260.0 | 1,315.4 | -30.0 | 47,835 | 8,147 |
-| `mrb_fetch_issue` (per pipe) | 289.1 (`issue_ready` to `output_free`) | 1,160.2 | -30.0 | 37,718 | 10,535 |
-| `mrb_regs` | 283.6 | 1,675.2 | 9.2 | 28,379 | 3,816 |
-| `mrb_qsched` | 170.5 | 1,117.7 | 2.8 | 17,010 | 2,041 |
-| `mrb_optim` in `mrb_train` | 184.5 | 327.9 | -30.0 | 690,523 | 131,435 |
-| `mrb_infer` whole, from the unit models | -247.4 | -247.4 | -30.0 | 5,158,617 | 896,694 |
-| `mrb_train` whole, from the unit models | -501.8 | -501.8 | -30.0 | 6,186,834 | 1,087,985 |
+| `mrb_rowlock` | 283.0 / 323.7 | 283.0 / 348.6 | -30.0 | 366,913 / 371,626 | 68,948 / 69,412 |
+| `mrb_out` | 160.0 / 262.4 | 482.0 / 287.2 | 10.0 / -30.0 | 235,692 / 332,615 | 31,021 / 42,614 |
+| `mrb_fetch_slots` (per pipe) | 267.4 / 209.8 | 267.4 / 209.8 | 18.5 | 229,194 / 231,375 | 30,421 / 30,554 |
+| `mrb_fetch_job` | -502.2 (`job_pending` to `req`) / -464.6 (`job_pending` to `req`) | 721.6 / 697.3 | 5.1 / 4.5 | 117,825 / 138,154 | 16,985 / 19,976 |
+| `mrb_tblver` | -151.5 (`count_release_idx` to `tail_low_q`) / -336.8 (`count_release_idx` to `commit_ready`) | 662.6 / 512.9 | -30.0 | 114,309 / 159,314 | 16,527 / 22,393 |
+| `mrb_fetch_bags` | 446.3 / 440.6 | 820.6 / 806.0 | -30.0 | 76,502 / 76,465 | 14,822 / 14,808 |
+| `mrb_dedup` | -182.3 (`fill_done` to `req_ready`) | 1,434.7 | 3.3 | 66,403 | 12,006 |
+| `mrb_axim` (per port) | 260.0 / 125.7 | 1,218.1 / 1,140.2 | -30.0 | 47,941 / 80,375 | 8,161 / 13,860 |
+| `mrb_fetch_issue` (per pipe) | 289.1 | 1,171.3 | -30.0 | 37,741 | 10,533 |
+| `mrb_regs` | 283.6 / -181.1 (`queue_consumer` to `queue_intake_hold`) | 1,675.2 / 1,491.7 | 9.2 | 28,379 / 33,195 | 3,816 / 4,449 |
+| `mrb_qsched` | 156.5 / 121.6 | 1,028.7 / 1,060.6 | 2.8 | 17,237 / 17,166 | 2,074 / 2,060 |
+| `mrb_optim` (`mrb_train` only) | 184.5 | 327.9 | -30.0 | 690,523 | 131,435 |
+| `mrb_infer` whole, from the unit models | 248.8 (paths across units 422.2) | 248.8 | -30.0 | 5,239,523 | 921,801 |
+| `mrb_train` whole, from the unit models | 209.8 (paths across units 282.8) | 209.8 | -30.0 | 6,159,717 | 1,085,743 |
 
-The last glue analysis of `mrb_infer` took 246 s and 1.0 GB (214 s and
-1.1 GB for `mrb_train`). The worst path of `mrb_train`, at -501.8 ps, runs
-from the `init` output of `mrb_fetch_job` (bit 586, `idx64`, due at
-1,872.7 ps) into the index span adder of each `mrb_fetch_slots`, and the
-snapshot path below follows at -482.5 ps. In `mrb_out` of `mrb_train` the
-worst register path runs from the head of the drain order into the job
-counters of the record writer. Its worst setup paths still
-start at `grant` of `mrb_qsched`, pass the snapshot table select of
-`mrb_fetch_job` and end in `mrb_tblver` behind its `snap_table` input, now
-at -247.4 ps (-416.9 ps in the earlier run). Its worst hold slack, -30.0 ps,
-is at the `axi_rsp` input of `mrb_axim`, where the unit model carries the
-50 ps hold need of a RAM macro pin. The run also reports two unconstrained
-endpoints, bit 272 of the `init` input of each `mrb_fetch_issue`, which that
-unit does not use, and fails on them as on the slack.
+The worst setup path of `mrb_infer` across units, at +422.2 ps, runs from
+an input to an output through `mrb_regs` (`apb_req` to `apb_rsp`), and the
+snapshot paths from `mrb_qsched` into `mrb_tblver` follow at +447.0 ps
+(`snap_take`) and +455.9 ps (`snap_table`). The `mrb_infer` run also
+reports two unconstrained endpoints, bit 272 of the `init` input of each
+`mrb_fetch_issue`, which that unit does not use, and fails on them as on the
+hold slack. In `mrb_train` the worst path across units, at +282.8 ps, runs
+from the `stop` output of `mrb_fetch_issue` through `offer_valid` of
+`mrb_fetch_job` and `grant_valid` of `mrb_qsched` to `snap_take` of
+`mrb_tblver`. The path from `grant` of `mrb_qsched` to `snap_table` of
+`mrb_tblver` has +371.7 ps there, and the worst path through the `init`
+output of `mrb_fetch_job` into `mrb_fetch_slots` has +927.1 ps. The worst
+hold slack of both variants, -30.0 ps, is at unit inputs that reach a RAM
+macro pin, where the unit model carries the 50 ps hold need of the pin.
+The bottom-up runs took 7,937 s for `mrb_infer` and 4,611 s for
+`mrb_train` on a machine shared with other builds.
 
 The ports have a hold budget of 20 ps both ways (interface specification,
 Ports). The hold figures of the unit table are all from runs with that
@@ -437,27 +427,19 @@ every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- Whole-variant timing is not met. Timed from the glue netlist with a
-  Liberty timing model of each unit (`make synth VARIANT=infer`), `mrb_infer`
-  misses setup by 247.4 ps (416.9 ps in the run before) on a path from
-  `grant` of `mrb_qsched` through the snapshot table select of
-  `mrb_fetch_job` into `mrb_tblver` behind `snap_table`, and `mrb_train`
-  (`make synth VARIANT=train`) by 501.8 ps from the `init` output of
-  `mrb_fetch_job` into `mrb_fetch_slots`, with the snapshot path at
-  -482.5 ps. The `init` path of `mrb_train` was first seen in this run, and
-  its cause inside `mrb_fetch_job` was not traced. The bottom-up analysis of the feed-through paths had judged
-  the unit ends of this path separately and missed it. Registering the
-  snapshot request between `mrb_fetch_job` and `mrb_tblver` is the expected
-  fix and was not made. Hold misses by 30.0 ps at RAM macro pins (next item)
-  and by 2.3 ps in `mrb_dequant`, before the clock tree. The unit models judge
-  a unit input at the ideal input slew of the constraints, so a setup slack
-  across units can be optimistic by the slew of a weak glue driver, 12 to
-  40 ps in a comparison with a flat run of a small netlist and up to 20 ps on
-  `mrb_fetch_slots`.
+- Whole-variant hold is not met. Timed from the glue netlist with a
+  Liberty timing model of each unit, both variants meet setup (`mrb_infer`
+  +248.8 ps, `mrb_train` +209.8 ps) and miss hold by 30.0 ps at RAM macro
+  pins (next item) and by 2.3 ps in `mrb_dequant`, before the clock tree.
+  The unit models judge a unit input at the ideal input slew of the
+  constraints, so a setup slack across units can be optimistic by the slew
+  of a weak glue driver, 12 to 40 ps in a comparison with a flat run of a
+  small netlist and up to 20 ps on `mrb_fetch_slots`.
 - The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
   20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
   and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags`,
-  `mrb_tblver`, `mrb_pool` and `mrb_rowlock`, where an input reaches a macro pin through
+  `mrb_tblver`, `mrb_pool` and `mrb_rowlock`, and in `mrb_train` also
+  `mrb_out` and `mrb_optim`, where an input reaches a macro pin through
   little logic. Synthesis does no hold repair, and only the layout flow inserts buffers.
   The budget gives no credit for a unit's own clock tree, so hold repair after the clock tree inserted 1,230 buffers
   in `mrb_fetch_slots` (8.3% of its area) and 167 in `mrb_qsched`.
@@ -471,34 +453,30 @@ every top-level test.
 - A job on a table number that a build lacks is tested in `tb_mrb_fetch` at
   8 tables, with the fetch unit driving a real `mrb_tblver`, not at the top
   level, because every top-level testbench is built at 64 tables.
-- Register to register, every unit meets setup in its own run except
-  `mrb_out` in `mrb_train` (-211.6 ps, from the head of the drain order into
-  the job counters of the record writer), whose training build has had no
-  redesign for timing. `mrb_fetch_bags` now meets (+719.0 ps in `mrb_infer`) after
-  three redesigns: registered per-queue ready flags and a four-stage former,
-  then the picked queue registered before the buffer RAM pins, and its read
-  requests leaving from registers. `mrb_pool` meets (+349.0 ps) with per-slot
-  rows-left counts stepped from registered one-hot events, and `mrb_cache`
-  (+601.3 ps) with its tag RAM pins driven from registers. Each unit's
-  figures in the unit table are from its own run.
 - Unit input and output paths fail against the budget of 40% of the period
-  outside the unit in `mrb_fetch_job` (-520.4 ps, `job_pending` to `req`),
-  `mrb_fetch_issue` (-221.4 ps), `mrb_dedup` (-182.3 ps), `mrb_tblver`
-  (-151.5 ps) and `mrb_pool` (-66.3 ps). The glue analysis judges them in
-  context, where only the snapshot path above fails.
+  outside the unit in `mrb_fetch_job` (-502.2 ps in `mrb_infer` and
+  -464.6 ps in `mrb_train`, `job_pending` to `req`), `mrb_tblver` (-151.5 ps
+  and -336.8 ps, `count_release_idx` to a register), `mrb_dedup`
+  (-182.3 ps, `fill_done` to `req_ready`), `mrb_regs` in `mrb_train`
+  (-181.1 ps, `queue_consumer` to `queue_intake_hold`) and `mrb_pool` in
+  `mrb_infer` (-66.3 ps, `retire` to `retire_ready`). The glue analysis
+  judges them in context, where they pass.
 - `make synth VARIANT=x SYN_RESUME=1` keeps a unit whose split design is
   unchanged, comparing the two designs as sorted lines with private names,
   the instance suffix of shared module names and port positions left out. A
   change confined to the wiring between private nets could pass that
-  comparison. In the runs of the table, `mrb_rowlock` and `mrb_out`, and in
-  `mrb_train` also `mrb_axim`, `mrb_fetch_issue`, `mrb_fetch_bags` (before
-  its last change, then run again) and `mrb_optim`, were kept from runs on
-  an earlier commit, after checking that no RTL file named in their split
-  designs had changed.
-- `repair_design` in the unit timing run resizes cells but inserts no
-  buffers before placement, so a high-fanout net (such as the one of
-  `row_done_slot` in `mrb_pool_acc`, 130 loads) stays on one driver in the
-  unit reports.
+  comparison. The runs of the table started on 22390c8 and were resumed on
+  the present RTL, which differs from it only in `mrb_fetch_job`,
+  `mrb_qsched`, `mrb_out` and `mrb_out_record`. In `mrb_train` every other
+  unit was kept from the first run except `mrb_pool`, which the comparison
+  found changed, and `mrb_tblver`, whose first run was stopped. In
+  `mrb_infer` only `mrb_cache` and `mrb_fetch_slots` were kept from the
+  first run, and the other units ran on the present RTL.
+- The netlists of the unit timing runs drive a high-fanout net through a
+  chain of buffers of about ten loads each, with no timing repair before
+  placement, so a select that fans out to hundreds of loads in one cycle
+  loses several hundred picoseconds there. `mrb_fetch_job` and `mrb_qsched`
+  select by one-hot copies of a grant for this reason.
 - Layout covers five small tops only, and `make pnr VARIANT=infer` fails.
   At the reduced sizes of `MrbLayoutCfg`, `mrb_regs` (11,460 cells),
   `mrb_tblver` and the dequantizer's lane slice `mrb_dequant_lane` (3,120)
