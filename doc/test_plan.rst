@@ -1039,7 +1039,7 @@ shadow, ``mrb_tblver_bounded`` (bitwuzla), which adds the properties of
 the retire watermark to the ``mrb_tblver`` harness, and ``mrb_rowlock`` (abc bmc3).
 A fourth, ``mrb_rowlock_release`` (abc bmc3), runs the lock harness at a
 smaller size from a driven start and is described below. ``make formal`` runs
-every proof in ``formal/sby/`` with a limit of 600 s, prints one line per proof (proved,
+every proof in ``formal/sby/`` with a limit of 1,800 s, prints one line per proof (proved,
 bounded depth N or failed) and exits non-zero on anything else, a time-out or
 an undecided induction included. It then runs the planted faults described
 below. The run times are given below the fault tables. ``make formal-deep``
@@ -1735,7 +1735,8 @@ proofs took 7.0 min.
      - 121 s
    * - ``mrb_rowlock``
      - bounded, depth 17
-     - 137 s
+     - 137 s, and 631 s in a later run of this proof alone on an idle
+       machine
    * - ``mrb_rowlock_release``
      - bounded, depth 40
      - 91 s

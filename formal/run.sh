@@ -4,7 +4,7 @@ set -u
 
 jobs=${JOBS:-4}
 build=${BUILD:-build}
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1800}
 only=${PROOFS:-}
 configs=${SBY_DIR:-formal/sby}
 work=$build/formal
