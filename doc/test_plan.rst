@@ -934,11 +934,14 @@ dumped updates with NumPy and ml-dtypes, including the stochastic rounding.
      - every step bit for bit, at least half the elements moved, and the
        statistical bound below
    * - ``optim_rate``
-     - Gradient jobs of 560 segments, one gradient entry each, on tables of
-       dimension 128 in FP32 SGD, FP32 Adagrad, BF16 SGD and BF16 Adagrad,
-       with a read and write latency of 400 to 416 cycles and full write
-       ready. Lookups of four bags of eight BF16 rows run on another table
-       every 500 cycles, on queues 1 and 2 in turn, while the optimizer runs.
+     - Gradient jobs of 560 segments on distinct rows drawn uniformly from
+       tables of 65,536 rows of dimension 128, in FP32 SGD, FP32 Adagrad,
+       BF16 SGD and BF16 Adagrad, with one gradient entry per segment drawn
+       from the gradient vectors of 64 forward bags, a read and write
+       latency of 400 to 416 cycles and full write ready. Lookups of four
+       bags of eight rows drawn uniformly from a BF16 table of 4,194,304
+       rows of dimension 128, SUM in arrival order with BF16 vectors, run
+       every 500 cycles on queues 1 and 2 in turn while the optimizer runs.
        Each gradient job draws its offset and index widths and the lookups
        use 32-bit ones. ``+OPTIM_WIDTHS=32`` or ``+OPTIM_WIDTHS=64`` sets the
        widths of every job instead. ``+OPTIM_LOAD=pending`` replaces the

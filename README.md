@@ -203,10 +203,10 @@ simulation speed was not measured, so it was not taken.
 | beats per cycle taken by one pool from a lone bag of BF16 rows of dimension 128 offered at one beat per cycle, rows whole / beats of all rows mixed | 0.9 | 1.000 / 1.000 (0.804 with whole rows before the accumulator copies) | `make test TEST=tb_mrb_pool` |
 | cycles for eight bags of 65,535 rows of one row each | not set | 329,596 (471,008 before the shared index buffer) | `make test TEST=big_bag` |
 | optimizer rows per cycle, dim 128, 400-cycle memory, FP32 SGD / FP32 Adagrad / BF16 SGD / BF16 Adagrad | about 0.25 (FP32) and 0.5 (BF16), what two ports carry | 0.096 / 0.093 / 0.106 / 0.105 (missed) | `make test TEST=tb_mrb_optim` |
-| the same at the top level while lookups run on another table, window of 320 rows after 80, a lookup job of four bags of eight BF16 rows every 500 cycles, 32-bit offsets and indices in every job | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | 0.0397 to 0.0426 / 0.0366 to 0.0415 / 0.0434 to 0.0481 / 0.0429 to 0.0472 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_WIDTHS=32"` |
-| the same with 64-bit offsets and indices in every job | the unit figures less 10% | 0.0258 to 0.0308 / 0.0256 to 0.0326 / 0.0253 to 0.0332 / 0.0261 to 0.0314 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_WIDTHS=64"` |
-| the same at the top level with three lookup jobs of 16 bags of eight BF16 rows kept pending on another queue in place of the paced lookups, 64-bit offsets and indices in every job | the unit figures less 10% | 0.0262 to 0.0332 / 0.0261 to 0.0322 / 0.0263 to 0.0324 / 0.0262 to 0.0272 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_LOAD=pending +OPTIM_WIDTHS=64"` |
-| the same with the pending lookup jobs and 32-bit offsets and indices in every job | the unit figures less 10% | 0.0387 to 0.0437 / 0.0393 to 0.0427 / 0.0429 to 0.0471 / 0.0423 to 0.0467 over seeds 1 to 8 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_LOAD=pending +OPTIM_WIDTHS=32"` |
+| the same at the top level while lookups run on another table: gradient jobs of 560 segments on distinct rows drawn uniformly from a table of 65,536 rows, one entry each drawn from the gradient vectors of 64 forward bags, rate over a window of 320 rows after 80; every 500 cycles, on queues 1 and 2 in turn, a lookup job of four bags of eight rows drawn uniformly from a BF16 table of 4,194,304 rows of dimension 128, SUM in arrival order; read and write latency 400 to 416 cycles; 32-bit offsets and indices in every job | the unit figures less 10% (0.082 / 0.080 / 0.093 / 0.092) | at least 0.0351 / 0.0344 / 0.0393 / 0.0393, 5% below the lowest of 200 runs; highest 0.0448 / 0.0447 / 0.0499 / 0.0501 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_WIDTHS=32"`, n from 1 to 200 |
+| the same with 64-bit offsets and indices in every job | the unit figures less 10% | at least 0.0238 / 0.0237 / 0.0240 / 0.0240, 5% below the lowest of 200 runs; highest 0.0326 / 0.0336 / 0.0332 / 0.0333 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_WIDTHS=64"`, n from 1 to 200 |
+| the same with three lookup jobs of 16 bags of eight rows of that table kept pending on queue 1 in place of the paced lookups, 64-bit offsets and indices in every job | the unit figures less 10% | at least 0.0244 / 0.0242 / 0.0242 / 0.0243, 5% below the lowest of 200 runs; highest 0.0338 / 0.0339 / 0.0340 / 0.0340 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_LOAD=pending +OPTIM_WIDTHS=64"`, n from 1 to 200 |
+| the same with the pending lookup jobs and 32-bit offsets and indices in every job | the unit figures less 10% | at least 0.0356 / 0.0349 / 0.0387 / 0.0388, 5% below the lowest of 200 runs; highest 0.0451 / 0.0454 / 0.0504 / 0.0501 (missed) | `make test TEST=optim_rate VARIANT=train SEED=n PLUSARGS="+OPTIM_LOAD=pending +OPTIM_WIDTHS=32"`, n from 1 to 200 |
 | cycles per row release under traffic | no release holds lookups longer than a fill | 5.9 on average, 9 at most, 5 for a row of 4 lines (21 before) | `make test TEST=tb_mrb_cache` |
 | unit tests | pass | 21 of 21 pass, in the last full run | `make test` |
 | top-level tests of `mrb_infer` | pass | 73 of 73 pass, in the last full run | `make test` |
@@ -346,12 +346,21 @@ every top-level test.
   and 128 tickets and 96 lock entries held across the lock wait, a read and
   a write bound it near 0.1. At the top level (`optim_rate`, a window of
   320 rows per case after 80 rows of warm-up while lookups run on another
-  table) it reaches 0.0397 to 0.0426 / 0.0366 to 0.0415 / 0.0434 to
-  0.0481 / 0.0429 to 0.0472 over seeds 1 to 8 with 32-bit offsets and
-  indices and the paced lookups, and 0.0253 to 0.0332 in every case with
-  64-bit ones, against floors of 0.082 / 0.080 / 0.093 / 0.092 (the unit
-  figures less 10%), and is a known failure. The Measured results give
-  each width and lookup load apart. The lookup load changes the rates
+  table) it is at least 0.0351 / 0.0344 / 0.0393 / 0.0393 with 32-bit
+  offsets and indices and the paced lookups, and at least 0.0237 in every
+  case with 64-bit ones, against floors of 0.082 / 0.080 / 0.093 / 0.092
+  (the unit figures less 10%), and is a known failure. The Measured
+  results give each width and lookup load apart, with the conditions of
+  the stimulus. Each lower bound is 5% below the lowest rate of 200 runs
+  (seeds 1 to 200) under its row's conditions. With 32-bit offsets and
+  indices that puts it 3.3 to 4.4 standard deviations of those runs below
+  their mean. With 64-bit ones the rates gather just above 0.025 (medians
+  0.0263 to 0.0265) with a tail up to 0.034, and each bound lies 0.0013
+  below the lowest run. The bounds come from a sample of the
+  stimulus, not from a proof, and say nothing of other conditions:
+  another pool or order of the lookups, another lookup table size, more
+  entries per segment, other forward bags or rows of the gradient job, and
+  other memory latencies were not run. The lookup load changes the rates
   little, and why 64-bit offsets and indices cost about a third was not
   traced. As CI runs it, the test draws the gradient job's widths from
   the seed, and seed 1 gave 0.0407 / 0.0409 / 0.0319 / 0.0314 in the
