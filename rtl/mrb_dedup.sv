@@ -50,6 +50,9 @@ module mrb_dedup
   logic [Entries-1:0] done_now;
 
   // per pipe
+  logic [NumPorts-1:0] skid_valid_q;
+  row_req_t [NumPorts-1:0] skid_q;
+  logic [NumPorts-1:0] pre_load;
   logic [NumPorts-1:0] pre_valid_q;
   row_req_t [NumPorts-1:0] pre_q;
   key_t [NumPorts-1:0] pre_key;
@@ -99,8 +102,8 @@ module mrb_dedup
     return '{table_id: table_id, version: version, row: row};
   endfunction
 
-  function automatic logic [Entries-1:0] alloc_match(input logic [Entries-1:0] match, input key_t key,
-                                                     input logic direct);
+  function automatic logic [Entries-1:0] alloc_match(input logic [Entries-1:0] match,
+                                                     input key_t key, input logic direct);
     logic [Entries-1:0] result;
     result = match;
     for (int l = 0; l < NumPorts; l++) begin
@@ -112,7 +115,7 @@ module mrb_dedup
     return result;
   endfunction
 
-  // The key compare runs a stage ahead of the decision, so req_ready sees
+  // The key compare runs a stage ahead of the decision, so the decision sees
   // only a registered match vector. Entries allocated while a request waits
   // are compared as they arrive, and ended entries drop out through valid.
   always_comb begin
@@ -157,7 +160,8 @@ module mrb_dedup
       in_follow[p] = in_valid_q[p] && match_any[p] && free_any[p] && !replay_read[p];
       in_pass[p] = in_valid_q[p] && !match_any[p] && out_load[p] && !replay_valid_q[p];
       pre_move[p] = !in_valid_q[p] || in_follow[p] || in_pass[p];
-      req_ready[p] = !pre_valid_q[p] || pre_move[p];
+      pre_load[p] = !pre_valid_q[p] || pre_move[p];
+      req_ready[p] = !skid_valid_q[p];
       lookup_valid[p] = out_valid_q[p];
       lookup[p] = out_q[p];
       lookup_replay[p] = out_replay_q[p];
@@ -197,6 +201,8 @@ module mrb_dedup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      skid_valid_q <= '0;
+      skid_q <= '0;
       pre_valid_q <= '0;
       pre_q <= '0;
       in_valid_q <= '0;
@@ -216,9 +222,19 @@ module mrb_dedup
       // registered, so the match path ends here and not in the event counter's adder
       merge_event <= in_follow;
       for (int p = 0; p < NumPorts; p++) begin
-        if (req_ready[p]) begin
-          pre_valid_q[p] <= req_valid[p];
-          if (req_valid[p]) pre_q[p] <= req[p];
+        // A request that finds the first stage full waits in the skid entry,
+        // so req_ready comes from a flop and not from the match decision.
+        if (skid_valid_q[p]) begin
+          if (pre_load[p]) skid_valid_q[p] <= 1'b0;
+        end else if (req_valid[p] && !pre_load[p]) begin
+          skid_valid_q[p] <= 1'b1;
+          skid_q[p] <= req[p];
+        end
+
+        if (pre_load[p]) begin
+          pre_valid_q[p] <= skid_valid_q[p] || req_valid[p];
+          if (skid_valid_q[p]) pre_q[p] <= skid_q[p];
+          else if (req_valid[p]) pre_q[p] <= req[p];
         end
         if (pre_move[p]) begin
           in_valid_q[p] <= pre_valid_q[p];
@@ -317,6 +333,13 @@ module mrb_dedup
     assert property (@(posedge clk) disable iff (!rst_n) !(in_follow[p] && in_pass[p]));
     mrb_dedup_direct_passes :
     assert property (@(posedge clk) disable iff (!rst_n) in_valid_q[p] && in_q[p].direct |-> !match_any[p]);
+    mrb_dedup_skid_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        skid_valid_q[p] && !pre_load[p] |=> skid_valid_q[p] && $stable(
+        skid_q[p]
+    ));
+    mrb_dedup_skid_behind :
+    assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q[p] |-> pre_valid_q[p]);
     mrb_dedup_pre_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         pre_valid_q[p] && !pre_move[p] |=> pre_valid_q[p] && $stable(

@@ -109,7 +109,12 @@ module mrb_pool
   logic                        delivered_valid_q;
   logic                        delivered_epoch_q;
 
+  // retire record
   logic                        retire_fire;
+  logic                        retire_valid_q;
+  row_retire_t                 retire_q;
+  logic                        retire_take;
+  logic                        retire_take_ready;
 
   // accumulator side
   logic                        row_done_valid;
@@ -302,9 +307,9 @@ module mrb_pool
       .row_last     (taken.last),
       .row_end      (row_end),
       .accept       (active_q),
-      .retire_valid (retire_valid),
-      .retire       (retire),
-      .retire_ready (retire_ready),
+      .retire_valid (retire_valid_q),
+      .retire       (retire_q),
+      .retire_ready (retire_take_ready),
       .stage_slot   (stage_q.slot),
       .stage_seq    (stage_q.seq),
       .stage_ordered(stage_ordered),
@@ -319,7 +324,21 @@ module mrb_pool
       .head         (head)
   );
 
-  assign retire_fire = retire_valid && retire_ready;
+  // A retire is held in a record for a cycle before the heads and the row
+  // counts take it, so retire_ready comes from flops alone.
+  assign retire_take  = retire_valid_q && retire_take_ready;
+  assign retire_ready = active_q && (!retire_valid_q || retire_take);
+  assign retire_fire  = retire_valid && retire_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid_q <= 1'b0;
+      retire_q       <= '0;
+    end else begin
+      if (retire_ready) retire_valid_q <= retire_valid;
+      if (retire_fire) retire_q <= retire;
+    end
+  end
 
   // rows are accounted when their last beat is written, and retired rows at once
   mrb_pool_rows #(
@@ -333,8 +352,8 @@ module mrb_pool
       .open_error    (bag.poisoned),
       .row_done_valid(row_done_valid),
       .row_done_slot (row_done_slot),
-      .retire_valid  (retire_fire),
-      .retire        (retire),
+      .retire_valid  (retire_take),
+      .retire        (retire_q),
       .error_valid   (source_take && source_beat.error),
       .error_slot    (source_beat.slot),
       .settling      (settling),
@@ -412,6 +431,14 @@ module mrb_pool
   mrb_pool_retire_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_fire |-> open_q[retire.slot] && !finished_q[retire.slot]);
+  mrb_pool_retire_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid_q && !retire_take |=> retire_valid_q && $stable(
+      retire_q
+  ));
+  mrb_pool_retire_taken_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_take |-> open_q[retire_q.slot] && !finished_q[retire_q.slot]);
   mrb_pool_drain_finished :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_take |-> finished_q[drain_slot] && !pending[drain_slot]);
