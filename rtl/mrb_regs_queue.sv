@@ -49,6 +49,13 @@ module mrb_regs_queue
   ring_idx_t [NumQueues-1:0] cpl_consumer_q;
   logic [NumQueues-1:0] idle_q;
 
+  logic [NumQueues-1:0][3:0] ring_log2_next;
+  ring_idx_t [NumQueues-1:0] cpl_consumer_next;
+  ring_idx_t [NumQueues-1:0] seen_consumer_q;
+  ring_idx_t [NumQueues-1:0] advanced_consumer_q;
+  logic [NumQueues-1:0] seen_hold_q;
+  logic [NumQueues-1:0] advanced_hold_q;
+
   logic [QueueIndexWidth-1:0] read_index;
   logic [QueueIndexWidth-1:0] write_index;
   logic [NumQueues-1:0] err_clear;
@@ -118,12 +125,33 @@ module mrb_regs_queue
     endcase
   end
 
+  // ring size and completion consumer, ahead of the register for the intake hold
+  always_comb begin
+    ring_log2_next = ring_log2_q;
+    cpl_consumer_next = cpl_consumer_q;
+    if (write_valid && write_offset == QRingSize) begin
+      ring_log2_next[write_index] = wdata > 32'(MaxRingLog2) ? 4'(MaxRingLog2) : wdata[3:0];
+    end
+    if (write_valid && write_offset == QCplConsumer && Train) begin
+      cpl_consumer_next[write_index] = wdata[RingIdxWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_log2_q <= '0;
+      cpl_consumer_q <= '0;
+    end else begin
+      ring_log2_q <= ring_log2_next;
+      cpl_consumer_q <= cpl_consumer_next;
+    end
+  end
+
   // configuration writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_base_lo_q <= '0;
       ring_base_hi_q <= '0;
-      ring_log2_q <= '0;
       doorbell_q <= '0;
       enable_q <= '0;
       pause_q <= '0;
@@ -132,13 +160,10 @@ module mrb_regs_queue
       slot_cap_q <= '0;
       cpl_base_lo_q <= '0;
       cpl_base_hi_q <= '0;
-      cpl_consumer_q <= '0;
     end else if (write_valid) begin
       unique case (write_offset)
         QRingBaseLo: ring_base_lo_q[write_index] <= wdata;
         QRingBaseHi: ring_base_hi_q[write_index] <= wdata[15:0];
-        QRingSize:
-        ring_log2_q[write_index] <= wdata > 32'(MaxRingLog2) ? 4'(MaxRingLog2) : wdata[3:0];
         QDoorbell: doorbell_q[write_index] <= wdata[RingIdxWidth-1:0];
         QConfig: begin
           enable_q[write_index] <= wdata[0];
@@ -149,7 +174,6 @@ module mrb_regs_queue
         end
         QCplBaseLo: cpl_base_lo_q[write_index] <= wdata;
         QCplBaseHi: cpl_base_hi_q[write_index] <= wdata[15:0];
-        QCplConsumer: if (Train) cpl_consumer_q[write_index] <= wdata[RingIdxWidth-1:0];
         default: ;
       endcase
     end
@@ -222,13 +246,45 @@ module mrb_regs_queue
     end
   end
 
-  // job intake stops while every completion entry of the queue is spoken for
+  // Job intake stops while every completion entry of the queue is spoken for, that is while
+  // the consumer less CPL_CONSUMER has a bit set at or above ring_log2. The consumer arrives too
+  // late for that subtraction before the hold is due, so the hold is registered for the consumer
+  // of the last cycle and for one beyond it, against the ring size and CPL_CONSUMER of this
+  // cycle. Any other consumer holds intake for a cycle.
+  function automatic logic ring_full(input ring_idx_t taken, input logic [3:0] ring_log2);
+    ring_idx_t free_mask;
+    free_mask = ring_idx_t'((32'd1 << ring_log2) - 1);
+    return |(taken & ~free_mask);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_consumer_q <= '0;
+      advanced_consumer_q <= '0;
+      seen_hold_q <= '0;
+      advanced_hold_q <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        ring_idx_t taken;
+        taken = queue_consumer[q] - cpl_consumer_next[q];
+        seen_consumer_q[q] <= queue_consumer[q];
+        advanced_consumer_q[q] <= queue_consumer[q] + 1'b1;
+        seen_hold_q[q] <= ring_full(taken, ring_log2_next[q]);
+        advanced_hold_q[q] <= ring_full(taken + 1'b1, ring_log2_next[q]);
+      end
+    end
+  end
+
   always_comb begin
     queue_intake_hold = '0;
     for (int q = 0; q < NumQueues; q++) begin
-      ring_idx_t taken;
-      taken = queue_consumer[q] - cpl_consumer_q[q];
-      queue_intake_hold[q] = Train && 32'(taken) >= (32'd1 << ring_log2_q[q]);
+      if (queue_consumer[q] == seen_consumer_q[q]) begin
+        queue_intake_hold[q] = Train && seen_hold_q[q];
+      end else if (queue_consumer[q] == advanced_consumer_q[q]) begin
+        queue_intake_hold[q] = Train && advanced_hold_q[q];
+      end else begin
+        queue_intake_hold[q] = Train;
+      end
     end
   end
 
@@ -246,6 +302,14 @@ module mrb_regs_queue
       QCplBaseHi,
       QCplConsumer
   });
+  if (Train) begin : g_train_check
+    for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+      mrb_regs_queue_intake_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) ring_full(
+          queue_consumer[q] - cpl_consumer_q[q], ring_log2_q[q]
+      ) |-> queue_intake_hold[q]);
+    end
+  end
 `endif
 
 endmodule

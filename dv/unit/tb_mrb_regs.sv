@@ -169,7 +169,10 @@ module tb_mrb_regs;
   logic [15:0] m_cpl_producer[MaxQueues];
   logic [15:0] m_cpl_consumer[MaxQueues];
   logic [MaxQueues-1:0] m_idle;
+  logic [15:0] m_seen_consumer[MaxQueues];
   int n_holds;
+  int n_step_holds;
+  int n_jump_holds;
   logic [2:0] m_irq;
 
   // transfer in progress, as the model sees it
@@ -227,6 +230,7 @@ module tb_mrb_regs;
       m_cpl_hi[q] = '0;
       m_cpl_producer[q] = '0;
       m_cpl_consumer[q] = '0;
+      m_seen_consumer[q] = '0;
     end
     m_irq = '0;
     m_idle = '0;
@@ -436,16 +440,31 @@ module tb_mrb_regs;
       setup  = apb_req.psel && !apb_req.penable;
       access = apb_req.psel && apb_req.penable;
 
-      // job intake stops once every completion entry is taken
+      // Job intake stops once every completion entry is taken. The hold is exact while the
+      // consumer stays or steps by one, and is asserted for a cycle after any other change.
       for (int q = 0; q < NumQ; q++) begin
         logic [15:0] taken;
         bit hold;
+        bit step;
+        bit jump;
         taken = queue_consumer[q] - m_cpl_consumer[q];
-        hold = Train && 32'(taken) >= (32'd1 << m_ring_size[q]);
-        if (queue_intake_hold[q] != hold) begin
-          fail($sformatf("queue %0d intake hold %0b expected %0b", q, queue_intake_hold[q], hold));
+        hold  = Train && 32'(taken) >= (32'd1 << m_ring_size[q]);
+        step  = queue_consumer[q] == m_seen_consumer[q] + 16'd1;
+        jump  = queue_consumer[q] != m_seen_consumer[q] && !step;
+        if (queue_intake_hold[q] != (hold || Train && jump)) begin
+          fail($sformatf(
+               "queue %0d intake hold %0b expected %0b (consumer %h, last cycle %h)",
+               q,
+               queue_intake_hold[q],
+               hold || Train && jump,
+               queue_consumer[q],
+               m_seen_consumer[q]
+               ));
         end
-        if (hold) n_holds++;
+        if (hold && !jump) n_holds++;
+        if (hold && step) n_step_holds++;
+        if (!hold && jump) n_jump_holds++;
+        m_seen_consumer[q] = queue_consumer[q];
       end
 
       // outputs that follow the register state
@@ -620,6 +639,12 @@ module tb_mrb_regs;
       job_done.tag <= rnd();
       for (int i = 0; i < NumCounters; i++) count_inc[i] <= 2'(rnd());
       if (rnd_range(9) == 0) queue_consumer[rnd_range(MaxQueues-1)] <= ring_idx_t'(rnd());
+      // steps of one, as the scheduler takes jobs
+      if (rnd_range(2) == 0) begin
+        int q;
+        q = rnd_range(MaxQueues - 1);
+        queue_consumer[q] <= queue_consumer[q] + 1'b1;
+      end
       // a consumer that meets the completion count lets a disabled queue read idle
       if (rnd_range(4) == 0) begin
         int q;
@@ -1103,9 +1128,11 @@ module tb_mrb_regs;
         n_reads, n_writes, n_slverr, n_table_reads, n_commit_waits, n_lock_waits, n_races);
     $display("intake hold seen on %0d queue cycles, idle queue reads %0d, refused locks %0d", n_holds,
              n_idle_reads, n_refused);
+    $display("intake hold after a step of one %0d, after a jump from a free ring %0d",
+             n_step_holds, n_jump_holds);
     if (n_commit_waits == 0 || n_lock_waits == 0 || n_table_reads == 0 || n_slverr == 0 ||
         n_refused < 5 ||
-        n_holds == 0 || n_idle_reads < 20) begin
+        n_holds == 0 || n_step_holds == 0 || n_jump_holds == 0 || n_idle_reads < 20) begin
       fail("a case was not reached");
     end
     if (errors != 0) begin
