@@ -27,6 +27,19 @@ module mrb_tblver_formal
     return cfg;
   endfunction
 
+  // the descriptor check of the specification
+  function automatic logic desc_ok(input tbl_desc_t desc);
+    logic [15:0] bytes;
+    case (desc.fmt)
+      FmtFp32: bytes = 16'(desc.dim) * 16'd4;
+      FmtBf16, FmtFp16: bytes = 16'(desc.dim) * 16'd2;
+      FmtInt8: bytes = 16'(desc.dim) + 16'd4;
+      default: bytes = 16'(desc.dim) / 16'd2 + 16'd4;
+    endcase
+    return desc.dim >= 10'd8 && desc.dim <= 10'd512 && desc.dim % 10'd8 == '0 &&
+        desc.fmt <= FmtInt4 && desc.stride % 16'd64 == '0 && desc.stride >= bytes;
+  endfunction
+
   localparam mrb_cfg_t Cfg = formal_cfg();
   localparam int unsigned NumTables = Cfg.num_tables;
   localparam int unsigned Bags = NumPorts * Cfg.slots_per_pipe;
@@ -45,6 +58,7 @@ module mrb_tblver_formal
   tbl_desc_t info_desc;
   logic retire_event;
   tbl_snapshot_t snap;
+  logic snap_usable;
   count_idx_t [ReleaseLanes-1:0] count_release_idx;
   version_t [NumPorts-1:0] mark_version;
 
@@ -117,6 +131,7 @@ module mrb_tblver_formal
       .retire_event       (retire_event),
       .snap_table         (snap_table),
       .snap               (snap),
+      .snap_usable        (snap_usable),
       .snap_take          (snap_take),
       .count_release_valid(release_valid),
       .count_release_idx  (count_release_idx),
@@ -262,6 +277,8 @@ module mrb_tblver_formal
     desc_match :
     assert property (@(posedge clk) !rst_n || (u_dut.written_q[t] ?
       u_dut.u_snap_desc.memory_q[t] == model_desc_q[t] : model_desc_q[t] == '0));
+    usable_match :
+    assert property (@(posedge clk) !rst_n || u_dut.usable_q[t] == desc_ok(model_desc_q[t]));
     shadow_match :
     assert property (@(posedge clk) !rst_n || (u_dut.staged_q[t] ?
       u_dut.u_shadow.memory_q[t] == staged_desc_q[t] : staged_desc_q[t] == '0));
@@ -295,8 +312,7 @@ module mrb_tblver_formal
   commit_tail_match :
   assert property (@(posedge clk) !rst_n || !u_dut.commit_pending_q ||
     u_dut.commit_table_q == commit_table_q && 32'(commit_table_q) < NumTables &&
-    u_dut.commit_tail_q == u_dut.current_q[commit_table_q[0]] &&
-    u_dut.tail_count_q == u_dut.count_q[u_dut.commit_tail_q]);
+    u_dut.commit_tail_q == u_dut.current_q[commit_table_q[0]]);
 `endif
 
   // Properties, checked as a bag lands with its snapshot. Bags of one version count on one entry
@@ -322,6 +338,10 @@ module mrb_tblver_formal
   // the descriptor of a snapshot is the one its version was committed with
   snap_one_desc :
   assert property (@(posedge clk) !rst_n || snap.desc == model_desc_q[snap_table_q[0]]);
+
+  // the descriptor check beside a snapshot is the check of its descriptor
+  snap_one_usable :
+  assert property (@(posedge clk) !rst_n || snap_usable == desc_ok(model_desc_q[snap_table_q[0]]));
 
 `ifdef TBLVER_RETIRE
   // Each table's live entries form a list from its head to its current entry in version order,

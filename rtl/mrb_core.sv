@@ -72,6 +72,7 @@ module mrb_core
   // snapshots and version counts
   table_t snap_table;
   tbl_snapshot_t snap;
+  logic snap_usable;
   logic snap_take;
   logic [NumPorts-1:0] count_release_valid;
   count_idx_t [NumPorts-1:0] count_release_idx;
@@ -299,6 +300,7 @@ module mrb_core
       .grant_ready         (grant_ready),
       .snap_table          (snap_table),
       .snap                (snap),
+      .snap_usable         (snap_usable),
       .snap_take           (snap_take),
       .bag_valid           (bag_valid),
       .bag                 (bag),
@@ -349,6 +351,7 @@ module mrb_core
       .retire_event       (retire_event),
       .snap_table         (snap_table),
       .snap               (snap),
+      .snap_usable        (snap_usable),
       .snap_take          (snap_take),
       .count_release_valid(release_valid),
       .count_release_idx  (release_idx),

@@ -49,10 +49,18 @@ module mrb_fetch_desc
   ring_idx_t   [  NumQueues-1:0]                next_ring_index_q;
   logic        [  NumQueues-1:0]                next_error_q;
 
+  logic        [  NumQueues-1:0]                desc_wanted;
   logic        [   NumPorts-1:0][NumQueues-1:0] desc_request;
+  logic        [   NumPorts-1:0][NumQueues-1:0] desc_grant;
   logic        [   NumPorts-1:0][PickWidth-1:0] desc_index;
   queue_t      [   NumPorts-1:0]                desc_queue;
   logic        [   NumPorts-1:0]                desc_any;
+  logic        [   NumPorts-1:0]                pick_load;
+  logic        [   NumPorts-1:0]                pick_valid_q;
+  logic        [   NumPorts-1:0][NumQueues-1:0] pick_hot_q;
+  queue_t      [   NumPorts-1:0]                pick_queue_q;
+  addr_t       [   NumPorts-1:0]                pick_addr;
+  addr_t       [   NumPorts-1:0]                pick_addr_q;
 
   logic        [  NumQueues-1:0]                load_request;
   logic        [  PickWidth-1:0]                load_index;
@@ -72,12 +80,25 @@ module mrb_fetch_desc
   queue_t                                       take_pick;
   logic                                         take_any;
 
-  // descriptor reads, queue q on port q mod 2
+  // queues that want a descriptor read in this cycle
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      desc_wanted[q] = next_state_q[q] == NextEmpty && job_pending[q] &&
+          !(job_take_valid && job_take_queue == queue_t'(q));
+    end
+  end
+
+  // Each port picks its next read a cycle ahead and registers the queue and the address, so
+  // job_pending reaches the request only through the check of the registered pick. A pick whose
+  // queue no longer wants a read is dropped and picked again.
   for (genvar p = 0; p < NumPorts; p++) begin : g_desc
+    assign req_valid[p] = pick_valid_q[p] && (pick_hot_q[p] & desc_wanted) != '0;
+    assign pick_load[p] = !req_valid[p] || req_take[p];
+
     always_comb begin
       for (int q = 0; q < NumQueues; q++) begin
-        desc_request[p][q] = (q % NumPorts == p) && next_state_q[q] == NextEmpty &&
-            job_pending[q] && !(job_take_valid && job_take_queue == queue_t'(q));
+        desc_request[p][q] = (q % NumPorts == p) && desc_wanted[q] &&
+            !(pick_valid_q[p] && pick_hot_q[p][q]);
       end
     end
 
@@ -87,8 +108,8 @@ module mrb_fetch_desc
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (desc_request[p]),
-        .advance    (req_take[p]),
-        .grant      (),
+        .advance    (pick_load[p]),
+        .grant      (desc_grant[p]),
         .grant_index(desc_index[p]),
         .grant_valid(desc_any[p])
     );
@@ -100,10 +121,27 @@ module mrb_fetch_desc
       logic [15:0] ring_mask;
       ring_mask = 16'((32'd1 << queue_cfg[desc_queue[p]].ring_log2) - 1);
       slot_offset = AddrWidth'(queue_consumer[desc_queue[p]] & ring_mask) << 7;
-      req_valid[p] = desc_any[p];
-      req[p].addr = {queue_cfg[desc_queue[p]].ring_base[AddrWidth-1:7], 7'h00} + slot_offset;
+      pick_addr[p] = {queue_cfg[desc_queue[p]].ring_base[AddrWidth-1:7], 7'h00} + slot_offset;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pick_valid_q[p] <= 1'b0;
+        pick_hot_q[p]   <= '0;
+        pick_queue_q[p] <= '0;
+        pick_addr_q[p]  <= '0;
+      end else if (pick_load[p]) begin
+        pick_valid_q[p] <= desc_any[p];
+        pick_hot_q[p]   <= desc_grant[p];
+        pick_queue_q[p] <= desc_queue[p];
+        pick_addr_q[p]  <= pick_addr[p];
+      end
+    end
+
+    always_comb begin
+      req[p].addr  = pick_addr_q[p];
       req[p].beats = 3'd2;
-      req[p].tag = job_tag(TagDesc, 1'b0, desc_queue[p]);
+      req[p].tag   = job_tag(TagDesc, 1'b0, pick_queue_q[p]);
     end
   end
 
@@ -212,8 +250,8 @@ module mrb_fetch_desc
       // descriptor read issue and return
       for (int p = 0; p < NumPorts; p++) begin
         if (req_valid[p] && req_take[p]) begin
-          next_state_q[desc_queue[p]] <= NextWait;
-          next_ring_index_q[desc_queue[p]] <= queue_consumer[desc_queue[p]];
+          next_state_q[pick_queue_q[p]] <= NextWait;
+          next_ring_index_q[pick_queue_q[p]] <= queue_consumer[pick_queue_q[p]];
         end
         if (beat_valid[p]) begin
           automatic queue_t q = beat[p].tag[QueueWidth-1:0];
@@ -237,10 +275,31 @@ module mrb_fetch_desc
   end
 
 `ifndef SYNTHESIS
+  addr_t [NumPorts-1:0] expected_addr;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      queue_t q;
+      q = pick_queue_q[p];
+      expected_addr[p] = {queue_cfg[q].ring_base[AddrWidth-1:7], 7'h00} +
+          (AddrWidth'(queue_consumer[q] & 16'((32'd1 << queue_cfg[q].ring_log2) - 1)) << 7);
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert
     mrb_fetch_desc_beat_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid[p] |-> next_state_q[beat[p].tag[QueueWidth-1:0]] == NextWait);
+    mrb_fetch_desc_take_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) req_take[p] |-> req_valid[p]);
+    mrb_fetch_desc_pick_hot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pick_valid_q[p] |-> pick_hot_q[p] == NumQueues'(1) << pick_queue_q[p] &&
+        32'(pick_queue_q[p]) % NumPorts == p);
+    // the registered address is still that of the queue's consumer
+    mrb_fetch_desc_pick_addr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] |-> pick_addr_q[p] == expected_addr[p]);
   end
 `endif
 

@@ -19,6 +19,7 @@ module mrb_fetch_job
     output logic                            grant_ready,
     output table_t                          snap_table,
     input  tbl_snapshot_t                   snap,
+    input  logic                            snap_usable,
     output logic                            snap_take,
     output logic                            bag_valid,
     output bag_ctx_t                        bag,
@@ -75,6 +76,7 @@ module mrb_fetch_job
   localparam int unsigned StopSources = NumPorts + 2;
   localparam int unsigned HeaderCountWidth = 4;
   localparam int unsigned OfferWidth = $bits(bag_offer_t);
+  localparam int unsigned CountUsedWidth = $clog2(Cfg.count_entries);
   // the scheduler's cost of a gradient segment saturates
   localparam logic [OfferWidth-1:0] OfferRowsMax = '1;
 
@@ -183,6 +185,8 @@ module mrb_fetch_job
   logic                                    d1_poison;
   logic            [            5:0]       d1_units;
   addr_t                                   d1_target;
+  logic            [            6:0]       d1_target_low;
+  logic            [ AddrWidth-13:0]       d1_target_high;
 
   logic                                    ready_q;
   logic                                    grant_fire;
@@ -389,7 +393,9 @@ module mrb_fetch_job
   // lookup bag leaves then, with its own grant and offer registered.
   assign d1_desc = snap.desc;
   assign d1_version = snap.version;
-  assign d1_count_idx = snap.count_idx;
+  // The count index keeps the width of the configured pool. Its upper bits are always zero, and
+  // tying them here lets the timing of the units that store them see them as constants.
+  assign d1_count_idx = count_idx_t'(snap.count_idx[CountUsedWidth-1:0]);
   assign d1_first = d1_fields_q.first;
   assign d1_grad = d1_fields_q.grad;
   assign bag_valid = d1_valid_q && !d1_grad;
@@ -415,12 +421,8 @@ module mrb_fetch_job
     if (Train) bag.target_addr = d1_fields_q.target;
   end
 
-  // snapshot check, one cycle after the grant
-  assign d1_bad_desc = !desc_usable(
-      d1_desc.fmt, d1_desc.dim, d1_desc.stride
-  ) || (d1_grad && d1_first && fmt_is_quant(
-      d1_desc.fmt
-  ));
+  // snapshot check, one cycle after the grant, with the descriptor checked by mrb_tblver
+  assign d1_bad_desc = !snap_usable || (d1_grad && d1_first && fmt_is_quant(d1_desc.fmt));
 
   // A bag on a descriptor that is not valid is carried as FP32 of the smallest dimension, so the
   // pipe, the packer and the writer all size its vector alike.
@@ -439,7 +441,15 @@ module mrb_fetch_job
   assign d1_units = !d1_first ? d1_fields_q.unit_count : d1_bad_desc ? vector_units(
       d1_wide, dim_t'(MinDim)
   ) : d1_desc_units;
-  assign d1_target = d1_fields_q.target + AddrWidth'({d1_units, 6'h00});
+  // The vector units are known late in the cycle, so the upper address bits are incremented
+  // from the register beside the low sum and selected by its carry.
+  assign d1_target_low = {1'b0, d1_fields_q.target[11:6]} + {1'b0, d1_units};
+  assign d1_target_high = d1_fields_q.target[AddrWidth-1:12] + 1'b1;
+  assign d1_target = {
+    d1_target_low[6] ? d1_target_high : d1_fields_q.target[AddrWidth-1:12],
+    d1_target_low[5:0],
+    6'h00
+  };
 
   always_comb begin
     init_valid = '0;
@@ -763,6 +773,13 @@ module mrb_fetch_job
       d1_fields_q.unit_count == units_q[queue_index_t'(d1_grant_q.queue_id)] &&
       d1_fields_q.target == target_q[queue_index_t'(d1_grant_q.queue_id)] &&
       d1_hot_q == NumQueues'(1) << d1_grant_q.queue_id);
+  mrb_fetch_job_count_idx_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d1_valid_q |-> 32'(snap.count_idx) < Cfg.count_entries);
+  mrb_fetch_job_snap_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) d1_valid_q |-> snap_usable == desc_usable(
+      d1_desc.fmt, d1_desc.dim, d1_desc.stride
+  ));
   mrb_fetch_job_header_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       header_sent_valid |-> headers_q[queue_index_t'(header_sent_queue)] != '0);

@@ -22,6 +22,7 @@ module mrb_tblver
     output logic retire_event,
     input table_t snap_table,
     output tbl_snapshot_t snap,
+    output logic snap_usable,
     input logic snap_take,
     input logic [ReleaseLanes-1:0] count_release_valid,
     input count_idx_t [ReleaseLanes-1:0] count_release_idx,
@@ -49,6 +50,16 @@ module mrb_tblver
     return mask;
   endfunction
 
+  function automatic logic desc_usable(input row_fmt_e fmt, input dim_t dim, input stride_t stride);
+    logic dim_ok;
+    logic fmt_ok;
+    logic stride_ok;
+    dim_ok = dim >= dim_t'(MinDim) && dim <= dim_t'(MaxDim) && dim[2:0] == '0;
+    fmt_ok = fmt <= FmtInt4;
+    stride_ok = stride[5:0] == '0 && 16'(row_bytes(fmt, dim)) <= stride;
+    return dim_ok && fmt_ok && stride_ok;
+  endfunction
+
   function automatic tail_low_t tail_low(input bag_total_t count);
     return count > bag_total_t'(ReleaseLanes) ? tail_low_t'(ReleaseLanes + 1) : tail_low_t'(count);
   endfunction
@@ -60,10 +71,12 @@ module mrb_tblver
   entry_t current_q[NumTables];
   entry_t head_q[NumTables];
   logic [NumTables-1:0] staged_q;
+  logic [NumTables-1:0] usable_q;
 
   // per count entry
   bag_total_t count_q[NumEntries];
   bag_total_t count_d[NumEntries];
+  tail_low_t count_low[NumEntries];
   entry_t prev_q[NumEntries];
   entry_t next_q[NumEntries];
   table_t owner_q[NumEntries];
@@ -78,11 +91,13 @@ module mrb_tblver
   logic commit_pending_q;
   table_t commit_table_q;
   entry_t commit_tail_q;
-  bag_total_t tail_count_q;
-  bag_total_t tail_count;
-  tail_low_t tail_low_q;
+  entry_t start_tail;
+  tail_low_t start_releases;
+  logic start_take;
+  logic start_clear;
   tail_low_t tail_releases;
   logic take_tail;
+  logic [ReleaseLanes-1:0] release_start;
   logic [ReleaseLanes-1:0] release_tail;
   logic tail_clear;
   logic commit_pending_next;
@@ -92,6 +107,7 @@ module mrb_tblver
   tbl_desc_t bypass_desc_q;
   tbl_desc_t shadow_rdata;
   tbl_desc_t commit_desc;
+  logic commit_usable;
   version_t commit_next_version;
   logic commit_retag;
   logic commit_alloc;
@@ -142,6 +158,7 @@ module mrb_tblver
   logic snap_written_q;
   logic snap_new_q;
   tbl_desc_t snap_new_desc_q;
+  logic snap_usable_q;
   logic info_written_q;
 
   mrb_tblver_select #(
@@ -222,12 +239,14 @@ module mrb_tblver
       snap_idx_q <= '0;
       snap_written_q <= 1'b0;
       snap_new_q <= 1'b0;
+      snap_usable_q <= 1'b0;
       info_written_q <= 1'b0;
     end else begin
       snap_version_q <= take_new ? commit_next_version : snap_version;
       snap_idx_q <= count_idx_t'(take_idx);
       snap_written_q <= written_q[snap_table];
       snap_new_q <= take_new;
+      snap_usable_q <= take_new ? commit_usable : written_q[snap_table] && usable_q[snap_table];
       info_written_q <= written_q[info_table];
     end
   end
@@ -239,12 +258,14 @@ module mrb_tblver
   assign snap.desc = snap_new_q ? snap_new_desc_q : snap_written_q ? snap_rdata : '0;
   assign snap.version = snap_version_q;
   assign snap.count_idx = snap_idx_q;
+  assign snap_usable = snap_usable_q;
   assign info_desc = info_written_q ? info_rdata : '0;
 
   // count updates and the free and dead entry searches
   for (genvar lane = 0; lane < ReleaseLanes; lane++) begin : g_release
-    assign release_idx[lane]  = entry_t'(count_release_idx[lane]);
-    assign release_tail[lane] = count_release_valid[lane] && release_idx[lane] == commit_tail_q;
+    assign release_idx[lane]   = entry_t'(count_release_idx[lane]);
+    assign release_start[lane] = count_release_valid[lane] && release_idx[lane] == start_tail;
+    assign release_tail[lane]  = count_release_valid[lane] && release_idx[lane] == commit_tail_q;
   end
 
   mrb_tblver_entries #(
@@ -285,19 +306,30 @@ module mrb_tblver
   // for the committing table and the commit does not fire.
   assign take_tail = snap_take && snap_table == commit_table_q && !commit_fire;
 
-  // the old entry's count after this cycle, from the count held at the start
+  // releases of the old entry, and of the table's current entry as a commit starts
   always_comb begin
-    tail_count = tail_count_q + bag_total_t'(take_tail);
-    tail_releases = '0;
+    start_releases = '0;
+    tail_releases  = '0;
     for (int lane = 0; lane < ReleaseLanes; lane++) begin
-      tail_count = tail_count - bag_total_t'(release_tail[lane]);
-      tail_releases = tail_releases + tail_low_t'(release_tail[lane]);
+      start_releases = start_releases + tail_low_t'(release_start[lane]);
+      tail_releases  = tail_releases + tail_low_t'(release_tail[lane]);
     end
   end
 
-  // The retag test in the firing cycle uses a copy of the held count clipped
-  // above the lane count, so the release inputs pass a few narrow gates.
-  assign tail_clear = tail_low_q == tail_releases;
+  // An entry is empty after this cycle when no take reaches it and its releases match its
+  // count, because a take never meets the releases that empty an entry. The counts are clipped
+  // above the lane count, so the release inputs pass a few narrow gates and never the adders or
+  // the count select.
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      count_low[e] = tail_low(count_q[e]);
+    end
+  end
+
+  assign start_tail  = current_q[commit_table];
+  assign start_take  = snap_take && snap_table == commit_table;
+  assign start_clear = !start_take && count_low[start_tail] == start_releases;
+  assign tail_clear  = count_low[commit_tail_q] == tail_releases;
 
   always_comb begin
     if (stage_valid && stage_table == commit_table_q) begin
@@ -310,6 +342,10 @@ module mrb_tblver
       commit_desc = '0;
     end
   end
+
+  // The descriptor check is made as a descriptor is committed and kept per table, so a
+  // snapshot carries its result from a register instead of the reader checking the RAM data.
+  assign commit_usable = desc_usable(commit_desc.fmt, commit_desc.dim, commit_desc.stride);
 
   // An old version with no bags keeps its entry, retagged with the new version.
   // Freeing it and allocating another in the same cycle would need one entry
@@ -357,8 +393,6 @@ module mrb_tblver
       commit_ready_q     <= 1'b0;
       commit_table_q     <= '0;
       commit_tail_q      <= '0;
-      tail_count_q       <= '0;
-      tail_low_q         <= '0;
       commit_staged_q    <= 1'b0;
       bypass_valid_q     <= 1'b0;
       bypass_desc_q      <= '0;
@@ -374,18 +408,14 @@ module mrb_tblver
 
       // ready once an entry is free or the old version has no bags left
       commit_ready_q <= commit_pending_next &&
-          (free_q != '0 || (commit_start ? count_d[current_q[commit_table]] : tail_count) == '0);
+          (free_q != '0 || (commit_start ? start_clear : !take_tail && tail_clear));
       if (commit_start) begin
         commit_table_q  <= commit_table;
-        commit_tail_q   <= current_q[commit_table];
-        tail_count_q    <= count_d[current_q[commit_table]];
-        tail_low_q      <= tail_low(count_d[current_q[commit_table]]);
+        commit_tail_q   <= start_tail;
         commit_staged_q <= staged_q[commit_table];
         bypass_valid_q  <= stage_valid && stage_table == commit_table;
         bypass_desc_q   <= stage_desc;
       end else begin
-        tail_count_q <= tail_count;
-        tail_low_q   <= tail_low(tail_count);
         if (stage_valid && stage_table == commit_table_q) begin
           bypass_valid_q <= 1'b1;
           bypass_desc_q  <= stage_desc;
@@ -407,6 +437,7 @@ module mrb_tblver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
+      usable_q  <= '0;
       for (int t = 0; t < NumTables; t++) begin
         version_q[t] <= '0;
         retired_q[t] <= '0;
@@ -416,6 +447,7 @@ module mrb_tblver
     end else begin
       if (commit_fire) begin
         written_q[commit_table_q] <= 1'b1;
+        usable_q[commit_table_q]  <= commit_usable;
         version_q[commit_table_q] <= commit_next_version;
       end
       if (commit_alloc) current_q[commit_table_q] <= alloc_idx_q;
@@ -519,11 +551,14 @@ module mrb_tblver
       commit_pending_q && !commit_fire |-> take_tail == (snap_take && take_idx == commit_tail_q));
   mrb_tblver_ready_safe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_ready |-> commit_pending_q && (alloc_found_q || tail_count_q == '0));
-  mrb_tblver_tail_low :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_pending_q |-> tail_low_q == tail_low(
-      tail_count_q
-  ));
+      commit_ready |-> commit_pending_q && (alloc_found_q || count_q[commit_tail_q] == '0));
+  mrb_tblver_start_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_start |-> start_clear == (count_d[start_tail] == '0));
+  mrb_tblver_tail_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending_q && !commit_fire |->
+      (!take_tail && tail_clear) == (count_d[commit_tail_q] == '0));
   mrb_tblver_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_alloc |-> alloc_found_q && free_q[alloc_idx_q]);
@@ -544,6 +579,10 @@ module mrb_tblver
     ));
   end
 
+  mrb_tblver_snap_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_usable == desc_usable(
+      snap.desc.fmt, snap.desc.dim, snap.desc.stride
+  ));
   mrb_tblver_dies_once :
   assert property (@(posedge clk) disable iff (!rst_n) (dies & (dead_q | free_q)) == '0);
   mrb_tblver_unlink_dead :

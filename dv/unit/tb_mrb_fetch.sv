@@ -149,6 +149,7 @@ module tb_mrb_fetch;
   logic grant_ready;
   table_t snap_table;
   tbl_snapshot_t snap;
+  logic snap_usable;
   logic snap_take;
   logic bag_valid;
   bag_ctx_t bag;
@@ -194,6 +195,7 @@ module tb_mrb_fetch;
       .grant_ready         (grant_ready),
       .snap_table          (snap_table),
       .snap                (snap),
+      .snap_usable         (snap_usable),
       .snap_take           (snap_take),
       .bag_valid           (bag_valid),
       .bag                 (bag),
@@ -1767,6 +1769,7 @@ module tb_mrb_fetch;
       .retire_event       (),
       .snap_table         (snap_table),
       .snap               (watch_snap),
+      .snap_usable        (),
       .snap_take          (snap_take),
       .count_release_valid({1'b0, watch_taken_q}),
       .count_release_idx  ({count_idx_t'(0), watch_snap.count_idx}),
@@ -1782,8 +1785,10 @@ module tb_mrb_fetch;
   // snapshot from the testbench tables, registered as the unit's
   always @(posedge clk) begin
     snap <= '0;
+    snap_usable <= 1'b0;
     if (int'(snap_table) < TbCfg.num_tables) begin
       snap.desc <= tables[snap_table];
+      snap_usable <= desc_ok(tables[snap_table]);
       snap.version <= versions[snap_table];
       snap.count_idx <= count_idx_t'(snap_table * 3);
     end

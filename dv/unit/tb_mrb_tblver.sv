@@ -33,6 +33,7 @@ module tb_mrb_tblver;
   logic retire_event;
   table_t snap_table;
   tbl_snapshot_t snap;
+  logic snap_usable;
   logic snap_take;
   logic [NumPorts-1:0] count_release_valid;
   count_idx_t [NumPorts-1:0] count_release_idx;
@@ -60,6 +61,7 @@ module tb_mrb_tblver;
       .retire_event       (retire_event),
       .snap_table         (snap_table),
       .snap               (snap),
+      .snap_usable        (snap_usable),
       .snap_take          (snap_take),
       .count_release_valid(count_release_valid),
       .count_release_idx  (count_release_idx),
@@ -120,6 +122,8 @@ module tb_mrb_tblver;
   tbl_desc_t expect_snap_desc;
   tbl_desc_t expect_info_desc;
   int take_landing;
+  int seen_usable = 0;
+  int seen_unusable = 0;
 
   // stimulus state
   int seed;
@@ -208,10 +212,37 @@ module tb_mrb_tblver;
     mark_table = '0;
   endtask
 
+  // Half of the descriptors are drawn near the limits of the descriptor check, so both
+  // outcomes reach the snapshot.
   function automatic tbl_desc_t random_desc();
     logic [127:0] bits;
+    tbl_desc_t desc;
+    int bytes;
     bits = {$urandom(), $urandom(), $urandom(), $urandom()};
-    return tbl_desc_t'(bits[$bits(tbl_desc_t)-1:0]);
+    desc = tbl_desc_t'(bits[$bits(tbl_desc_t)-1:0]);
+    if ($urandom_range(1) == 0) begin
+      desc.fmt = row_fmt_e'($urandom_range(5));
+      desc.dim = $urandom_range(3) == 0 ? dim_t'($urandom_range(520)) :
+          dim_t'(8 * $urandom_range(1, 64));
+      bytes = int'(desc.dim) * (desc.fmt == FmtFp32 ? 4 : desc.fmt == FmtInt8 ? 1 : 2);
+      if (desc.fmt == FmtInt4) bytes = int'(desc.dim) / 2;
+      bytes = ((bytes + 63) / 64 + int'($urandom_range(2)) - 1) * 64;
+      desc.stride = $urandom_range(7) == 0 ? stride_t'($urandom()) : stride_t'(bytes);
+    end
+    return desc;
+  endfunction
+
+  // the descriptor check of the specification, on the snapshot descriptor
+  function automatic bit desc_ok(tbl_desc_t desc);
+    int bytes;
+    case (desc.fmt)
+      FmtFp32: bytes = int'(desc.dim) * 4;
+      FmtBf16, FmtFp16: bytes = int'(desc.dim) * 2;
+      FmtInt8: bytes = int'(desc.dim) + 4;
+      default: bytes = int'(desc.dim) / 2 + 4;
+    endcase
+    return desc.dim >= 8 && desc.dim <= 512 && desc.dim % 8 == 0 && desc.fmt <= FmtInt4 &&
+        desc.stride % 64 == 0 && int'(desc.stride) >= bytes;
   endfunction
 
   function automatic table_t pick_table();
@@ -276,6 +307,9 @@ module tb_mrb_tblver;
 
     if (snap.version != expect_snap_version) fail("snapshot version");
     if (snap.desc != expect_snap_desc) fail("snapshot descriptor");
+    if (snap_usable !== desc_ok(expect_snap_desc)) fail("snapshot descriptor check");
+    if (desc_ok(expect_snap_desc)) seen_usable++;
+    else seen_unusable++;
     if (info_version != current[info_table]) fail("info version");
     if (info_desc != expect_info_desc) fail("info descriptor");
     expect_info_desc = active[info_table];
@@ -677,7 +711,9 @@ module tb_mrb_tblver;
     end
     $display("reuse %0d, neighbour pairs %0d, retag of head %0d, pool full %0d", seen_reuse,
              seen_pair, seen_retag_head, seen_full);
+    $display("usable snapshots %0d, unusable %0d", seen_usable, seen_unusable);
     if (seen_reuse == 0 || seen_pair == 0 || seen_full == 0) fail("corner cases not reached");
+    if (seen_usable < 100 || seen_unusable < 100) fail("descriptor check outcomes not reached");
     $display("PASS tb_mrb_tblver");
     $finish;
   end
