@@ -5,6 +5,7 @@
 # With COVERAGE=1 every testbench is built with line, branch and cover point coverage, and each run writes
 # its data to $BUILD/coverage for make coverage.
 # PLUSARGS is appended to the command line of every top-level test.
+# TB_FILELIST replaces the variant's file list, and TB_EXTRA adds sources after it.
 set -u
 
 variant=${VARIANT:-infer}
@@ -16,6 +17,8 @@ units=${UNITS:-1}
 tops_on=${TOPS:-1}
 coverage=${COVERAGE:-0}
 plusargs=${PLUSARGS:-}
+filelist=${TB_FILELIST:-rtl/mrb_${variant}.f}
+read -r -a extra_sources <<<"${TB_EXTRA:-}"
 durations=dv/tests/durations.txt
 build_jobs=${BUILD_JOBS:-$jobs}
 poll=0.2
@@ -34,7 +37,7 @@ mkdir -p "$results" "$logs" "$times" "$build/dv" "$coverage_data"
 rm -f "$results"/* "$times"/*
 
 vflags=(--binary --timing --assert -Wall -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
-  rtl/lint.vlt -f "rtl/$top.f")
+  rtl/lint.vlt -f "$filelist" "${extra_sources[@]}")
 [ "$coverage" = 1 ] && vflags+=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
 
 # the top-level testbenches compile their generated code at -O1 instead of Verilator's -Os, which
@@ -99,8 +102,8 @@ tb=tb_$top
 top_build=
 if [ "$tops_on" != 1 ]; then
   :
-elif [ ! -f "rtl/$top.f" ]; then
-  echo "FAIL $top: no file list rtl/$top.f" >"$results/$top"
+elif [ ! -f "$filelist" ]; then
+  echo "FAIL $top: no file list $filelist" >"$results/$top"
 elif [ -z "$tops" ] || [ ! -f "$tb_sources" ]; then
   # a variant without top-level tests fails instead of passing on its unit tests alone
   if [ -z "$only" ] || [ "$only" = "$tb" ]; then
@@ -149,9 +152,15 @@ ordered() {
 
 if [ -n "$top_build" ]; then
   wait "$top_build"
+  started=" "
   while read -r priority name test_seed args; do
     selected "$name" || continue
-    [ -n "$only" ] && test_seed=$seed
+    # a test listed with several seeds runs once at SEED when it is named
+    if [ -n "$only" ]; then
+      [[ $started == *" $name "* ]] && continue
+      started="$started$name "
+      test_seed=$seed
+    fi
     take_slot "$priority"
     # shellcheck disable=SC2086
     run_one "$name" "$build/unit/$tb/obj/V$tb" "$test_seed" +TEST="$name" +DUMP="$build/dv/${name}_$test_seed.txt" $args \

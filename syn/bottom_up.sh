@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Bottom-up synthesis of one variant: elaborate and split it, map every unit by
 # its own flow run and write its timing model, map the glue with the units as
-# black boxes, and time the glue with the models in OpenSTA.
+# black boxes, and time the glue with the models in OpenSTA. SYN_UNITS_ONLY=1
+# stops after the units of SYN_UNITS.
 set -euo pipefail
 
 top=$1
@@ -131,6 +132,13 @@ for name in "${units[@]}"; do
   echo "$(stat -c %s "$work/split/$name/1_1_yosys_canonicalize.rtlil") $name"
 done | sort -rn | awk '{print $2}' |
   xargs -P "$jobs" -I{} bash -c 'unit {}' || status=1
+
+# a run for unit netlists alone ends before the glue
+if [ -n "${SYN_UNITS_ONLY:-}" ]; then
+  ((status == 0)) || exit 1
+  echo "synth: ${units[*]} of $top in ${SECONDS} s"
+  exit 0
+fi
 
 # the glue is mapped flat, since the flow's hierarchy pass cannot weigh the unit black boxes
 glue=$(results "$top" glue)/1_2_yosys.v

@@ -147,6 +147,8 @@ module mrb_window_monitor
 
 endmodule
 
+// the monitor reads signals inside the unit, which its netlist in make gates-top does not have
+`ifndef MRB_NETLIST_mrb_fetch_slots
 bind mrb_fetch_slots mrb_window_monitor #(
     .Slots         (Slots),
     .Rows          (Cfg.window_rows),
@@ -170,3 +172,4 @@ bind mrb_fetch_slots mrb_window_monitor #(
     .head_valid (head_valid),
     .head_update(head)
 );
+`endif
