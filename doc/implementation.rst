@@ -155,15 +155,37 @@ Layout sizes
 floorplan, placement, clock tree, routing and the final report. The flow
 keeps its default floorplan (40% utilization) and places pins on every
 track, because a unit laid out alone brings all its ports to the die edge.
+A unit whose port bits need a longer die edge than 40% gives is laid out at
+the utilization at which every pin has a track on M4 or M5 with 5% to spare
+(30% for the 9,369 port bits of ``mrb_fetch_job``, whose layout has not
+been run with this rule).
+The clock pin is placed on the middle track of the bottom edge, and no other
+pin is placed within five tracks of it (``syn/clock_pin.tcl``, set in the ``Makefile``). With port
+pins on the next tracks, the router left M5 spacing violations between them
+and the clock net in ``mrb_qsched``.
 ``syn/layout_report.tcl`` then reads the routed design with its extracted
 parasitics, and ``syn/layout_summary.sh`` prints one line per unit and fails
-on a missing report section, an unparsed line or a failed check.
+on a missing report section, an unparsed line or a failed check. Each layout
+also runs the reset check of its synthesized netlist (``make gates``, below)
+and fails if that check fails.
 ``make pnr-report UNIT=name`` repeats that report for a finished layout, and
 ``make pnr-size UNIT=name`` stops after synthesis and prints the cell count.
-Without ``UNIT``, ``make pnr`` lays out every unit of ``VARIANT`` in turn.
-With ``VARIANT=train``, ``Train`` is set in the units that have it as a plain
-parameter. ``mrb_axim`` keeps its read-only channel types, because type
-parameters cannot be set from the flow.
+
+Without ``UNIT`` or ``VARIANT``, ``make pnr`` lays out every unit of both
+variants. A unit whose RTL is the same in both variants is laid out once,
+in ``build/pnr/infer``, and a unit that differs is laid out for each variant.
+The units that differ are ``mrb_regs``, ``mrb_fetch_job`` and ``mrb_out``,
+which take ``Train``, ``mrb_tblver``, which has three release lanes in
+``mrb_train`` (``ReleaseLanes``), ``mrb_axim`` and ``mrb_optim``, which only
+``mrb_train`` has. The flow cannot set a type parameter, so the ``mrb_train``
+memory port is laid out through ``mrb_layout_axim_train`` (in ``syn/``), which
+instantiates ``mrb_axim`` with ``Write`` set and the five-channel types.
+``make pnr VARIANT=infer`` (or ``train``) lays out every unit of one variant.
+``PNR_JOBS`` layouts run at once, 1 by default, because the detailed routing
+of one small unit has taken over 6 GB (below). A failed layout does not stop
+the others, and the run ends with the number of layouts that passed and the
+list of those that failed or were not laid out, and exits non-zero if there
+are any.
 
 .. list-table::
    :header-rows: 1
@@ -261,11 +283,20 @@ Unit sizes
 
 The cell counts below come from synthesis at ``MrbLayoutCfg``
 (``make pnr-size UNIT=name``). A layout run stops after synthesis when the
-unit has more than ``PNR_MAX_CELLS`` cells (20,000 by default), because
-60,000 ASAP7 cells take 18 GB in the flow. ``make pnr VARIANT=infer``
-therefore fails for every unit over the limit. The adder and the multiplier
-of the pipes (``mrb_fp_add``, ``mrb_fp_mul``) are laid out alone, because
-the units built on them are over that limit.
+unit has more than ``PNR_MAX_CELLS`` cells, and ``make pnr`` then fails for
+that unit with a message that it was not laid out. The limit guards the
+memory of the machine, and ``make pnr`` refuses a limit above the 40,000
+cells up to which the specification lays a block out whole. It is 20,000,
+because no layout between 20,000 and 40,000 cells has finished here. The
+largest peak measured is 6,272 MB, in the detailed routing of ``mrb_qsched``
+with three threads, although it has 4,642 cells after synthesis (and 2,936
+port bits), where ``mrb_fetch_slots`` (7,624 cells) peaked at 3,283 MB. The
+memory of a layout is therefore not set by its cells alone. A
+layout of ``mrb_fetch_job`` (29,007 cells) stopped at pin placement, because
+its 9,369 port bits did not fit the die edge at 40% utilization, and it has
+not been run again since the utilization rule above. The adder and the
+multiplier of the pipes (``mrb_fp_add``, ``mrb_fp_mul``) are laid out alone,
+because the units built on them are over the limit.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +315,7 @@ the units built on them are over that limit.
      - not run
    * - ``mrb_qsched``
      - 4,642
-     - run, 2 DRC violations
+     - run, passes
    * - ``mrb_fp_mul``
      - 5,312
      - run
@@ -306,6 +337,9 @@ the units built on them are over that limit.
    * - ``mrb_axim``
      - 47,386
      - over the limit
+   * - ``mrb_layout_axim_train`` (``VARIANT=train``)
+     - not measured
+     - not run
    * - ``mrb_fetch_issue``
      - 61,755
      - over the limit
@@ -346,33 +380,45 @@ worst recovery slack and the worst removal slack over both corners. Peak
 memory is the largest resident set of one flow step, which the summary line
 of ``make pnr`` prints with the step that reached it.
 
-Only ``mrb_fetch_slots`` and ``mrb_qsched`` have been laid out with the
-current flow, in which the reset exception ends at the clock tree, so the
-reset paths are timed and repaired with the data paths from then on, and
-with the present constraints. ``mrb_fetch_slots`` passes every check.
-``mrb_qsched`` routes every net and meets every timing check, but the router
-ends with two M5 spacing violations at the die edge, each between a port net
-(``aux_req[13]``, ``aux_req[117]``) and the clock net, so it fails. That run used ``PNR_CORES=1`` on a loaded machine and
-peaked at 3,283 MB in detailed routing. An earlier flow kept the reset
-exception until the final report, so nothing repaired the reset paths. In that
-flow ``mrb_fetch_slots`` missed removal at WC by 0.028 ps (``rst_n`` to
-``weight_addr_q``). The rows of ``mrb_layout_rams``, ``mrb_fp_add`` and
-``mrb_fp_mul`` are from that flow, with no record of memory.
-``mrb_fp_add`` and ``mrb_fp_mul`` have no reset pins, so the change does not
-affect them.
+``mrb_qsched`` and ``mrb_fetch_slots`` have been laid out with the present
+constraints and the flow in which the reset exception ends at the clock tree,
+so the reset paths are timed and repaired with the data paths from then on.
+``mrb_qsched`` was laid out again with the clock pin kept clear of other
+pins, with ``PNR_CORES=3`` (``make pnr UNIT=mrb_qsched``), and passes every
+check. Its layout before that change routed every net and met every timing
+check, but the router ended with two M5 spacing violations at the die edge,
+each between a port net (``aux_req[13]``, ``aux_req[117]``) and the clock net.
+``mrb_fetch_slots`` passes every check, but its row is from before the clock
+pin change. An earlier flow kept the reset exception until the final report,
+so nothing repaired the reset paths. In that flow ``mrb_fetch_slots`` missed
+removal at WC by 0.028 ps (``rst_n`` to ``weight_addr_q``). The rows of
+``mrb_fp_add`` and ``mrb_fp_mul`` are from that flow,
+with no record of memory. ``mrb_layout_rams`` was laid out again with the
+present flow, clock pin rule and reset check (``make pnr UNIT=mrb_layout_rams``,
+``PNR_CORES=2``), and passes every check. ``mrb_fp_add`` and ``mrb_fp_mul`` have no reset
+pins, so the change does not affect them.
 
-``mrb_tblver``, ``mrb_dequant_lane``, ``mrb_dedup`` and ``mrb_regs`` have not been laid out.
-``mrb_dedup`` is still over ``PNR_MAX_CELLS``, which stays at 20,000 because
-no run has yet shown that the memory of the shared machine allows more.
+Detailed routing takes most of the run time and memory of a layout. In
+``mrb_qsched`` it took 1,326 s of the 2,262 s and 6,272 MB with three
+threads, against at most 531 MB in every other step.
 
-Every row of the table but ``mrb_fetch_slots`` and ``mrb_qsched`` was measured before the
+``mrb_tblver``, ``mrb_dedup``, ``mrb_regs`` and ``mrb_fetch_job`` have no
+finished layout, and ``mrb_fetch_slots`` has not been laid out again since the
+clock pin rule. A layout of
+``mrb_regs`` (11,460 cells), with the flow from before the clock pin change,
+and one of ``mrb_tblver``, with the present flow but before the last change to
+its RTL, were each stopped by the out-of-memory killer of the shared machine in
+detailed routing, at 3,887 MB after 32 minutes and at 5,458 MB after 59 minutes
+of routing.
+
+The ``mrb_fp_add`` and ``mrb_fp_mul`` rows were measured before the
 constraints took the minimum port delays of the port timing. Those runs gave
 every input a minimum input delay of 125 ps, 105 ps more hold credit than the
 port timing allows, and every output a minimum output delay of +125 ps, under
 which no output could fail hold. Their hold and removal figures have not been
 measured again. The input hold budget credits none of the clock tree's
 insertion delay, so input and reset paths
-need hold buffers after the clock tree. Hold repair inserted 167 in
+need hold buffers after the clock tree. Hold repair inserted 140 in
 ``mrb_qsched`` and 1,230 in ``mrb_fetch_slots``.
 
 .. list-table::
@@ -389,15 +435,15 @@ need hold buffers after the clock tree. Hold repair inserted 167 in
      - Run time
      - Peak memory
    * - ``mrb_layout_rams``
-     - 2,750 of 2,750
+     - 2,770 of 2,770
      - 0
-     - 1,166.9 / 1,330.3
-     - 24.9 / 3.7
-     - 1,463.0 / 28.7
-     - 1,743 and 8 macros
-     - 4,513.0
-     - 1,294 s
-     - not recorded
+     - 1,058.1 / 1,310.3
+     - 76.9 / 1.8
+     - 1,347.1 / 38.7
+     - 1,764 and 8 macros
+     - 4,515.1
+     - 2,510 s
+     - 3,130 MB
    * - ``mrb_fp_add``
      - 2,790 of 2,790
      - 0
@@ -419,15 +465,15 @@ need hold buffers after the clock tree. Hold repair inserted 167 in
      - 513 s
      - not recorded
    * - ``mrb_qsched``
-     - 5,492 of 5,492
-     - 2
-     - 200.5 / 365.6
-     - 3.7 / 6.0
-     - 918.0 / 20.7
-     - 4,749
-     - 573.4
-     - 2,566 s
-     - 4,492 MB
+     - 5,466 of 5,466
+     - 0
+     - 204.8 / 367.9
+     - 5.0 / 6.0
+     - 1,022.6 / 17.6
+     - 4,720
+     - 570.5
+     - 2,262 s
+     - 6,272 MB
    * - ``mrb_fetch_slots``
      - 10,055 of 10,055
      - 0
@@ -438,6 +484,168 @@ need hold buffers after the clock tree. Hold repair inserted 167 in
      - 1,112.3
      - 4,938 s
      - 3,283 MB
+
+Hierarchical layout
+-------------------
+
+``make pnr-blocks UNIT=name`` lays out a unit from blocks. ``syn/blocks.mk``
+names the blocks of each unit by module name, with the parameters a block has
+inside its unit where they are not the unit's ``Cfg``. Each block is laid out
+first, from ``syn/config.mk`` and ``syn/constraint.sdc`` with the additions of
+``syn/hier_config.mk``, so the constraints of a unit port stand at every block
+port. A block must pass the checks of a unit layout (``syn/layout_report.tcl``
+and ``syn/layout_summary.sh``). The flow's ``generate_abstract`` step then
+writes the LEF of the routed block and a Liberty timing model of it at WC and
+at BC, from its extracted parasitics. The unit is synthesized with every block
+as a black box, laid out with the blocks as macros under the same
+configuration and constraints, and given the report and checks of a unit
+layout. A block or a unit of more than ``HIER_MAX_CELLS`` cells (40,000) stops
+after synthesis, and the unit is not laid out if a block fails.
+
+A block routes on M2 to M5 under the platform's block power grid (a ring on M4
+and M5, with its M5 stripes as pins), and its abstract blocks M1 to M5 over
+the whole block. The parent routes over the blocks on M6 and M7. Its grid
+(``syn/hier_parent_pdn.tcl``) is the platform's default grid, with the M6
+stripes connected to the M5 pins of each block and the M5 stripes to the M4
+pins of each RAM macro. The macros of a parent are placed in rows from the
+lower left corner of the core, blocks first, with a channel of
+``HIER_MACRO_CHANNEL`` (4 µm) between the halos of neighbours
+(``syn/hier_macro_place.tcl``). The flow's macro placer had not placed the 111
+macros of ``mrb_dequant`` after 30 minutes, and with every macro fixed it
+leaves them in place. The parent elaborates every block as a black box and
+drops the parameters of its instances (``syn/hier_canonicalize.tcl``), because
+Yosys refuses the parameters of an instance of a Liberty cell. After the
+parent layout, ``syn/hier_check.tcl`` counts
+the block instances and the block inputs without a net, and the run fails if
+there is no block or an open input, as a block built at other parameters than
+its instance would leave.
+
+Note that the timing model gives a clock-to-output arc the longest path's delay
+for hold as well as setup (Unit timing model, above). A hold check in the
+parent at a register fed from a block output is therefore judged on the
+longest path to that output. The shortest path is checked only in the block's
+own layout, against the minimum output delay of the constraints. The check at
+a block input is the worst margin over the input's paths for setup and for
+hold. The flow's OpenSTA has recovery and removal checks on by default, and
+the final constraints of a block no longer hold the reset exception, so the
+model of a block with reset pins should carry its reset paths as setup and
+hold checks at its reset input. No block with reset pins has been laid out, so
+this has not been seen in a model.
+
+``make pnr-blocks-size UNIT=name`` synthesizes a unit with its hierarchy kept
+and prints its cells by module, with the cells that the unit keeps once the
+blocks of ``syn/blocks.mk`` are laid out apart (``syn/hier_size.py``). A module
+kind with several elaborated variants cannot be one block, because each block
+is one layout. Hierarchical synthesis optimizes every module alone, so its
+counts run above the flat counts of the table above (291,405 cells against
+198,710 for ``mrb_dequant``). The table below gives these counts at
+``MrbLayoutCfg``. ``syn/blocks.mk`` names blocks for ``mrb_dequant``,
+``mrb_axim``, ``mrb_rowlock`` and ``mrb_fetch_bags``. Only the lane block of
+``mrb_dequant`` has been laid out to the end, and the layout of
+``mrb_dequant`` with its lanes had reached global routing, with no result
+yet. The other units have had no hierarchical run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, hierarchical
+     - Blocks
+     - Cells per block
+     - Instances
+     - Cells left in the unit
+   * - ``mrb_dequant``
+     - 291,405
+     - ``mrb_dequant_lane``
+     - 4,162
+     - 64
+     - 25,037 (47 of them RAM macros)
+   * - ``mrb_axim``
+     - 46,101
+     - ``mrb_axim_resp``
+     - 25,863
+     - 1
+     - 20,238
+   * - ``mrb_rowlock``
+     - 52,128
+     - ``mrb_rowlock_hold``
+     - 9,194
+     - 2
+     - 33,740
+   * - ``mrb_fetch_bags``
+     - 68,104
+     - ``mrb_ram_1r1w`` (512 bits by 4 in flops)
+     - 10,363
+     - 4
+     - 26,652
+   * - ``mrb_fetch_issue``
+     - 60,807
+     - ``mrb_ram_1r1w``
+     - 10,363
+     - 2
+     - 40,081, over the limit; its two ``mrb_fifo`` instances (22,747) are
+       two variants
+   * - ``mrb_cache``
+     - 142,928
+     - ``mrb_cache_tags``, ``mrb_cache_mshr``, ``mrb_cache_data``,
+       ``mrb_cache_reader``
+     - 29,535, 13,744, 12,594, 14,289
+     - 1, 1, 1, 2
+     - 58,477, over the limit; the two ``mrb_cache_pipe`` instances (41,585
+       cells each) are two variants and each is over the limit itself
+   * - ``mrb_out``
+     - 213,505
+     - ``mrb_out_pack``, ``mrb_fp_div``, ``mrb_fifo``
+     - 117,095, 10,322, 8,339
+     - 1, 1, 1
+     - 76,766 in the module itself, over the limit; ``mrb_out_pack`` is over
+       it too, with 16 ``mrb_fp_mul``
+   * - ``mrb_optim`` (``VARIANT=train``)
+     - 461,630
+     - ``mrb_fp_mul``, ``mrb_fp_add``, ``mrb_fp_div``, ``mrb_fp_sqrt``,
+       ``mrb_fifo`` (of ``mrb_optim_scale``), ``mrb_optim_port``
+     - 5,312, 2,748, 11,385, 8,847, 5,530, 28,978
+     - 34, 35, 1, 1, 10, 2
+     - 51,354, over the limit; ``mrb_optim_scale`` (231,709) and
+       ``mrb_optim_engine`` (165,926) are each over it as one block
+   * - ``mrb_pool``
+     - 749,715
+     - ``mrb_fp_mul``, ``mrb_fp_add``
+     - 5,237, 2,698
+     - 64, 96
+     - 155,539, over the limit; ``mrb_pool_acc`` keeps 81,633 cells of its
+       own
+
+Every figure below was measured by ``make pnr-blocks UNIT=name`` at
+``MrbLayoutCfg`` and 2,500 ps, with ``PNR_CORES=3`` on a shared machine. The
+columns are those of the unit layouts above. The block row gives the block's
+own layout, and the unit row the layout of the unit with its blocks as
+macros, timed with their models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Routed nets
+     - DRC
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Cells
+     - Area (µm²)
+     - Run time
+     - Peak memory
+   * - ``mrb_dequant_lane`` (block of ``mrb_dequant``)
+     - 3,515 of 3,515
+     - 0
+     - 491.5 / 1,041.4
+     - 8.7 / 7.8
+     - 3,411 (306 of them hold buffers)
+     - 474.1
+     - 1,201 s
+     - 2,174 MB
+
+The lane has no reset pins. Its worst setup path runs from the input
+``quant`` to the product register.
 
 Reset check of the netlist
 --------------------------
@@ -451,21 +659,27 @@ The clock runs for two cycles with ``rst_n`` high, and then ``rst_n`` is
 asserted for eight cycles and released between two clock edges. The check
 fails if a control output is unknown at any of the 16 falling clock edges
 after the release. The control outputs are the outputs that the unit's RTL
-declares as plain ``logic``, which are its handshakes, events and status bits.
-Payload ports have named types and are not checked. The testbench also prints
-how many control outputs were unknown before reset, which shows that the
-simulation started from an unknown state.
+declares as plain ``logic``, which are its handshakes, events and status bits,
+and the handshake fields of the bus structs, which the interface
+specification holds low through reset (Clocking and reset): PREADY of
+``apb_rsp`` (``mrb_regs``), ARVALID and RREADY of ``axi_req`` (``mrb_axim``,
+with AWVALID, WVALID and BREADY in ``mrb_layout_axim_train``) and TVALID of
+``stream_req`` (``mrb_out``). Slang evaluates the bit position of each field
+in ``mrb_pkg``. Other payload ports have named types and are not checked.
+The testbench also prints how many control outputs were unknown before
+reset, which shows that the simulation started from an unknown state.
 
-Note that the handshake bits inside the bus structs (``apb_rsp`` of
-``mrb_regs``, ``axi_req`` of ``mrb_axim`` and ``stream_req`` of ``mrb_out``)
-are in payload-typed ports, so they are not checked. Icarus does not parse
-concurrent assertions, so the build copies of the macro models leave them
-out. Icarus also skips the ``ifnone`` edge paths of the cell models' specify
-blocks with a warning, which does not change the logic.
+Icarus does not parse concurrent assertions, so the build copies of the
+macro models leave them out. Icarus also skips the ``ifnone`` edge paths of
+the cell models' specify blocks with a warning, which does not change the
+logic.
 
-The ``mrb_qsched``, ``mrb_fetch_job`` and ``mrb_out`` rows below come from
-netlists of the present RTL. The other rows were measured on earlier RTL
-and have not been repeated.
+The ``mrb_qsched`` and ``mrb_regs`` rows below come from netlists of the
+present RTL, with the handshake fields of the bus structs checked (PREADY
+is the eighth control output of ``mrb_regs``). The ``mrb_fetch_job`` and
+``mrb_out`` rows also come from the present RTL, and the other rows from
+earlier RTL, all of them before the check took the handshake fields, so the
+``mrb_out`` and ``mrb_axim`` rows leave out TVALID, ARVALID and RREADY.
 
 .. list-table::
    :header-rows: 1
@@ -491,8 +705,8 @@ and have not been repeated.
      - 4
      - 0
    * - ``mrb_regs``
-     - 7
-     - 5
+     - 8
+     - 6
      - 0
    * - ``mrb_fetch_slots``
      - 3

@@ -69,7 +69,13 @@ descriptors read, and returns it on ``queue_consumer``. In ``mrb_train``,
 ``mrb_regs`` also keeps ``CPL_PRODUCER`` (incremented with ``job_done``) and
 ``CPL_CONSUMER`` per queue, and raises ``queue_intake_hold[q]`` while
 ``queue_consumer[q] - CPL_CONSUMER`` (modulo 2^16) is at least
-``2^ring_log2``. In ``mrb_infer`` the hold is always low. The per-queue
+``2^ring_log2``. The consumer arrives too late in the cycle for that
+subtraction, so the hold is registered for the consumer of the previous cycle
+and for that value plus one, against the ``CPL_CONSUMER`` and ring size of the
+current cycle, and the consumer at the port selects between the two. The hold
+is exact while the consumer stays or advances by one per cycle, as
+``mrb_qsched`` drives it, and is high for one cycle after any other change of
+the consumer. In ``mrb_infer`` the hold is always low. The per-queue
 registers, completion counts, first errors, idle bits and the intake hold are
 kept in ``mrb_regs_queue``, which ``mrb_regs`` instantiates beside its APB
 decode, lock command path and table registers.
@@ -89,6 +95,14 @@ queue just taken never shows a stale pending job. ``mrb_fetch`` reads the descri
 ``ring_base + (consumer mod 2^ring_log2) * 128`` and pulses ``job_take`` with
 the queue once both beats have arrived, which advances the consumer. Pause
 does not stop descriptor reads.
+
+Queue ``q`` reads its descriptors on port ``q mod 2``. Each port picks the
+queue of its next read round robin a cycle ahead and registers the queue and
+the read address. The registered pick is offered to the port only while that
+queue still wants a read (``job_pending`` high, no read open), so the
+``job_pending`` check stays in the cycle that the port takes the request. A
+pick that is no longer wanted is dropped and a new one is made in the same
+cycle, and a port can take one descriptor read per cycle.
 
 Each queue holds one taken descriptor ahead of its running job. The read is
 issued as soon as the previous descriptor of the queue has been taken, so it
@@ -252,6 +266,13 @@ table) carries dimension 8 and format FP32 in its bag context and slot state,
 so the pipe, ``mrb_out`` and the write path all size it as one beat, whatever
 the descriptor holds. The job then stops at that bag.
 
+The descriptor check itself (format, dimension, and stride against the row
+size) is not made on ``snap``. ``mrb_fetch_job`` takes its result from
+``snap_usable``, which ``mrb_tblver`` returns beside the snapshot, so the
+check is kept off the path from ``snap`` to the bag and the stop registers.
+Assertion ``mrb_fetch_job_snap_usable`` compares the bit with the check of
+``snap.desc`` for every bag.
+
 ``job_end`` follows the last ``bag_valid`` of a job and precedes the first bag
 of the next job of the same queue. It carries the number of bags dispatched
 and any error found by ``mrb_fetch`` with the lowest bag it concerns. A job
@@ -329,6 +350,13 @@ dispatched on. The RAM returns the old descriptor when it is read in the cycle
 of its write, so the new descriptor of such a snapshot comes from a register
 beside it. ``commit_ack`` is pulsed in the cycle after the commit fires, with
 the table and new version.
+
+``snap_usable`` leaves from a register with ``snap`` and is the descriptor
+check of ``snap.desc``. The check is made on the descriptor as it is
+committed, including a descriptor staged in the cycle of its commit, and its
+result is kept in a bit per table beside the descriptor RAMs. A snapshot taken
+as its table commits gets the new result, and a table never committed reads
+as not usable.
 
 ``commit_ready`` is a register. It is set in the cycle after a commit is
 presented, once a count entry is free in ``alloc_idx_q`` or the old version
@@ -797,12 +825,15 @@ decides to allocate, and ``fill_done`` ends it (``installed`` low when the
 fill was dropped for an error or an invalidation). Followers are then replayed
 to ``lookup`` with ``lookup_replay`` high.
 
-The key compare takes a stage of its own ahead of the decision, so
-``req_ready`` depends only on a registered match vector. A request is compared
+The key compare takes a stage of its own ahead of the decision, so the
+decision sees only a registered match vector. ``req_ready`` is driven from a
+skid entry per pipe, which takes a request that finds the compare stage full
+and passes it on first when the stage moves. A request is compared
 with every window entry in the first stage and with each ``alloc`` that
 arrives while it waits in the second, where an entry that ends in the same
-cycle no longer matches. A request takes two cycles from ``req`` to
-``lookup``, and each pipe accepts one request per cycle. A request with
+cycle no longer matches. A request that does not wait in the skid entry
+takes two cycles from ``req`` to ``lookup``, and each pipe accepts one request
+per cycle. A request with
 ``direct`` set never matches and is never a follower. ``merge_event`` is
 registered and pulses in the cycle after a request becomes a follower.
 
@@ -1037,7 +1068,13 @@ of rows counted for MEAN and the error flag. Each slot keeps the number of
 rows still to come, loaded from ``bag.rows`` when the bag opens, and its error
 flag, loaded from ``bag.poisoned``. A poisoned bag without rows, which gets no
 poison run, therefore still completes in error. Row beats in error and poison
-runs set the flag later. A row whose
+runs set the flag later.
+
+A retired run enters a one-entry record before the heads and the row counts
+take it, so ``retire_ready`` is driven from flops. The record is taken in the
+cycle after it is loaded, and the next run can be loaded in that same cycle,
+so one run is accepted per cycle. It is held only while a run of its ordered
+bag is waiting that it does not continue. A row whose
 last beat is written back and a retired run are registered as one-hot slot
 vectors, and the retire count is registered once per group of 16 slots. In
 the next cycle every slot subtracts its retire count and its row in one

@@ -22,7 +22,9 @@ Unit tests
    * - ``tb_mrb_regs``
      - ``mrb_regs``
      - every register's reset value and access type, PSLVERR cases, commit
-       and lock waits, interrupts, queue idle bit, resets in mid-traffic
+       and lock waits, interrupts, queue idle bit, intake hold (exact for a
+       consumer that stays or steps by one, high in the cycle after any other
+       change), resets in mid-traffic
    * - ``tb_mrb_qsched``
      - ``mrb_qsched``
      - every decision against a model of the level choice and the per-level
@@ -673,6 +675,113 @@ of 1,500 rows for each unit of the weight sum, which the credit bound above
 needs, and ``big_bag``, ``repeat_row`` and ``grad_long`` keep the 65,535 rows
 and 70,000 entries that they exist to test. These five are the longest tests
 of the suite.
+
+Unit netlist in the top-level testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A whole variant has about five million cells after synthesis, too many to
+simulate at gate level, so ``make gates-top VARIANT=infer UNIT=name
+TEST=test`` runs a top-level test on the variant with one unit replaced by
+its synthesized netlist. Every instance of the unit's module takes the
+netlist, and the other units and the glue stay in RTL. The unit
+is split from the elaborated variant by the scripts of the bottom-up
+synthesis and mapped alone (``SYN_UNITS_ONLY=1`` of ``syn/bottom_up.sh``), so
+it has the parameters of its instance and goes through the same flow run and
+hold repair as in ``make synth VARIANT=infer``. The test runs on that run's
+``1_3_repaired.v``. The synthesis folder is
+``build/gates_top/<variant>/<unit>/syn``, and a unit whose split design,
+constraints and flow settings are unchanged is kept from the previous run.
+``GATES_TOP_NETLIST`` names another netlist instead, such as
+``build/syn/mrb_infer_bottom_up/<unit>/results/asap7/<unit>/base/1_3_repaired.v``
+of a ``make synth VARIANT=infer`` run, and the target fails when that file
+is missing. ``VARIANT=train`` works the same way.
+
+``syn/netlist_top.py`` renames the unit's module in a copy of the netlist to
+``<unit>_netlist`` and wraps it in a module with the name, parameters and
+ports of the RTL module. The instance in the design, the binds of
+``dv/tb/mrb_binds.sv`` and the testbench's hierarchical names down to the
+unit therefore stay as they are. The wrapper stops the test at time zero
+when a port of the instance has another width than the netlist's, which
+catches a netlist made at other parameters wherever they change a port. The
+build leaves the unit's RTL file out of the variant's file list and adds the
+wrapper, the netlist and the RVT cell models of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The macro models of
+``dv/models`` are in the file list already. ``dv/run_tests.sh`` builds and
+runs the testbench as for ``make test``, with the same Verilator options,
+random initial state and assertions, and without coverage. The target passes
+only on the test's ``PASS`` line, so every check against the reference model
+must pass. Without ``TEST`` every test of the variant's list runs on the one
+build, and the target passes as ``make test`` does.
+
+The check covers the mapped logic of one unit, with its flops, hold buffers
+and macro ports, under the traffic of the tests in the real top level. It
+does not cover the following:
+
+- the glue netlist and the netlists of the other units;
+- timing, because Verilator ignores the specify blocks of the cell models
+  and the simulation has no delays;
+- unknown values, because Verilator has two states, so a value that would
+  be X shows as a random 0 or 1 (the reset check of ``make gates`` runs the
+  netlist from X in Icarus);
+- the concurrent assertions inside the unit, which synthesis drops (the
+  bound checkers at its ports still run);
+- the layout netlist, with its clock tree and resized cells.
+
+The build defines ``MRB_NETLIST_<unit>``, which leaves out the window
+monitor bound into ``mrb_fetch_slots`` when that unit is the netlist, because
+the monitor reads signals inside it. The testbench also names signals inside
+``mrb_cache`` (cover points on its MSHRs and invalidation stage),
+``mrb_rowlock`` (its proof checker) and ``mrb_optim`` (the credit check), so
+the build fails for these three units.
+
+The width check does not see parameters that leave the ports alone. A
+netlist of ``mrb_regs`` at the layout sizes of ``MrbLayoutCfg`` has the same
+port widths as the one of ``mrb_infer`` and also passed ``smoke``. In a copy
+of that netlist with the inverter of one read data bit replaced by a buffer,
+``smoke`` failed at its first register read.
+
+The runs below are of ``mrb_infer``. Both netlists have the cell counts that
+the bottom-up synthesis of the variant reports for these units. Each
+``smoke`` run passed through ``make gates-top``. The rest of the list ran on
+the testbench built for ``smoke``, with the command line of
+``dv/run_tests.sh``, two tests at a time beside other jobs on all eight
+cores. With ``mrb_qsched`` the runs took about twice their RTL times, and
+with ``mrb_regs`` up to four times. Synthesis is the whole run of the unit
+from elaboration of the variant to its timing model. The build figures are
+those of the Verilator build with four compile jobs, and the peak is that of
+the largest process of the build and the ``smoke`` run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Tests passed
+     - Synthesis
+     - Testbench build
+     - Peak memory
+   * - ``mrb_qsched``
+     - 17,237
+     - 73 of 73 (``infer.list``)
+     - 801 s
+     - 442 s
+     - 1.9 GB
+   * - ``mrb_regs``
+     - 28,379
+     - 73 of 73 (``infer.list``), ``sched_change`` on its second run
+     - 279 s
+     - 621 s
+     - 2.1 GB
+
+With ``mrb_regs``, ``sched_change`` was stopped at 1,800 s by the wall-clock
+limit of ``dv/run_tests.sh`` in the list run, after its reweighting checks
+had passed. Run again alone, with a limit of 4,200 s, it passed in 1,369 s.
+Each flop of the cell models is a timed process in Verilator, so the run
+time grows with the flops of the netlist (4,565 in ``mrb_regs`` against
+1,024 in ``mrb_qsched``). A build with the netlist of ``mrb_fetch_slots`` from ``make synth
+VARIANT=infer`` (229,194 cells) was stopped after 46 minutes in Verilator's
+front end, at 6.7 GB and before any C++ was compiled, so the larger units
+have no result.
 
 Training variant
 ----------------

@@ -127,9 +127,12 @@ Both variants are thin wrappers of one core (`rtl/mrb_core.sv`) with a
 | `make synth` | both variants bottom up, `mrb_infer` and then `mrb_train`, as below (not run in CI) |
 | `make synth VARIANT=infer` or `train` | the whole variant bottom up: one flow run per unit with its parameters from the variant, a Liberty timing model of each unit at WC and BC, and the glue mapped with the units as black boxes and timed in OpenSTA with the models in their place, setup at WC and hold at BC (not run in CI) |
 | `make synth VARIANT=infer SYN_RESUME=1` | elaborates and splits the variant again in its folder, keeps every unit whose split design is unchanged, runs the others again and times the variant again (not run in CI) |
-| `make pnr UNIT=name` | layout of one unit at the reduced sizes of `MrbLayoutCfg` by the stock OpenROAD flow, with its report (without `UNIT`, every unit of `VARIANT` in turn; not run in CI) |
+| `make pnr` | every unit of both variants at the reduced sizes of `MrbLayoutCfg` by the stock OpenROAD flow, a unit that is the same in both variants once, `PNR_JOBS` at a time (1 by default), each with its report and the reset check of its netlist; goes on past a failure and fails if any unit fails or is not laid out (not run in CI) |
+| `make pnr VARIANT=infer` or `train`, `make pnr UNIT=name` | every unit of one variant, or one unit's layout, report and reset check (`VARIANT=train` for the `mrb_train` form of a unit, `UNIT=mrb_layout_axim_train` for the `mrb_train` memory port; not run in CI) |
 | `make pnr-size UNIT=name`, `make pnr-report UNIT=name` | a unit's cell count at the layout sizes, and the report of a finished layout again (not run in CI) |
-| `make gates UNIT=name` | the synthesized netlist of a unit from X through reset in Icarus on the ASAP7 cell models, failing on an unknown control output (not run in CI) |
+| `make pnr-blocks UNIT=name`, `make pnr-blocks-size UNIT=name` | a unit laid out from the blocks that `syn/blocks.mk` names, each block laid out, checked and abstracted first and the unit then laid out with them as macros; and a unit's cells by module after hierarchical synthesis (not run in CI) |
+| `make gates UNIT=name` | the synthesized netlist of a unit from X through reset in Icarus on the ASAP7 cell models, failing on an unknown control output or handshake field (not run in CI) |
+| `make gates-top UNIT=name` | the top-level tests of `VARIANT` (`TEST`, or the whole list) with one unit as its synthesized netlist at the variant's parameters, on the ASAP7 cell models in Verilator (not run in CI) |
 
 CI runs `bash .ci/run`, which installs what it needs and runs `make lint`,
 `make elab`, `make formal`, the unit tests, the top-level tests of both
@@ -215,15 +218,15 @@ simulation speed was not measured, so it was not taken.
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| units of both variants bottom up, each in its own run after `repair_design`, before placement: worst register-to-register setup slack at WC, worst hold slack at BC, 2,500 ps clock | >= 0 ps | every unit of both variants meets setup register to register; hold fails by 30.0 ps at RAM macro pins in six units of `mrb_infer` and eight of `mrb_train` and by 2.3 ps in `mrb_dequant` (missed); see the unit table below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
-| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` +248.8 ps setup, worst inside `mrb_pool`, +422.2 ps on the worst path across units; `mrb_train` +209.8 ps setup, worst inside `mrb_fetch_slots`, +282.8 ps on the worst path across units; -30.0 ps hold in both, at RAM macro pins (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
-| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_layout_rams` (8 macros) +1,166.9 / +1,330.3 setup, +24.9 / +3.7 hold; `mrb_fp_add` +800.1 / +1,191.3, +47.7 / +49.4; `mrb_fp_mul` +211.0 / +895.0, +59.6 / +49.7; all three with the earlier port hold budget (+125 ps minimum delays) and not repeated; `mrb_fetch_slots` with the present budget (20 ps both ways) +348.5 / +432.2 setup, +32.7 / +11.9 hold, recovery +876.3 / +1,205.1, removal +50.3 / +27.5, 8,842 cells (1,230 of them hold buffers), 1,112.3 um2, 3.3 GB peak, 4,938 s; these four routed with 0 DRC; `mrb_qsched` with the present budget and RTL +200.5 / +365.6 setup, +3.7 / +6.0 hold, recovery +918.0 / +1,234.6, removal +25.1 / +20.7, 4,749 cells, 573.4 um2, 4.5 GB peak, 2,566 s, every net routed but 2 DRC violations left (missed). Only `mrb_fetch_slots` and `mrb_qsched` ran with the flow that times recovery and removal from the clock tree on; the others ran with the reset exception kept through routing | `make pnr UNIT=name` |
+| units bottom up, each in its own run after `repair_design` and hold repair, before placement: worst setup slack at WC with the port budget, worst hold slack at BC, 2,500 ps clock | >= 0 ps | `mrb_infer`: every unit but `mrb_fetch_job` (-29.3 ps, `snap` to `init`, missed); `mrb_train`: not finished, `mrb_fetch_job` -193.1 ps alone (missed); see the unit tables below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
+| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` +248.8 ps setup, worst inside `mrb_pool`, +422.2 ps on the worst path across units, +0.7 ps hold, constraint check clean; `mrb_train` not timed (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
+| unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_qsched` +204.8 / +367.9 setup, +5.0 / +6.0 hold, 0 DRC; `mrb_layout_rams` (8 macros) +1,058.1 / +1,310.3 setup, +76.9 / +1.8 hold, 0 DRC; `mrb_fetch_slots` passed with the flow before the clock pin rule; every other unit not laid out or stopped (missed); see the implementation manual, Layout results | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
 | cover points of the test plan | all hit | 128 of 128 | `make coverage` |
 | SymbiYosys proofs | all proved | 5 proved (`mrb_qsched`, `mrb_axim_write`, `mrb_tblver`, `mrb_rr_arb`, `mrb_out_credit`), 4 bounded (`mrb_dedup` at depth 13, `mrb_tblver_bounded` at depth 10, `mrb_rowlock` at depth 17, `mrb_rowlock_release` at depth 40 from a reached release, missed); in the last full run `mrb_rowlock` ran out of the 600 s limit then in force beside the tests and two synthesis runs; alone on an idle machine it passed at depth 17 in 631 s, and each proof now has 1,800 s | `make formal` |
-| planted faults of the proofs | each fails its proof on its named assertion | 36 of 36 killed (6 of `mrb_dedup`, 15 of the row lock table, 6 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 5 of `mrb_out_credit`) | `make formal` |
-| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 42.4 minutes / 199.6 CPU minutes (11,685 s user, 288 s system) in a full run of 8c378cf beside short test runs for about five minutes; the last full run, of 11fd557 with `JOBS=6` beside two synthesis runs, took 111.9 minutes (missed) | `bash .ci/run` under `/usr/bin/time -v` |
+| planted faults of the proofs | each fails its proof on its named assertion | 37 of 37 killed (6 of `mrb_dedup`, 15 of the row lock table, 7 of `mrb_tblver`, 2 of `mrb_qsched`, 2 of `mrb_axim_write`, 5 of `mrb_out_credit`) | `make formal` |
+| `.ci/run` wall time on 8 cores / CPU time | 30 minutes / 180 CPU minutes | 72.5 minutes / 323.0 CPU minutes (18,739 s user, 638 s system) in the last full run, beside two bottom-up synthesis runs; 42.4 minutes / 199.6 CPU minutes in an earlier full run on a machine with little else running (missed) | `bash .ci/run` under `/usr/bin/time -v` |
 | Murphi row protocol model | pass | pass, 8,015,023 states, 26 s | `make model` |
 | Murphi cache pipeline model | pass | pass, 45,299 states, under 1 s | `make model` |
 | Murphi lock pipeline model | pass | pass, 69,106 states, 1 s | `make model` |
@@ -232,74 +235,74 @@ The `mrb_infer` throughput figures above, `big_bag` and `tb_mrb_fetch` were
 measured again at seed 1 after the output pool of `mrb_fetch_issue` became a
 FIFO. The `mrb_train` figures were measured before that change.
 
-Each unit was synthesized with its parameters from the variant and timed
+Each unit is synthesized with its parameters from the variant and timed
 alone, with inputs arriving at 40% of the period and outputs due at 60%, so
-its input and output slacks are against that budget only. Its
-register-to-register and hold slacks stand as they are. The variant was then
-timed from its glue netlist with a Liberty timing model of each unit
+its input and output slacks are against that budget only. The unit run
+buffers the netlist for the library limits (`repair_design`) and inserts
+delay buffers on the paths that miss hold at BC (`repair_timing -hold`)
+before its report and its timing model. The variant is then timed from its
+glue netlist with a Liberty timing model of each unit
 (`write_timing_model`), which judges every path that crosses units in
-context. Both variants were synthesized bottom up on the present RTL. Where
-the two variants differ, the table gives the `mrb_infer` figure first and
-the `mrb_train` figure after the slash.
+context. The `mrb_infer` table below is from one bottom-up run with this
+flow, started on the RTL before the timing repairs of `mrb_dedup`,
+`mrb_pool`, `mrb_tblver`, `mrb_fetch_job` and `mrb_regs` and resumed
+(`SYN_RESUME=1`) on the present RTL, so that every unit whose split design
+changed ran again. A unit's figure is that of its last run.
 
-| unit | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) |
+| unit (`mrb_infer`) | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) |
 | --- | --- | --- | --- | --- | --- |
-| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,456 / 1,181,329 | 248,443 / 248,351 |
-| `mrb_pool` (per port) | -66.3 (`retire` to `retire_ready`) / 24.4 | 248.8 / 224.6 | -30.0 | 917,791 / 912,236 | 161,788 / 161,496 |
-| `mrb_dequant` (per port) | 279.2 | 1,257.0 | -2.3 | 283,680 | 42,550 |
-| `mrb_rowlock` | 283.0 / 323.7 | 283.0 / 348.6 | -30.0 | 366,913 / 371,626 | 68,948 / 69,412 |
-| `mrb_out` | 160.0 / 262.4 | 482.0 / 287.2 | 10.0 / -30.0 | 235,692 / 332,615 | 31,021 / 42,614 |
-| `mrb_fetch_slots` (per pipe) | 267.4 / 209.8 | 267.4 / 209.8 | 18.5 | 229,194 / 231,375 | 30,421 / 30,554 |
-| `mrb_fetch_job` | -502.2 (`job_pending` to `req`) / -464.6 (`job_pending` to `req`) | 721.6 / 697.3 | 5.1 / 4.5 | 117,825 / 138,154 | 16,985 / 19,976 |
-| `mrb_tblver` | -151.5 (`count_release_idx` to `tail_low_q`) / -336.8 (`count_release_idx` to `commit_ready`) | 662.6 / 512.9 | -30.0 | 114,309 / 159,314 | 16,527 / 22,393 |
-| `mrb_fetch_bags` | 446.3 / 440.6 | 820.6 / 806.0 | -30.0 | 76,502 / 76,465 | 14,822 / 14,808 |
-| `mrb_dedup` | -182.3 (`fill_done` to `req_ready`) | 1,434.7 | 3.3 | 66,403 | 12,006 |
-| `mrb_axim` (per port) | 260.0 / 125.7 | 1,218.1 / 1,140.2 | -30.0 | 47,941 / 80,375 | 8,161 / 13,860 |
-| `mrb_fetch_issue` (per pipe) | 289.1 | 1,171.3 | -30.0 | 37,741 | 10,533 |
-| `mrb_regs` | 283.6 / -181.1 (`queue_consumer` to `queue_intake_hold`) | 1,675.2 / 1,491.7 | 9.2 | 28,379 / 33,195 | 3,816 / 4,449 |
-| `mrb_qsched` | 156.5 / 121.6 | 1,028.7 / 1,060.6 | 2.8 | 17,237 / 17,166 | 2,074 / 2,060 |
-| `mrb_optim` (`mrb_train` only) | 184.5 | 327.9 | -30.0 | 690,523 | 131,435 |
-| `mrb_infer` whole, from the unit models | 248.8 (paths across units 422.2) | 248.8 | -30.0 | 5,239,523 | 921,801 |
-| `mrb_train` whole, from the unit models | 209.8 (paths across units 282.8) | 209.8 | -30.0 | 6,159,717 | 1,085,743 |
+| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,456 | 248,443 |
+| `mrb_pool` (per port) | 248.8 | 248.8 | 1.3 | 916,336 | 161,690 |
+| `mrb_dequant` (per port) | 279.2 | 1,257.0 | 12.1 | 285,796 | 42,766 |
+| `mrb_rowlock` | 283.0 | 283.0 | 10.0 | 366,960 | 68,953 |
+| `mrb_out` | 160.0 | 482.0 | 10.0 | 235,692 | 31,021 |
+| `mrb_fetch_slots` (per pipe) | 267.4 | 267.4 | 18.5 | 229,194 | 30,421 |
+| `mrb_fetch_job` | -29.3 (`snap` to `init`) | 861.5 | 5.1 | 123,501 | 17,420 |
+| `mrb_tblver` | 108.0 | 822.8 | 8.6 | 109,709 | 15,706 |
+| `mrb_fetch_bags` | 446.3 | 820.6 | 10.0 | 77,534 | 14,927 |
+| `mrb_dedup` | 392.0 | 1,408.5 | 3.3 | 67,536 | 12,300 |
+| `mrb_axim` (per port) | 260.0 | 1,218.1 | 0.7 | 48,015 | 8,169 |
+| `mrb_fetch_issue` (per pipe) | 289.1 | 1,171.3 | 5.7 | 38,484 | 10,608 |
+| `mrb_regs` | 283.6 | 1,657.6 | 9.2 | 28,470 | 3,813 |
+| `mrb_qsched` | 156.5 | 1,028.7 | 2.8 | 17,237 | 2,074 |
+| `mrb_infer` whole, from the unit models | 248.8 (paths across units 422.2) | 248.8 | 0.7 | 5,245,858 | 922,217 |
 
-The worst setup path of `mrb_infer` across units, at +422.2 ps, runs from
-an input to an output through `mrb_regs` (`apb_req` to `apb_rsp`), and the
-snapshot paths from `mrb_qsched` into `mrb_tblver` follow at +447.0 ps
-(`snap_take`) and +455.9 ps (`snap_table`). The `mrb_infer` run also
-reports two unconstrained endpoints, bit 272 of the `init` input of each
-`mrb_fetch_issue`, which that unit does not use, and fails on them as on the
-hold slack. In `mrb_train` the worst path across units, at +282.8 ps, runs
-from the `stop` output of `mrb_fetch_issue` through `offer_valid` of
-`mrb_fetch_job` and `grant_valid` of `mrb_qsched` to `snap_take` of
-`mrb_tblver`. The path from `grant` of `mrb_qsched` to `snap_table` of
-`mrb_tblver` has +371.7 ps there, and the worst path through the `init`
-output of `mrb_fetch_job` into `mrb_fetch_slots` has +927.1 ps. The worst
-hold slack of both variants, -30.0 ps, is at unit inputs that reach a RAM
-macro pin, where the unit model carries the 50 ps hold need of the pin.
-The bottom-up runs took 7,937 s for `mrb_infer` and 4,611 s for
-`mrb_train` on a machine shared with other builds.
+The whole of `mrb_infer` meets setup and hold from the unit models, and its
+constraint check is clean, but `make synth VARIANT=infer` fails on the port
+budget of `mrb_fetch_job` (Known issues). The worst setup path across units,
+at +422.2 ps, runs from an input to an output through `mrb_regs` (`apb_req`
+to `apb_rsp`), and the `fill_done_valid` paths from `mrb_cache` into
+`mrb_dedup` follow at +427.9 ps. The worst hold slack, +0.7 ps, is inside
+`mrb_axim`, and the glue analysis alone has +4.7 ps. The first run took
+8,051 s and the resumed one 2,314 s, on a machine shared with other builds.
 
-The ports have a hold budget of 20 ps both ways (interface specification,
-Ports). The hold figures of the unit table are all from runs with that
-budget. The table below compares the two budgets for the units
-that were run with both.
+`make synth VARIANT=train` has not finished on the present RTL. Its first
+run and a resumed one ran while layouts and testbench builds shared the
+machine, and the out-of-memory killer stopped the timing steps of
+`mrb_optim` and `mrb_pool` (and once the model of `mrb_cache`, run again
+since). The `mrb_train` figures below are from those runs where a unit's
+RTL has not changed since, and from runs of the unit alone with the
+`mrb_train` parameters (`make synth UNIT=name` with
+`VERILOG_TOP_PARAMS="Cfg mrb_pkg::MrbTrainCfg Train 1"`) where it has. The
+whole variant has not been timed with this flow.
 
-| unit | hold, earlier budget (ps) | hold, present budget (ps) | worst path now |
-| --- | --- | --- | --- |
-| `mrb_qsched` | 36.9 | 2.8 | input to output |
-| `mrb_regs` | 37.6 | 9.2 | input to output |
-| `mrb_dedup` | 3.3 | 3.3 | register to register |
-| `mrb_fetch_job` | 36.2 | 9.0 | input to output |
-| `mrb_fetch_slots` | 36.3 | 13.4 | input to output |
-| `mrb_cache` | 23.1 | 10.0 | input to a register |
-| `mrb_out` | 30.8 | 10.0 | input to a register |
-| `mrb_dequant` | -2.3 | -2.3 | register to a RAM macro pin |
-| `mrb_fetch_issue` | 30.8 | -30.0 | input to a RAM macro pin |
-| `mrb_axim` | 1.7 | -30.0 | input to a RAM macro pin |
-| `mrb_fetch_bags` | 36.0 | -30.0 | input to a RAM macro pin |
-| `mrb_tblver` | 35.6 | -30.0 | input to a RAM macro pin |
-| `mrb_pool` | 1.3 | -30.0 | input to a RAM macro pin |
-| `mrb_rowlock` | 19.4 | -30.0 | input to a RAM macro pin |
+| unit (`mrb_train`) | setup slack (ps) | register to register (ps) | hold (ps) | cells | run |
+| --- | --- | --- | --- | --- | --- |
+| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,329 | bottom up |
+| `mrb_optim` | 184.5 | 327.9 | 1.4 | 691,698 | bottom up, report written, stopped before its model |
+| `mrb_rowlock` | 323.7 | 348.6 | 10.0 | 371,673 | bottom up |
+| `mrb_out` | 262.4 | 287.2 | 10.0 | 332,671 | bottom up |
+| `mrb_fetch_slots` (per pipe) | 209.8 | 209.8 | 18.5 | 231,375 | bottom up |
+| `mrb_fetch_bags` | 399.1 | 733.6 | 10.0 | 77,700 | bottom up |
+| `mrb_dedup` | 392.0 | 1,408.5 | 3.3 | 67,536 | bottom up |
+| `mrb_qsched` | 121.6 | 1,060.6 | 2.8 | 17,166 | bottom up |
+| `mrb_fetch_job` | -193.1 (`snap` to `first_bad_q`) | 702.9 | 5.1 | 139,716 | alone |
+| `mrb_tblver` | 47.3 (`count_release_idx` to `dead_q`) | 573.8 | 18.5 | 160,684 | alone, before the snapshot check moved into it |
+| `mrb_regs` | 154.8 (`queue_consumer` to `queue_intake_hold`) | 1,219.4 | 9.2 | 36,574 | alone |
+| `mrb_dequant` (per port) | 279.2 | 1,257.0 | 12.1 | 285,796 | bottom up, report written, model not reached |
+| `mrb_axim` (per port) | 125.7 | 1,140.2 | 0.7 | 80,449 | bottom up |
+| `mrb_fetch_issue` (per pipe) | 289.1 | 1,171.3 | 5.7 | 38,484 | bottom up |
+| `mrb_pool` (per port) | not finished | | | | |
 
 Deterministic order rose from 65% to 86% between two full runs, with no
 change aimed at the reorder window. The changes in between were the
@@ -437,22 +440,17 @@ every top-level test.
 - The write intake of `mrb_axim` takes one run at a time, so a client that
   stalled in the middle of a run would block the other clients. No client
   does so today.
-- Whole-variant hold is not met. Timed from the glue netlist with a
-  Liberty timing model of each unit, both variants meet setup (`mrb_infer`
-  +248.8 ps, `mrb_train` +209.8 ps) and miss hold by 30.0 ps at RAM macro
-  pins (next item) and by 2.3 ps in `mrb_dequant`, before the clock tree.
-  The unit models judge a unit input at the ideal input slew of the
+- The unit models judge a unit input at the ideal input slew of the
   constraints, so a setup slack across units can be optimistic by the slew
   of a weak glue driver, 12 to 40 ps in a comparison with a flat run of a
   small netlist and up to 20 ps on `mrb_fetch_slots`.
 - The ASAP7 RAM macros need 50 ps of hold at their pins, more than the
-  20 ps port hold budget, so `make synth UNIT=name` misses hold by 30.0 ps
-  and exits non-zero for `mrb_fetch_issue`, `mrb_axim`, `mrb_fetch_bags`,
-  `mrb_tblver`, `mrb_pool` and `mrb_rowlock`, and in `mrb_train` also
-  `mrb_out` and `mrb_optim`, where an input reaches a macro pin through
-  little logic. Synthesis does no hold repair, and only the layout flow inserts buffers.
-  The budget gives no credit for a unit's own clock tree, so hold repair after the clock tree inserted 1,230 buffers
-  in `mrb_fetch_slots` (8.3% of its area) and 167 in `mrb_qsched`.
+  20 ps port hold budget, so an input or a flop that reaches a macro pin
+  through little logic needs delay buffers. The unit runs of `make synth`
+  insert them before placement, and the layout flow repairs hold again
+  after the clock tree. The budget gives no credit for a unit's own clock
+  tree, so hold repair after the clock tree inserted 1,230 buffers in
+  `mrb_fetch_slots` (8.3% of its area) and 140 in `mrb_qsched`.
 - The interface specification gives no bound on how long RREADY stays low.
   It falls only while the port's four-beat input buffer is full, and a bound
   would need a proof over every consumer of the returning beats.
@@ -463,49 +461,56 @@ every top-level test.
 - A job on a table number that a build lacks is tested in `tb_mrb_fetch` at
   8 tables, with the fetch unit driving a real `mrb_tblver`, not at the top
   level, because every top-level testbench is built at 64 tables.
-- Unit input and output paths fail against the budget of 40% of the period
-  outside the unit in `mrb_fetch_job` (-502.2 ps in `mrb_infer` and
-  -464.6 ps in `mrb_train`, `job_pending` to `req`), `mrb_tblver` (-151.5 ps
-  and -336.8 ps, `count_release_idx` to a register), `mrb_dedup`
-  (-182.3 ps, `fill_done` to `req_ready`), `mrb_regs` in `mrb_train`
-  (-181.1 ps, `queue_consumer` to `queue_intake_hold`) and `mrb_pool` in
-  `mrb_infer` (-66.3 ps, `retire` to `retire_ready`). The glue analysis
-  judges them in context, where they pass.
+- `make synth` fails. `mrb_fetch_job` misses its port budget on paths from
+  the table snapshot (`snap`) into its `init` and `bag` outputs and its stop
+  registers, by 29.3 ps in `mrb_infer` and by 193.1 ps in `mrb_train`
+  (after two repairs: the descriptor read pick is registered, and the
+  descriptor check moved into `mrb_tblver`, which returns its result beside
+  the snapshot). An output stage after the check met timing but left
+  `sched_wait_full` with 117 to 118 bags in flight against its floor of 120,
+  and was taken out. `make synth VARIANT=train` has not finished on the
+  present RTL (`mrb_pool` and `mrb_optim` not timed, see Measured results),
+  so `mrb_train` has not been timed whole.
 - `make synth VARIANT=x SYN_RESUME=1` keeps a unit whose split design is
   unchanged, comparing the two designs as sorted lines with private names,
   the instance suffix of shared module names and port positions left out. A
   change confined to the wiring between private nets could pass that
-  comparison. The runs of the table started on 22390c8 and were resumed on
-  the present RTL, which differs from it only in `mrb_fetch_job`,
-  `mrb_qsched`, `mrb_out` and `mrb_out_record`. In `mrb_train` every other
-  unit was kept from the first run except `mrb_pool`, which the comparison
-  found changed, and `mrb_tblver`, whose first run was stopped. In
-  `mrb_infer` only `mrb_cache` and `mrb_fetch_slots` were kept from the
-  first run, and the other units ran on the present RTL.
+  comparison. The figures of the unit tables come from runs resumed in this
+  way.
 - The netlists of the unit timing runs drive a high-fanout net through a
   chain of buffers of about ten loads each, with no timing repair before
   placement, so a select that fans out to hundreds of loads in one cycle
   loses several hundred picoseconds there. `mrb_fetch_job` and `mrb_qsched`
   select by one-hot copies of a grant for this reason.
-- Layout covers five small tops only, and `make pnr VARIANT=infer` fails.
-  At the reduced sizes of `MrbLayoutCfg`, `mrb_regs` (11,460 cells),
-  `mrb_tblver` and the dequantizer's lane slice `mrb_dequant_lane` (3,120)
-  fit the 20,000-cell limit of `make pnr` but were not laid out at these
-  sizes. The other units stay over it, because their size comes from the
-  64 lanes and 512-bit beats of a pipe or from per-queue ports of 16
-  entries (`mrb_fetch_job` has 29,007 cells there). The size of
-  `mrb_fetch_bags` was not measured at these sizes. `mrb_dequant` without
-  its lanes has 25,128 cells, most of them its two skid entries of whole
-  beats. `mrb_fetch_slots` and `mrb_qsched` have been laid out with the
-  flow that times recovery and removal from the clock tree on.
-  `mrb_fetch_slots` passes every check. `mrb_qsched` (4,642 cells after
-  synthesis) meets every timing check, but the router leaves two M5
-  spacing violations at the die edge, each between a port net and the
-  clock net. The other three layouts listed kept the reset exception
-  through routing, so their reset paths were neither timed nor repaired.
-  No top-level test has been run on a synthesized netlist, and the reset
-  check does not look at handshake bits inside struct outputs (`apb_rsp`,
-  `axi_req`, `stream_req`).
+- `make pnr` fails. At the reduced sizes of `MrbLayoutCfg` most units stay
+  over the 20,000-cell limit of a layout, because their size comes from the
+  64 lanes and 512-bit beats of a pipe or from per-queue ports (cell counts
+  after synthesis: `mrb_dedup` 20,487, `mrb_fetch_job` 29,007, `mrb_axim`
+  47,386, `mrb_fetch_issue` 61,755, `mrb_rowlock` 66,315, `mrb_fetch_bags`
+  69,375, `mrb_cache` 170,852, `mrb_out` 196,023, `mrb_dequant` 198,710,
+  `mrb_optim` 372,825, `mrb_pool` 628,374, measured before the last RTL
+  changes of `mrb_dedup`, `mrb_pool` and `mrb_fetch_job`). The limit stays
+  at 20,000 because no layout between 20,000 and 40,000 cells has finished
+  here, and detailed routing of small units has taken 3 to 6 GB. With the
+  present flow `mrb_qsched` and `mrb_layout_rams` pass every check, and
+  `mrb_fetch_slots` passed with the flow before the clock pin rule. The
+  layouts of `mrb_regs` and `mrb_tblver` were stopped by the out-of-memory
+  killer of the shared machine in detailed routing, and `mrb_regs`,
+  `mrb_tblver`, `mrb_fetch_job` and `mrb_dedup` have not been laid out on
+  the present RTL. The hierarchical flow (`make pnr-blocks`) has laid out
+  the lane block of `mrb_dequant` (0 DRC, +491.5 / +1,041.4 ps setup,
+  +8.7 / +7.8 ps hold), but the layout of `mrb_dequant` with its 64 lane
+  blocks as macros failed at global routing with congestion, and with one
+  level of blocks `mrb_fetch_issue` (40,081 cells left in the unit),
+  `mrb_cache` (58,477), `mrb_out` (76,766), `mrb_optim` (51,354) and
+  `mrb_pool` (155,539) stay over 40,000 cells. The figures are in the
+  implementation manual (Layout results, Hierarchical layout).
+- The synthesized netlist has run in the top-level testbench only one unit
+  at a time, for `mrb_qsched` and `mrb_regs` of `mrb_infer`, on the RTL
+  before the last change of `mrb_regs` (`make gates-top`). The whole
+  netlist of a variant has not been simulated, nor any unit above 28,379
+  cells. `mrb_cache`, `mrb_rowlock` and `mrb_optim` cannot be replaced by
+  their netlists, because the testbench reads signals inside them.
 - Each queue whose segments wait for a locked row may have taken its first
   waiting segment out of the space kept in the optimizer. While segments of
   several queues wait, another queue's gradient job is sure to go on only if
