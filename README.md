@@ -218,8 +218,8 @@ simulation speed was not measured, so it was not taken.
 | planted faults | all killed, at most two waived | 39 of 42 killed, m29 proved equivalent, m05 and m13 waived, in the last full run | `make mutants` |
 | `mrb_fp_add` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 788.5 ps, 2,814 cells | `make synth UNIT=mrb_fp_add` |
 | `mrb_fp_mul` worst setup slack, WC corner, synthesis only | >= 0 ps at 2,500 ps | 234.0 ps, 5,312 cells | `make synth UNIT=mrb_fp_mul` |
-| units bottom up, each in its own run after `repair_design` and hold repair, before placement: worst setup slack at WC with the port budget, worst hold slack at BC, 2,500 ps clock | >= 0 ps | `mrb_infer`: every unit but `mrb_fetch_job` (-29.3 ps, `snap` to `init`, missed); `mrb_train`: not finished, `mrb_fetch_job` -193.1 ps alone (missed); see the unit tables below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
-| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` +248.8 ps setup, worst inside `mrb_pool`, +422.2 ps on the worst path across units, +0.7 ps hold, constraint check clean; `mrb_train` not timed (missed) | `make synth VARIANT=infer`, `VARIANT=train` |
+| units bottom up, each in its own run after `repair_design` and hold repair, before placement: worst setup slack at WC with the port budget, worst hold slack at BC, 2,500 ps clock | >= 0 ps | `mrb_infer`: every unit but `mrb_fetch_job` (-29.3 ps, `snap` to `init`, missed); `mrb_train`: every unit but `mrb_fetch_job` (-148.5 ps, `snap` to `first_bad_q`, missed); see the unit tables below | `make synth VARIANT=infer`, `VARIANT=train`, `make synth UNIT=name` |
+| whole variant, the glue netlist timed in OpenSTA with a Liberty timing model of each unit in its place, setup at WC and hold at BC | >= 0 ps | `mrb_infer` +248.8 ps setup, worst inside `mrb_pool`, +422.2 ps on the worst path across units, +0.7 ps hold, constraint check clean; `mrb_train` +209.8 ps setup, worst inside `mrb_fetch_slots`, +372.5 ps on the worst path across units, +0.7 ps hold | `make synth VARIANT=infer`, `VARIANT=train` |
 | unit layouts at `MrbLayoutCfg`, stock OpenROAD flow, 2,500 ps: every net routed, no DRC, setup and hold slack at WC / BC | routed, 0, >= 0 ps | `mrb_qsched` +204.8 / +367.9 setup, +5.0 / +6.0 hold, 0 DRC; `mrb_layout_rams` (8 macros) +1,058.1 / +1,310.3 setup, +76.9 / +1.8 hold, 0 DRC; `mrb_fetch_slots` passed with the flow before the clock pin rule; every other unit not laid out or stopped (missed); see the implementation manual, Layout results | `make pnr UNIT=name` |
 | control outputs known after reset, netlist from X in Icarus | all units | 14 units pass (all but `mrb_pool` and `mrb_dequant`, not run) | `make gates UNIT=name` |
 | RTL line and branch coverage over the unit tests and both variants' top-level tests, as Verilator counts its coverage points | 90% each | 99.8% of lines, 99.6% of branches | `make coverage` |
@@ -276,33 +276,33 @@ to `apb_rsp`), and the `fill_done_valid` paths from `mrb_cache` into
 `mrb_axim`, and the glue analysis alone has +4.7 ps. The first run took
 8,051 s and the resumed one 2,314 s, on a machine shared with other builds.
 
-`make synth VARIANT=train` has not finished on the present RTL. Its first
-run and a resumed one ran while layouts and testbench builds shared the
-machine, and the out-of-memory killer stopped the timing steps of
-`mrb_optim` and `mrb_pool` (and once the model of `mrb_cache`, run again
-since). The `mrb_train` figures below are from those runs where a unit's
-RTL has not changed since, and from runs of the unit alone with the
-`mrb_train` parameters (`make synth UNIT=name` with
-`VERILOG_TOP_PARAMS="Cfg mrb_pkg::MrbTrainCfg Train 1"`) where it has. The
-whole variant has not been timed with this flow.
+The `mrb_train` table below is from one bottom-up run of
+`make synth VARIANT=train` on the present RTL, with two units at a time,
+which took 9,760 s on a machine shared with test runs. Every unit but
+`mrb_fetch_job` meets its budget. The whole variant meets setup
+(+209.8 ps, inside `mrb_fetch_slots`) and hold (+0.7 ps, inside
+`mrb_axim`) from the unit models, and its worst path across units, at
++372.5 ps, runs from the `start` outputs of `mrb_fetch_job` into
+`mrb_fetch_bags`.
 
-| unit (`mrb_train`) | setup slack (ps) | register to register (ps) | hold (ps) | cells | run |
+| unit (`mrb_train`) | setup slack (ps) | register to register (ps) | hold (ps) | cells | area (um2) |
 | --- | --- | --- | --- | --- | --- |
-| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,329 | bottom up |
-| `mrb_optim` | 184.5 | 327.9 | 1.4 | 691,698 | bottom up, report written, stopped before its model |
-| `mrb_rowlock` | 323.7 | 348.6 | 10.0 | 371,673 | bottom up |
-| `mrb_out` | 262.4 | 287.2 | 10.0 | 332,671 | bottom up |
-| `mrb_fetch_slots` (per pipe) | 209.8 | 209.8 | 18.5 | 231,375 | bottom up |
-| `mrb_fetch_bags` | 399.1 | 733.6 | 10.0 | 77,700 | bottom up |
-| `mrb_dedup` | 392.0 | 1,408.5 | 3.3 | 67,536 | bottom up |
-| `mrb_qsched` | 121.6 | 1,060.6 | 2.8 | 17,166 | bottom up |
-| `mrb_fetch_job` | -193.1 (`snap` to `first_bad_q`) | 702.9 | 5.1 | 139,716 | alone |
-| `mrb_tblver` | 47.3 (`count_release_idx` to `dead_q`) | 573.8 | 18.5 | 160,684 | alone, before the snapshot check moved into it |
-| `mrb_regs` | 154.8 (`queue_consumer` to `queue_intake_hold`) | 1,219.4 | 9.2 | 36,574 | alone |
-| `mrb_dequant` (per port) | 279.2 | 1,257.0 | 12.1 | 285,796 | bottom up, report written, model not reached |
-| `mrb_axim` (per port) | 125.7 | 1,140.2 | 0.7 | 80,449 | bottom up |
-| `mrb_fetch_issue` (per pipe) | 289.1 | 1,171.3 | 5.7 | 38,484 | bottom up |
-| `mrb_pool` (per port) | not finished | | | | |
+| `mrb_cache` | 102.1 | 601.3 | 10.0 | 1,181,329 | 248,351 |
+| `mrb_pool` (per port) | 224.6 | 224.6 | 1.3 | 914,722 | 161,729 |
+| `mrb_optim` | 184.5 | 327.9 | 1.4 | 691,698 | 131,543 |
+| `mrb_rowlock` | 323.7 | 348.6 | 10.0 | 371,673 | 69,417 |
+| `mrb_out` | 262.4 | 287.2 | 10.0 | 332,671 | 42,620 |
+| `mrb_dequant` (per port) | 279.2 | 1,257.0 | 12.1 | 285,796 | 42,766 |
+| `mrb_fetch_slots` (per pipe) | 209.8 | 209.8 | 18.5 | 231,375 | 30,555 |
+| `mrb_tblver` | 67.1 | 607.2 | 5.1 | 162,968 | 22,874 |
+| `mrb_fetch_job` | -148.5 (`snap` to `first_bad_q`) | 753.3 | 4.5 | 142,948 | 20,320 |
+| `mrb_axim` (per port) | 125.7 | 1,140.2 | 0.7 | 80,449 | 13,868 |
+| `mrb_fetch_bags` | 399.1 | 733.6 | 10.0 | 77,700 | 14,893 |
+| `mrb_dedup` | 392.0 | 1,408.5 | 3.3 | 67,536 | 12,301 |
+| `mrb_fetch_issue` (per pipe) | 289.1 | 1,171.3 | 5.7 | 38,484 | 10,608 |
+| `mrb_regs` | 154.8 | 1,219.4 | 9.2 | 36,574 | 4,985 |
+| `mrb_qsched` | 121.6 | 1,060.6 | 2.8 | 17,166 | 2,060 |
+| `mrb_train` whole, from the unit models | 209.8 (paths across units 372.5) | 209.8 | 0.7 | 6,186,028 | 1,088,665 |
 
 Deterministic order rose from 65% to 86% between two full runs, with no
 change aimed at the reorder window. The changes in between were the
@@ -463,14 +463,13 @@ every top-level test.
   level, because every top-level testbench is built at 64 tables.
 - `make synth` fails. `mrb_fetch_job` misses its port budget on paths from
   the table snapshot (`snap`) into its `init` and `bag` outputs and its stop
-  registers, by 29.3 ps in `mrb_infer` and by 193.1 ps in `mrb_train`
+  registers, by 29.3 ps in `mrb_infer` and by 148.5 ps in `mrb_train`
   (after two repairs: the descriptor read pick is registered, and the
   descriptor check moved into `mrb_tblver`, which returns its result beside
   the snapshot). An output stage after the check met timing but left
   `sched_wait_full` with 117 to 118 bags in flight against its floor of 120,
-  and was taken out. `make synth VARIANT=train` has not finished on the
-  present RTL (`mrb_pool` and `mrb_optim` not timed, see Measured results),
-  so `mrb_train` has not been timed whole.
+  and was taken out. Every other unit of both variants meets its budget,
+  and both variants meet setup and hold whole from the unit models.
 - `make synth VARIANT=x SYN_RESUME=1` keeps a unit whose split design is
   unchanged, comparing the two designs as sorted lines with private names,
   the instance suffix of shared module names and port positions left out. A
